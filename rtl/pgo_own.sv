@@ -1,0 +1,489 @@
+// Ownership checker
+//
+// Every accepted check holds a slot until it is answered, and passes a two-stage pipeline:
+// the first stage looks up the region descriptor, the second the word of page entries. A
+// miss parks the slot on a table read (merged onto a read in flight to the same word), and
+// the returning data wakes the slot, which runs the pipeline again carrying that data. A
+// bump or an ownership register write flushes the cache and sends every check in flight
+// back to the start, and reads in flight at that time fill nothing when they return.
+
+module pgo_own
+  import pgo_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Checks from the walkers
+    input  logic      ptw_own_req_valid_i,
+    output logic      own_ptw_req_ready_o,
+    input  own_req_t  ptw_own_req_i,
+    output logic      own_ptw_resp_valid_o,
+    output own_resp_t own_ptw_resp_o,
+
+    // Table reads
+    output logic       own_axi_read_valid_o,
+    input  logic       axi_own_read_ready_i,
+    output read_req_t  own_axi_read_o,
+    input  logic       axi_own_resp_valid_i,
+    input  read_resp_t axi_own_resp_i,
+
+    input own_config_t regs_own_config_i,
+    input logic        regs_own_flush_i,
+    input logic        epoch_bump_valid_i
+);
+
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned READS = OWN_READS;
+  localparam int unsigned READ_W = $clog2(READS);
+  localparam int unsigned WORD_ADDR_W = PA_W - 3;
+  localparam int unsigned REGION_SHIFT = 21 - OFFSET_W;
+  localparam int unsigned REGION_W = PPN_W - REGION_SHIFT;
+  localparam int unsigned TABLE_ADDR_W = PA_W - OFFSET_W;
+  localparam int unsigned ENTRY_W = $bits(own_page_entry_t);
+  localparam int unsigned ENTRIES_PER_WORD = AXI_DATA_W / ENTRY_W;
+  localparam int unsigned ENTRY_SELECT_W = $clog2(ENTRIES_PER_WORD);
+  localparam int unsigned WORD_INDEX_W = REGION_SHIFT - ENTRY_SELECT_W;
+  localparam int unsigned TABLE_PAD_W = WORD_ADDR_W - TABLE_ADDR_W - WORD_INDEX_W;
+
+  // Descriptor fields
+  localparam int unsigned DESC_KIND_LSB = 0;
+  localparam int unsigned DESC_ENTRY_LSB = 16;
+  localparam int unsigned DESC_TABLE_LSB = OFFSET_W;
+
+  localparam own_page_entry_t ENTRY_HOST = '{
+      owned: 1'b1,
+      owner: '0,
+      state: OWN_STATE_PRIVATE,
+      reserved: 1'b0,
+      key: '0
+  };
+  localparam own_page_entry_t ENTRY_FREE = '0;
+
+  typedef enum logic [1:0] {
+    CARRY_NONE  = 2'd0,
+    CARRY_DESC  = 2'd1,
+    CARRY_WORD  = 2'd2,
+    CARRY_ERROR = 2'd3
+  } carry_e;
+
+  typedef enum logic [2:0] {
+    SLOT_FREE      = 3'd0,
+    SLOT_PIPE      = 3'd1,
+    SLOT_WAIT_READ = 3'd2,
+    SLOT_WAIT_FREE = 3'd3,
+    SLOT_READY     = 3'd4
+  } slot_state_e;
+
+  typedef enum logic [1:0] {
+    STEP_ANSWER    = 2'd0,
+    STEP_DESC_MISS = 2'd1,
+    STEP_WORD      = 2'd2
+  } step_e;
+
+  logic flush;
+
+  assign flush = epoch_bump_valid_i || regs_own_flush_i;
+
+  // Reset release
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Check slots
+  slot_state_e [      SLOTS-1:0]                  slot_state_q;
+  logic        [      SLOTS-1:0][ READ_TAG_W-1:0] slot_tag_q;
+  logic        [      SLOTS-1:0][      PPN_W-1:0] slot_ppn_q;
+  logic        [      SLOTS-1:0][     READ_W-1:0] slot_read_q;
+  logic        [      SLOTS-1:0]                  slot_word_level_q;
+  carry_e      [      SLOTS-1:0]                  slot_carry_q;
+  logic        [      SLOTS-1:0][ AXI_DATA_W-1:0] slot_data_q;
+
+  // Table reads
+  logic        [      READS-1:0]                  read_valid_q;
+  logic        [      READS-1:0]                  read_stale_q;
+  logic        [      READS-1:0][WORD_ADDR_W-1:0] read_addr_q;
+
+  // Cache
+  logic        [            1:0][WORD_ADDR_W-1:0] cache_lookup_addr;
+  logic        [            1:0]                  cache_hit;
+  logic        [            1:0][ AXI_DATA_W-1:0] cache_data;
+  logic                                           fill_valid;
+  logic        [WORD_ADDR_W-1:0]                  fill_addr;
+
+  // Read response
+  logic                                           resp_take;
+  logic        [     READ_W-1:0]                  resp_read;
+  logic                                           resp_current;
+
+  assign resp_take    = axi_own_resp_valid_i;
+  assign resp_read    = axi_own_resp_i.tag[READ_W-1:0];
+  assign resp_current = resp_take && !read_stale_q[resp_read] && !flush;
+  assign fill_valid   = resp_current && !axi_own_resp_i.error;
+  assign fill_addr    = read_addr_q[resp_read];
+
+  pgo_own_cache #(
+      .ENTRIES(OWN_CACHE_ENTRIES),
+      .PORTS  (2)
+  ) u_cache (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .lookup_addr_i(cache_lookup_addr),
+      .lookup_hit_o (cache_hit),
+      .lookup_data_o(cache_data),
+      .fill_valid_i (fill_valid),
+      .fill_addr_i  (fill_addr),
+      .fill_data_i  (axi_own_resp_i.data),
+      .flush_i      (flush)
+  );
+
+  // Pipeline launch: replays first, then new checks
+  logic              ready_any;
+  logic [SLOT_W-1:0] ready_slot;
+  logic              free_any;
+  logic [SLOT_W-1:0] free_slot;
+  logic              launch_replay;
+  logic              launch_new;
+
+  always_comb begin
+    ready_any  = 1'b0;
+    ready_slot = '0;
+    free_any   = 1'b0;
+    free_slot  = '0;
+    for (int unsigned i = SLOTS; i > 0; i--) begin
+      if (slot_state_q[i-1] == SLOT_READY) begin
+        ready_any  = 1'b1;
+        ready_slot = SLOT_W'(i - 1);
+      end
+      if (slot_state_q[i-1] == SLOT_FREE) begin
+        free_any  = 1'b1;
+        free_slot = SLOT_W'(i - 1);
+      end
+    end
+  end
+
+  assign own_ptw_req_ready_o = active_q && free_any && !ready_any;
+  assign launch_replay       = ready_any;
+  assign launch_new          = ptw_own_req_valid_i && own_ptw_req_ready_o;
+
+  // Stage 1: descriptor
+  logic                    p1_valid_q;
+  logic   [    SLOT_W-1:0] p1_slot_q;
+  logic   [     PPN_W-1:0] p1_ppn_q;
+  carry_e                  p1_carry_q;
+  logic   [AXI_DATA_W-1:0] p1_data_q;
+  logic                    p1_redo_q;
+
+  // A launch in a flush cycle may carry data read before the flush, so it is redone.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p1_redo_q  <= 1'b0;
+    end else begin
+      p1_valid_q <= launch_replay || launch_new;
+      p1_redo_q  <= flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (launch_replay) begin
+      p1_slot_q  <= ready_slot;
+      p1_ppn_q   <= slot_ppn_q[ready_slot];
+      p1_carry_q <= slot_carry_q[ready_slot];
+      p1_data_q  <= slot_data_q[ready_slot];
+    end else if (launch_new) begin
+      p1_slot_q  <= free_slot;
+      p1_ppn_q   <= ptw_own_req_i.ppn;
+      p1_carry_q <= CARRY_NONE;
+    end
+  end
+
+  logic            [      REGION_W-1:0] p1_region;
+  logic            [   WORD_ADDR_W-1:0] p1_desc_addr;
+  logic                                 p1_desc_hit;
+  logic            [    AXI_DATA_W-1:0] p1_desc;
+  region_kind_e                         p1_desc_kind;
+  step_e                                p1_step;
+  own_page_entry_t                      p1_entry;
+  own_granule_e                         p1_granule;
+  logic                                 p1_error;
+  logic            [   WORD_ADDR_W-1:0] p1_addr;
+  logic            [ENTRY_SELECT_W-1:0] p1_entry_select;
+
+  assign p1_region = p1_ppn_q[PPN_W-1:REGION_SHIFT];
+  assign p1_entry_select = p1_ppn_q[ENTRY_SELECT_W-1:0];
+  assign p1_desc_addr = regs_own_config_i.base[PA_W-1:3] + WORD_ADDR_W'(p1_region);
+  assign cache_lookup_addr[0] = p1_desc_addr;
+  assign p1_desc_hit = cache_hit[0] || (fill_valid && (fill_addr == p1_desc_addr));
+  assign p1_desc           = (p1_carry_q == CARRY_DESC) ? p1_data_q :
+                             cache_hit[0] ? cache_data[0] : axi_own_resp_i.data;
+  assign p1_desc_kind = region_kind_e'(p1_desc[DESC_KIND_LSB+:2]);
+
+  always_comb begin
+    p1_step    = STEP_ANSWER;
+    p1_entry   = ENTRY_FREE;
+    p1_granule = GRANULE_2M;
+    p1_error   = 1'b0;
+    p1_addr    = p1_desc_addr;
+    if (!regs_own_config_i.enable) begin
+      p1_entry   = ENTRY_HOST;
+      p1_granule = GRANULE_ANY;
+    end else if (p1_carry_q == CARRY_ERROR) begin
+      p1_granule = GRANULE_4K;
+      p1_error   = 1'b1;
+    end else if (p1_carry_q == CARRY_WORD) begin
+      p1_entry   = own_page_entry_t'(p1_data_q[p1_entry_select*ENTRY_W+:ENTRY_W]);
+      p1_granule = GRANULE_4K;
+    end else if ((p1_carry_q == CARRY_NONE) && (PA_W'(p1_region) >= regs_own_config_i.limit)) begin
+      p1_entry = ENTRY_FREE;
+    end else if ((p1_carry_q == CARRY_NONE) && !p1_desc_hit) begin
+      p1_step = STEP_DESC_MISS;
+    end else begin
+      unique case (p1_desc_kind)
+        REGION_INVALID: p1_entry = ENTRY_FREE;
+        REGION_UNIFORM: p1_entry = own_page_entry_t'(p1_desc[DESC_ENTRY_LSB+:ENTRY_W]);
+        REGION_TABLE: begin
+          p1_step = STEP_WORD;
+          p1_addr = {
+            p1_desc[DESC_TABLE_LSB+:TABLE_ADDR_W],
+            TABLE_PAD_W'(0),
+            p1_ppn_q[ENTRY_SELECT_W+:WORD_INDEX_W]
+          };
+        end
+        REGION_RSVD: begin
+          p1_granule = GRANULE_4K;
+          p1_error   = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // Stage 2: page-entry word and misses
+  logic                                 p2_valid_q;
+  logic            [        SLOT_W-1:0] p2_slot_q;
+  logic                                 p2_redo_q;
+  step_e                                p2_step_q;
+  own_page_entry_t                      p2_entry_q;
+  own_granule_e                         p2_granule_q;
+  logic                                 p2_error_q;
+  logic            [   WORD_ADDR_W-1:0] p2_addr_q;
+  logic            [ENTRY_SELECT_W-1:0] p2_entry_select_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_valid_q <= 1'b0;
+      p2_redo_q  <= 1'b0;
+    end else begin
+      p2_valid_q <= p1_valid_q;
+      p2_redo_q  <= p1_redo_q || flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p1_valid_q) begin
+      p2_slot_q         <= p1_slot_q;
+      p2_step_q         <= p1_step;
+      p2_entry_q        <= p1_entry;
+      p2_granule_q      <= p1_granule;
+      p2_error_q        <= p1_error;
+      p2_addr_q         <= p1_addr;
+      p2_entry_select_q <= p1_entry_select;
+    end
+  end
+
+  logic                  p2_hit;
+  logic [AXI_DATA_W-1:0] p2_word;
+  logic                  p2_live;
+  logic                  p2_answer;
+  logic                  p2_desc_found;
+  logic                  p2_miss;
+  logic                  merge_any;
+  logic [    READ_W-1:0] merge_read;
+  logic                  read_free_any;
+  logic [    READ_W-1:0] read_free;
+  logic                  p2_allocate;
+
+  assign cache_lookup_addr[1] = p2_addr_q;
+  assign p2_hit = cache_hit[1] || (fill_valid && (fill_addr == p2_addr_q));
+  assign p2_word = cache_hit[1] ? cache_data[1] : axi_own_resp_i.data;
+  assign p2_live = p2_valid_q && !p2_redo_q && !flush;
+
+  assign p2_answer     = p2_live && ((p2_step_q == STEP_ANSWER) || ((p2_step_q == STEP_WORD) && p2_hit));
+  assign p2_desc_found = p2_live && (p2_step_q == STEP_DESC_MISS) && p2_hit;
+  assign p2_miss = p2_live && (p2_step_q != STEP_ANSWER) && !p2_hit;
+
+  // Nothing merges onto a stale read, nor onto one whose data is returning now
+  always_comb begin
+    merge_any     = 1'b0;
+    merge_read    = '0;
+    read_free_any = 1'b0;
+    read_free     = '0;
+    for (int unsigned r = READS; r > 0; r--) begin
+      if (read_valid_q[r-1] && !read_stale_q[r-1] && (read_addr_q[r-1] == p2_addr_q)
+          && !(resp_take && (resp_read == READ_W'(r - 1)))) begin
+        merge_any  = 1'b1;
+        merge_read = READ_W'(r - 1);
+      end
+      if (!read_valid_q[r-1]) begin
+        read_free_any = 1'b1;
+        read_free     = READ_W'(r - 1);
+      end
+    end
+  end
+
+  assign p2_allocate = p2_miss && !merge_any && read_free_any;
+
+  // Response
+  logic      resp_valid_q;
+  own_resp_t resp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_valid_q <= 1'b0;
+    end else begin
+      resp_valid_q <= p2_answer;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p2_answer) begin
+      resp_q.tag <= slot_tag_q[p2_slot_q];
+      if (p2_step_q == STEP_WORD) begin
+        resp_q.entry   <= own_page_entry_t'(p2_word[p2_entry_select_q*ENTRY_W+:ENTRY_W]);
+        resp_q.granule <= GRANULE_4K;
+        resp_q.error   <= 1'b0;
+      end else begin
+        resp_q.entry   <= p2_entry_q;
+        resp_q.granule <= p2_granule_q;
+        resp_q.error   <= p2_error_q;
+      end
+    end
+  end
+
+  assign own_ptw_resp_valid_o = resp_valid_q;
+  assign own_ptw_resp_o       = resp_q;
+
+  // Slot states
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_state_q <= {SLOTS{SLOT_FREE}};
+    end else begin
+      for (int unsigned i = 0; i < SLOTS; i++) begin
+        if (launch_replay && (ready_slot == SLOT_W'(i))) begin
+          slot_state_q[i] <= SLOT_PIPE;
+        end else if (launch_new && (free_slot == SLOT_W'(i))) begin
+          slot_state_q[i] <= SLOT_PIPE;
+        end else if (p2_valid_q && (p2_slot_q == SLOT_W'(i))) begin
+          if (p2_answer) begin
+            slot_state_q[i] <= SLOT_FREE;
+          end else if (p2_desc_found || !p2_live) begin
+            slot_state_q[i] <= SLOT_READY;
+          end else if (merge_any || p2_allocate) begin
+            slot_state_q[i] <= SLOT_WAIT_READ;
+          end else if (resp_take) begin
+            slot_state_q[i] <= SLOT_READY;
+          end else begin
+            slot_state_q[i] <= SLOT_WAIT_FREE;
+          end
+        end else if (flush && (slot_state_q[i] != SLOT_FREE) && (slot_state_q[i] != SLOT_PIPE)) begin
+          slot_state_q[i] <= SLOT_READY;
+        end else if ((slot_state_q[i] == SLOT_WAIT_READ) && resp_take
+                     && (slot_read_q[i] == resp_read)) begin
+          slot_state_q[i] <= SLOT_READY;
+        end else if ((slot_state_q[i] == SLOT_WAIT_FREE) && resp_take) begin
+          slot_state_q[i] <= SLOT_READY;
+        end
+      end
+    end
+  end
+
+  // Slot contents; a slot that is sent back to the start carries nothing
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      if (launch_new && (free_slot == SLOT_W'(i))) begin
+        slot_tag_q[i] <= ptw_own_req_i.tag;
+        slot_ppn_q[i] <= ptw_own_req_i.ppn;
+      end
+
+      if (p2_valid_q && (p2_slot_q == SLOT_W'(i))) begin
+        slot_carry_q[i]      <= p2_desc_found ? CARRY_DESC : CARRY_NONE;
+        slot_data_q[i]       <= p2_word;
+        slot_read_q[i]       <= merge_any ? merge_read : read_free;
+        slot_word_level_q[i] <= (p2_step_q == STEP_WORD);
+      end else if (flush && (slot_state_q[i] != SLOT_PIPE)) begin
+        slot_carry_q[i] <= CARRY_NONE;
+      end else if ((slot_state_q[i] == SLOT_WAIT_READ) && resp_take
+                   && (slot_read_q[i] == resp_read)) begin
+        slot_carry_q[i] <= !resp_current ? CARRY_NONE :
+                           axi_own_resp_i.error ? CARRY_ERROR :
+                           slot_word_level_q[i] ? CARRY_WORD : CARRY_DESC;
+        slot_data_q[i] <= axi_own_resp_i.data;
+      end
+    end
+  end
+
+  // Read slots and the issue queue, which cannot overflow with one entry per read slot
+  logic [ READS-1:0][READ_W-1:0] issue_queue_q;
+  logic [READ_W-1:0]             issue_head_q;
+  logic [READ_W-1:0]             issue_tail_q;
+  logic [  READ_W:0]             issue_count_q;
+  logic                          issue_take;
+
+  assign own_axi_read_valid_o = (issue_count_q != '0);
+  assign issue_take           = own_axi_read_valid_o && axi_own_read_ready_i;
+
+  assign own_axi_read_o.tag   = READ_TAG_W'(issue_queue_q[issue_head_q]);
+  assign own_axi_read_o.addr  = {read_addr_q[issue_queue_q[issue_head_q]], 3'b000};
+  assign own_axi_read_o.key   = '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q  <= '0;
+      read_stale_q  <= '0;
+      issue_head_q  <= '0;
+      issue_tail_q  <= '0;
+      issue_count_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < READS; r++) begin
+        if (p2_allocate && (read_free == READ_W'(r))) begin
+          read_valid_q[r] <= 1'b1;
+          read_stale_q[r] <= 1'b0;
+        end else if (resp_take && (resp_read == READ_W'(r))) begin
+          read_valid_q[r] <= 1'b0;
+          read_stale_q[r] <= 1'b0;
+        end else if (flush) begin
+          read_stale_q[r] <= read_valid_q[r];
+        end
+      end
+
+      if (p2_allocate) begin
+        issue_tail_q <= issue_tail_q + 1'b1;
+      end
+      if (issue_take) begin
+        issue_head_q <= issue_head_q + 1'b1;
+      end
+      issue_count_q <= issue_count_q + (READ_W + 1)'(p2_allocate) - (READ_W + 1)'(issue_take);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p2_allocate) begin
+      read_addr_q[read_free]      <= p2_addr_q;
+      issue_queue_q[issue_tail_q] <= read_free;
+    end
+  end
+
+  // Requester and kind are judged by the walker from the returned entry
+  logic unused_request;
+  assign unused_request = ^{ptw_own_req_i.enclave, ptw_own_req_i.kind,
+                            axi_own_resp_i.tag[READ_TAG_W-1:READ_W],
+                            regs_own_config_i.base[2:0],
+                            p1_desc[AXI_DATA_W-1:PA_W], p1_desc[DESC_TABLE_LSB-1:2]};
+
+endmodule

@@ -1,0 +1,92 @@
+// Ownership cache: fully associative table words in flops
+//
+// Each entry holds one 64-bit word of the ownership table (a region descriptor or four
+// page entries) tagged by its word address. Two lookup ports compare against every entry
+// in the same cycle. A fill takes an invalid entry if there is one, else the entry under a
+// round-robin pointer, and a flush clears every valid bit.
+
+module pgo_own_cache
+  import pgo_pkg::*;
+#(
+    parameter int unsigned ENTRIES = OWN_CACHE_ENTRIES,
+    parameter int unsigned PORTS = 2,
+    localparam int unsigned WORD_ADDR_W = PA_W - 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Lookups
+    input  logic [PORTS-1:0][WORD_ADDR_W-1:0] lookup_addr_i,
+    output logic [PORTS-1:0]                  lookup_hit_o,
+    output logic [PORTS-1:0][ AXI_DATA_W-1:0] lookup_data_o,
+
+    // Fill and flush
+    input logic                   fill_valid_i,
+    input logic [WORD_ADDR_W-1:0] fill_addr_i,
+    input logic [ AXI_DATA_W-1:0] fill_data_i,
+    input logic                   flush_i
+);
+
+  localparam int unsigned INDEX_W = $clog2(ENTRIES);
+
+  logic [ENTRIES-1:0]                  valid_q;
+  logic [ENTRIES-1:0][WORD_ADDR_W-1:0] addr_q;
+  logic [ENTRIES-1:0][ AXI_DATA_W-1:0] data_q;
+
+  // Lookup, one-hot since a word is never cached twice
+  always_comb begin
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      lookup_hit_o[p]  = 1'b0;
+      lookup_data_o[p] = '0;
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        if (valid_q[i] && (addr_q[i] == lookup_addr_i[p])) begin
+          lookup_hit_o[p]  = 1'b1;
+          lookup_data_o[p] = lookup_data_o[p] | data_q[i];
+        end
+      end
+    end
+  end
+
+  // Victim choice
+  logic               invalid_any;
+  logic [INDEX_W-1:0] invalid_index;
+  logic [INDEX_W-1:0] round_robin_q;
+  logic [INDEX_W-1:0] victim;
+
+  always_comb begin
+    invalid_any   = 1'b0;
+    invalid_index = '0;
+    for (int unsigned i = ENTRIES; i > 0; i--) begin
+      if (!valid_q[i-1]) begin
+        invalid_any   = 1'b1;
+        invalid_index = INDEX_W'(i - 1);
+      end
+    end
+  end
+
+  assign victim = invalid_any ? invalid_index : round_robin_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q       <= '0;
+      round_robin_q <= '0;
+    end else begin
+      if (flush_i) begin
+        valid_q <= '0;
+      end else if (fill_valid_i) begin
+        valid_q[victim] <= 1'b1;
+        if (!invalid_any) begin
+          round_robin_q <= round_robin_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_valid_i && !flush_i) begin
+      addr_q[victim] <= fill_addr_i;
+      data_q[victim] <= fill_data_i;
+    end
+  end
+
+endmodule
