@@ -1,0 +1,202 @@
+Poggio-MMU design
+=================
+
+This page walks through the microarchitecture for a designer joining the
+block. The ports and registers are specified in the interface specification,
+and the shared types in ``pgo_pkg``.
+
+A request's life
+----------------
+
+Take a load from a guest in VS mode. The data TLB compares it with all 48
+entries in the cycle it is accepted. On a hit it answers in the next cycle.
+On a miss the request takes one of the eight miss slots with its whole
+translation context, and the slot asks the L2 TLB in the following cycle. The
+L2 reads both SRAM ports, compares in the next cycle and hands the entry
+straight back to the data TLB, which writes it into its array at the end of
+that cycle and answers the load in the next free response cycle.
+
+When the L2 misses, the request joins the miss queue, or merges onto a walk
+for the same page and context that is already queued or running. A walker
+takes the queued miss, runs the two-stage walk through the walk caches, the
+ownership checker and AXI, and hands the final host physical address to the
+walk's completion slot. The completion slot checks the data page against the
+ownership table, builds the entry and sends it back. The L2 installs it and
+every L1 slot waiting on that walk takes it.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - unit
+     - what it holds and does
+   * - ``pgo_top``
+     - instances and wires the units, with no logic of its own
+   * - ``pgo_itlb``
+     - 32 fully associative entries of every page size, four miss slots
+   * - ``pgo_dtlb``
+     - 48 fully associative entries with a load and a store compare port,
+       eight miss slots shared by both ports, two L2 request channels
+   * - ``pgo_l2tlb``
+     - 256-set 4-way SRAM array for 4 KiB and 64 KiB entries, 64-entry
+       superpage array, 8-entry miss queue, fill and sweep logic
+   * - ``pgo_ptw``
+     - four walkers, one completion slot per miss-queue entry, the arbiters
+       for the walk caches, the ownership checker and the read port
+   * - ``pgo_pwc``
+     - 32-entry stage-1 non-leaf cache and 64-entry G-stage cache, inside
+       ``pgo_ptw``
+   * - ``pgo_own``
+     - 64-entry cache of region descriptors and page-entry words, the table
+       reader and the access rules
+   * - ``pgo_epoch``
+     - 64 epochs and 128 outstanding counters, retire tokens, the
+       outstanding limit
+   * - ``pgo_sdn``
+     - ring node, shootdown initiation and the fence sequencer that drives
+       every invalidation
+   * - ``pgo_axi``
+     - AXI4 manager with a pool of eight read IDs and the log write channel
+   * - ``pgo_regs``
+     - context CSR copies and the APB registers
+   * - ``pgo_fault``
+     - ownership-violation log ring writer
+
+Broadcasts
+----------
+
+Two events reach every array in the cycle they happen. A bump
+(``epoch_bump_valid``) clears every entry whose owner or requester is the
+bumped enclave, flushes both walk caches and the ownership cache, and makes
+every walk, completion and refill in flight stale. An invalidation taken from
+``pgo_sdn`` (``sdn_inval_valid`` and ``l2_sdn_inval_ready``) clears matching
+entries in the L1s, the superpage array and the walk caches at once, starts
+whatever clearing the SRAM array needs, and also makes everything in flight
+stale. Making everything stale on every fence is more than the fence needs,
+but it keeps one rule for both events.
+
+Stale work installs nothing. A walker that sees either event finishes its
+outstanding read and ownership check, which it must still consume, and
+restarts from the root. An L1 that receives an L2 answer or a walk completion
+in the cycle of either event drops it and sends the slot to the L2 again, and
+the L2 enqueues nothing in that cycle, so nothing is left waiting for an
+answer that was dropped.
+
+L1 and L2 lookup pipeline
+-------------------------
+
+The table follows one load that misses in the data TLB in cycle t and hits in
+the L2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - cycle
+     - data TLB
+     - L2 TLB
+   * - t
+     - compare with 48 entries, miss, slot captured at the end of the cycle
+     -
+   * - t+1
+     - slot request valid on the load-side channel
+     - arbitrate up to two lookups, search the superpage array, SRAM address
+       registered at the end of the cycle
+   * - t+2
+     - array and slot written from the L2 answer at the end of the cycle,
+       ready dropped for the next cycle
+     - SRAM data out (about 5.3 ns at the slow corner), tag and context
+       compare, fixed-priority select, answer driven to the L1
+   * - t+3
+     - response to the core, epoch tag read and counted
+     -
+
+Each SRAM port serves one probe a cycle. The 4 KiB probe reads set VPN[7:0]
+and the 64 KiB probe reads set VPN[11:4]. A flop per set says whether that
+set may hold a 64 KiB entry, and only then does a lookup need both probes.
+In the worst case the fetch, load and store ports all miss in one cycle and
+all three lookups need both probes. They are then issued in t+1, t+2 and t+3,
+and the third is compared and written into its L1 in t+4, which is the L2-hit
+target. That is why the L1 writes its array from the L2 compare instead of
+from a registered copy of it.
+
+Fills and sweep steps take only SRAM ports that no lookup needs. A miss that
+finds the miss queue full waits in its L1 slot until the L2 pulses
+``l2_tlb_queue_freed``, so retries cannot hold both ports forever and starve
+the fills that would free the queue.
+
+Several entries can match one address after a partial fence, because fills do
+not search for overlapping sizes. Every lookup picks one entry by fixed
+priority: the lowest index in an L1, and in the L2 the superpage array first,
+then the 4 KiB probe's ways in order, then the 64 KiB probe's.
+
+Miss slots
+----------
+
+A slot holds the request, its context from ``make_ctx``, its state and, once
+answered, its result. A slot whose page and context equal an older waiting
+slot's does not ask the L2 and takes the older slot's result. Every slot
+judges the result on its own access type, privilege and HLVX flag, so a load
+and a store waiting on one page can get different answers.
+
+A hit that fails the permission check takes a slot with the force-walk flag,
+and the L2 then ignores its hits. The cached entry holds no guest physical
+address, so a guest-page fault must come from a walk. The same applies when
+an L2 hit fails the slot's check.
+
+Walks
+-----
+
+A walker handles one miss-queue entry. For each stage-1 level it first needs
+the host physical address of the table page. With V set, that comes from the
+G-stage cache or from a nested G-stage walk, whose own table pages are each
+checked to be owned by the host. The walker then asks ``pgo_own`` whether the
+requesting enclave owns the stage-1 table page and reads the PTE with that
+page's key index. A cold Sv48 over Sv48x4 walk makes up to 24 PTE reads and 25
+ownership checks.
+
+The stage-1 non-leaf cache keeps the host physical address and key index of
+the next table, so a walk whose upper levels hit goes straight to the leaf
+read. After the leaf the walker translates the final guest physical address
+and hands the walk to the completion slot of its miss-queue entry. The walker
+is then free for the next miss, while the completion slot waits for the data
+page's ownership check. With a 40-cycle memory this keeps one refill every 16
+cycles possible while each miss needs two serial reads (the leaf PTE and the
+ownership word).
+
+The walk result does not depend on the access type. It is a leaf entry with
+the permissions of both stages and the ownership rights of the requester, or
+a fault with its kind, level, stage, guest physical address and implicit
+flag.
+
+Ownership checks
+----------------
+
+``pgo_own`` answers each check with the page entry and its granularity. A
+uniform region answers for 2 MiB, a region with a page table for 4 KiB, and
+with checking disabled the answer covers any size. Descriptors and page-entry
+words are cached, and up to four table reads are in flight. A read that
+misses the cache merges onto a read in flight for the same word unless that
+read is stale.
+
+Epoch counting
+--------------
+
+``pgo_epoch`` keeps an 8-bit epoch and two 8-bit counters for each of the 64
+enclaves in flops. Three capture channels (fetch, load, store) read an epoch
+and increment the counter that the resulting tag names in the same cycle, and
+three token channels decrement. A bump is taken from ``pgo_sdn`` and
+broadcast registered in the next cycle. The prev-zero vector tells
+``pgo_sdn`` which enclaves have drained.
+
+Ring node and fences
+--------------------
+
+``pgo_sdn`` holds the ring input register, one pending command and one
+pending acknowledgment per initiator, the node's own shootdown state, and a
+fence queue. Fences are carried out one at a time as invalidation commands to
+the arrays, and done is pulsed once the command is taken and the L2 sweep, if
+any, has finished.

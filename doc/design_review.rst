@@ -1,0 +1,142 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had no part in
+it, working concrete cases through it. A second review of the plan added the
+cases R2-1 to R2-6. Each row gives the failing case, its severity, the fix now
+in the design and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 9 31 18
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - DR-1
+     - An ownership read in flight across a reclaim returns the old word after
+       the bump's cache flush, fills the cache, and the restarted walk grants
+       the reclaimed page under the new epoch.
+     - critical
+     - A bump, a shootdown or an ownership-register write makes every table
+       read and check in flight stale. Stale data fills nothing and answers
+       nothing, the check is sent again, and nothing merges onto a stale read.
+     - not yet written
+   * - DR-2
+     - Misses merged by page alone give the host the enclave's page and key
+       after an enclave exit, or one ASID's page to another.
+     - critical
+     - A miss slot captures the whole translation context, slots merge only on
+       an identical context, and a refill answers only the slots it matches.
+     - not yet written
+   * - DR-3
+     - A store denied by a cached read-only entry circles between L1 and L2,
+       because the L2 hit refills the same entry.
+     - critical
+     - A denied hit carries a force-walk flag that makes the L2 ignore its hits,
+       the walk result is judged per request, and a fill overwrites a matching
+       entry.
+     - not yet written
+   * - DR-4
+     - A second bump of an enclave overwrites the previous counter, so DONE is
+       reported with accesses outstanding and later tokens underflow.
+     - critical
+     - A bump adds the current counter into the previous one, a wrap waits for
+       the previous counter to drain, the ports stop before 255 outstanding,
+       and an underflowing token is dropped and flagged.
+     - ring-and-epoch model (make model); top-level test not yet written
+   * - DR-5
+     - An address fence clears only the fragment of a larger leaf at its
+       address, and the other fragments survive.
+     - major
+     - Entries record their stage-1 leaf size and address fences match at it.
+       The L2 array sweeps while it may hold fragments, and hfence.gvma is
+       VMID-wide.
+     - not yet written
+   * - DR-6
+     - A reset instance restarts its counters while old accesses are in
+       flight, and a stale acknowledgment completes a new shootdown.
+     - critical
+     - The instance is reset only with its core. It announces itself after
+       reset, every node drops its pending command and acknowledgment, and it
+       initiates nothing until the announcement returns.
+     - ring-and-epoch model (make model); top-level test not yet written
+   * - DR-7
+     - Walkers held to the end of each walk and four PTE read IDs give one
+       refill per 20 to 24 cycles.
+     - critical
+     - A walker is released once the final host physical address is known, a
+       completion slot finishes the data-page check and fill, reads share
+       eight IDs, and the L1s have 4 and 8 miss slots.
+     - not yet written
+   * - DR-8
+     - A single-port L2 array serves one probe a cycle, so three misses in one
+       cycle or a 64 KiB probe miss the L2-hit target.
+     - critical
+     - Dual-port macros give two probes a cycle, the lookup comes before a
+       miss-queue entry is taken, and a miss that finds the queue full returns
+       to its slot.
+     - not yet written
+   * - DR-9
+     - An epoch wrap sweeps the L2 array for about 260 cycles and breaks the
+       48-cycle shootdown target.
+     - critical
+     - Each L2 entry's owner is kept in flops, so a bump clears the enclave at
+       every level in one cycle. Entries hold no epoch.
+     - not yet written
+   * - DR-10
+     - A refilled miss and a later hit need the port's single response slot in
+       the same cycle.
+     - major
+     - A port drops ready in the cycle before it answers a missed request, and
+       requests waiting on one page are answered one a cycle.
+     - not yet written
+   * - R2-1
+     - Four misses that find the miss queue full retry every few cycles, and in
+       sets flagged for 64 KiB pages they take both SRAM ports, so no fill gets
+       a port, the queue never drains and the core hangs.
+     - critical
+     - A miss refused by a full queue stays parked in its L1 slot and is sent
+       again only after a miss-queue entry has been freed.
+     - not yet written
+   * - R2-2
+     - After a partial fence a 4 KiB entry and a newer 2 MiB entry both match
+       one address, and an AND-OR hit multiplexer merges their physical
+       addresses, owners and keys into a translation that never existed.
+     - critical
+     - Every lookup selects exactly one matching entry by fixed priority, in
+       the L1s and across the L2 ways, probes and superpage array.
+     - not yet written
+   * - R2-3
+     - A teardown of enclave 5 clears only entries owned by 5, so its entry for
+       a host-shared page survives and the next tenant with ID 5 hits it.
+     - critical
+     - A bump clears every entry whose owner or requester is the enclave.
+       Counting stays by owner, because a reclaim bumps the previous owner,
+       whose counter covers every access to its pages.
+     - not yet written
+   * - R2-4
+     - A node released from reset before its neighbours loses its
+       announcement in a node still in reset and can never initiate a
+       shootdown.
+     - major
+     - The node sends its announcement again every 64 cycles until one copy
+       returns.
+     - not yet written
+   * - R2-5
+     - An asynchronous reset of one node can change a ring message in the
+       cycle that a running neighbour captures it, so a corrupted
+       acknowledgment completes the wrong shootdown.
+     - critical
+     - A quiesce input, asserted ahead of the reset, holds the node's ring
+       output empty.
+     - not yet written
+   * - R2-6
+     - Three simultaneous misses that hit 64 KiB entries need six probes, and
+       the third L1 refill lands in t+5.
+     - major
+     - The L1 is written directly from the L2 compare, so the third lookup,
+       compared in t+4, refills by the end of t+4.
+     - not yet written

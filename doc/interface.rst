@@ -1,0 +1,787 @@
+Poggio-MMU interface specification
+==================================
+
+Poggio-MMU translates the addresses of one RV64 core with the hypervisor
+extension. The core sends fetch, load and store translation requests, and the
+block answers each with a physical address, a key index and an epoch tag, or
+with a precise fault. The block walks page tables in memory over AXI, checks
+every page that a walk touches against an ownership table in memory, and counts
+the accesses still outstanding under each enclave's epoch. A security monitor
+drives the block over APB, and four instances, one per core, are joined in a
+ring that carries enclave shootdowns.
+
+This document gives everything that can be seen at the ports and registers.
+The types named here are the packed structs of ``pgo_pkg``, and their field
+order is the one in that package.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk_i``, the core clock (80 MHz). Every port is sampled
+on its rising edge. ``rst_ni`` is an active-low reset, asserted asynchronously
+and released synchronously outside the block. It is asserted only together
+with the reset of the instance's core.
+
+While ``rst_ni`` is low the block drives no valid and no ready on any port:
+the translation ports, the fence port, AXI and the ring are idle and APB
+answers nothing (``apb_pready_o`` low). After reset every TLB, walk cache and
+ownership cache is empty, every epoch and counter is zero, ownership checking
+is disabled and the context CSR copies are zero (both translation stages Bare,
+enclave 0). A request presented in the first cycle after reset is taken as
+usual.
+
+A reset of one instance leaves the others running. Messages that pass through
+an instance in reset are lost. The shootdown protocol tolerates this (see
+`Shootdown ring`_), and a shootdown waiting for the instance in reset ends with
+a timeout at its initiator. Its core is reset with it, so no access translated
+before the reset is outstanding after it.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 12 52
+
+   * - port
+     - dir
+     - width or type
+     - meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - active-low reset of this instance
+   * - ``node_id_i``
+     - in
+     - 2
+     - position on the ring, a strap held constant
+   * - ``core_fetch_valid_i``, ``core_fetch_ready_o``
+     - in, out
+     - 1, 1
+     - fetch request handshake
+   * - ``core_fetch_req_i``
+     - in
+     - ``xlate_req_t``
+     - fetch request
+   * - ``core_fetch_resp_valid_o``
+     - out
+     - 1
+     - fetch response valid, no ready
+   * - ``core_fetch_resp_o``
+     - out
+     - ``xlate_resp_t``
+     - fetch response
+   * - ``core_load_*``, ``core_store_*``
+     - 
+     - 
+     - load and store ports, as the fetch port
+   * - ``core_retire_valid_i``
+     - in
+     - 3
+     - retire token valid, bit 0 fetch, 1 load, 2 store
+   * - ``core_retire_tag_i``
+     - in
+     - 3 x ``epoch_tag_t``
+     - epoch tag of the retired translation
+   * - ``core_fence_valid_i``, ``core_fence_ready_o``
+     - in, out
+     - 1, 1
+     - fence request handshake
+   * - ``core_fence_req_i``
+     - in
+     - ``fence_req_t``
+     - fence kind and operands
+   * - ``core_fence_done_o``
+     - out
+     - 1
+     - one-cycle pulse per fence, in request order
+   * - ``core_csr_valid_i``
+     - in
+     - 1
+     - context CSR write, no ready
+   * - ``core_csr_write_i``
+     - in
+     - ``csr_write_t``
+     - CSR select and 64-bit data
+   * - ``core_enclave_o``
+     - out
+     - 6
+     - current enclave ID
+   * - ``apb_*``
+     - 
+     - 
+     - APB4 completer, 12-bit address, 32-bit data
+   * - ``axi_*``
+     - 
+     - 
+     - AXI4 manager, 3-bit ID, 40-bit address, 64-bit data, 6-bit AxUSER
+   * - ``ring_i``, ``ring_o``
+     - in, out
+     - ``ring_msg_t``
+     - one ring message a cycle each way, no backpressure
+   * - ``ring_quiesce_i``
+     - in
+     - 1
+     - holds the ring output empty ahead of a reset
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt
+
+Translation ports
+-----------------
+
+Requests
+~~~~~~~~
+
+Each of the three ports takes one request a cycle when ``valid`` and
+``ready`` are both high. The request holds a core tag, the virtual address,
+the effective privilege (U or S), V, the access type and the HLVX flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - field
+     - width
+     - meaning
+   * - ``tag``
+     - 6
+     - returned unchanged with the response
+   * - ``vaddr``
+     - 64
+     - virtual address (guest virtual when V is set)
+   * - ``priv``
+     - 1
+     - 0 user, 1 supervisor
+   * - ``virt``
+     - 1
+     - V, the request is translated by both stages
+   * - ``access``
+     - 2
+     - 0 load, 1 store, 2 AMO, 3 execute
+   * - ``hlvx``
+     - 1
+     - HLVX, read permission is taken from execute permission
+
+The fetch port carries only execute requests, the load port loads (with
+``hlvx`` as the instruction sets it) and the store port stores and AMOs. An
+AMO needs write permission at both stages and in the ownership table, and
+faults as a store. Machine-mode accesses never reach the block.
+
+The request's translation context is taken from the context CSR copies in the
+cycle in which the request is accepted: the enclave ID, satp or vsatp (by V),
+hgatp when V is set, SUM, MXR and PBMTE. A CSR write in cycle c applies to
+requests accepted from c+1 on. A request waiting for a walk keeps its own
+context, so a later CSR write never changes its answer.
+
+Ready
+~~~~~
+
+A port is ready when all of these hold:
+
+* a miss slot is free (four for the fetch port, eight shared by load and
+  store),
+* the total of accesses outstanding is below 239, so that no outstanding
+  counter can pass 255,
+* the port will not answer a missed request in the next cycle.
+
+The last rule keeps a hit and a miss answer from meeting in one response
+cycle. The core must accept that ``ready`` drops for one cycle before each
+answer to a missed request.
+
+Responses
+~~~~~~~~~
+
+Responses have no ready, so the core accepts every response. A request
+accepted in cycle t that hits in its first-level TLB and passes its permission
+check is answered in cycle t+1. Any other request is answered later. Responses
+to missed requests come in any order relative to other responses of the same
+port, and requests waiting on one page are answered one a cycle in the order
+in which they arrived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - field
+     - width
+     - meaning
+   * - ``tag``
+     - 6
+     - the request's tag
+   * - ``fault``
+     - 1
+     - the request faults
+   * - ``paddr``
+     - 40
+     - physical address, valid without a fault
+   * - ``key``
+     - 6
+     - key index of the data page, from the ownership table
+   * - ``pbmt``
+     - 2
+     - page-based memory type (0 PMA, 1 NC, 2 IO)
+   * - ``epoch_tag``
+     - 14
+     - enclave (6 bits) and epoch (8 bits), see `Epochs and retire tokens`_
+   * - ``cause``
+     - 5
+     - exception code as mcause takes it, valid with a fault
+   * - ``tval``
+     - 64
+     - the request's virtual address, valid with a fault
+   * - ``gpa_valid``, ``gpa``
+     - 1, 50
+     - faulting guest physical address of a guest-page fault (htval holds
+       ``gpa >> 2``)
+   * - ``implicit``
+     - 1
+     - the guest-page fault arose on an implicit access, the G-stage
+       translation of a VS-stage page-table page
+
+The key index always comes from the data page's ownership entry, never from a
+PTE field. The physical address is the host physical page of the largest page
+that the block installed for the request, with the low bits from the virtual
+address.
+
+Faults
+~~~~~~
+
+Faults are precise and come on the response of the request that caused them.
+The cause depends on the access type of the request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 16 18
+
+   * - fault
+     - execute
+     - load
+     - store, AMO
+   * - access fault
+     - 1
+     - 5
+     - 7
+   * - page fault
+     - 12
+     - 13
+     - 15
+   * - guest-page fault
+     - 20
+     - 21
+     - 23
+
+Page faults are raised by the stage-1 walk and guest-page faults by the
+G-stage walk, each for these reasons: an invalid PTE, a reserved encoding (W
+without R, reserved bits 60:54 set, PBMT 3, PBMT nonzero while that stage's
+PBMTE is clear, the N bit on anything but a level-0 leaf with PPN[3:0] equal
+to 1000b), A, D or U set on a non-leaf PTE, a misaligned superpage, A clear, a
+permission failure, a non-canonical virtual address (Sv39, Sv48), and a guest
+physical address wider than the G-stage mode allows. A and D are never written
+by the block, so D clear on a store is a page fault of the stage that holds
+it. A G-stage leaf with U clear is a guest-page fault. A fault in the G-stage
+translation of a VS-stage page-table page is a guest-page fault of the
+original access type, with ``implicit`` set and the table page's guest
+physical address in ``gpa``.
+
+Access faults are raised for a PTE read answered with SLVERR or DECERR, a
+physical address wider than 40 bits, and an ownership denial, whether of a
+page-table page or of the data page. Page faults take priority over
+guest-page faults, and those over access faults on the data page.
+
+Permissions follow the privileged architecture: a user page needs U at
+stage 1 for a user request, and a supervisor request to a user page needs SUM
+and is never an execute. MXR in vsstatus makes executable pages readable at
+the VS stage and MXR in mstatus at both stages. HLVX takes read permission
+from execute permission at both stages. Every G-stage access is checked as a
+user access.
+
+Installed size
+~~~~~~~~~~~~~~
+
+The block installs the smallest of the stage-1 leaf size, the G-stage leaf
+size and the ownership granularity, as the fragment that holds the requested
+address. The ownership granularity is 2 MiB for a uniform region and 4 KiB
+for a region with a page table. With ownership checking disabled every size
+can be installed. A 2 MiB leaf over a region without uniform ownership is thus
+cached as 4 KiB fragments, each checked against its own page entry.
+
+Several cached entries can match one address after a partial fence, for
+example a 4 KiB entry and a newer 2 MiB entry over it. Every lookup then
+returns exactly one of them, chosen by a fixed priority, and never a mix of
+their fields. Either translation was valid since the last covering fence.
+
+Epochs and retire tokens
+------------------------
+
+Every response, a fault included, carries an epoch tag, and the core returns
+exactly one retire token for each response it received, a squashed access
+included, on the token channel of the port that answered it. The tag of a
+translation names the owner enclave of the data page and that enclave's epoch
+at this instance. The tag of a fault names the requesting enclave and its
+epoch. Epoch values are private to an instance and never compared across
+instances.
+
+The block counts, for every enclave, the accesses outstanding under its
+current epoch and under older epochs. A response increments the counter that
+its tag names, and a token decrements the current counter if its epoch is the
+current one, and the previous counter otherwise. A token that would take a
+counter below zero is dropped and sets the sticky error bit ERROR.UNDERFLOW.
+Tokens on all three channels can arrive in one cycle.
+
+A bump of enclave E increments E's epoch, adds E's current counter into its
+previous counter and clears the current one. In the same cycle it clears every
+TLB entry whose owner or requester is E at every level, flushes both walk
+caches and the ownership cache, and makes every walk, refill and ownership
+read in flight stale. A stale walk finishes its outstanding read, installs
+nothing and restarts, so a translation given out after the bump is always
+made from memory as it was after the bump. A bump that would wrap E's epoch
+from 255 to 0 waits until E's previous counter is zero.
+
+A translation is counted in the cycle in which its tag is formed, so a bump in
+that cycle moves it to the previous counter with the others. For a hit
+accepted in cycle t that is cycle t.
+
+Fences
+------
+
+The fence port takes one request a cycle. The block carries fences out in
+order, one at a time, and pulses ``core_fence_done_o`` once for each, in
+request order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - ``kind``
+     - effect
+   * - 0 ``SFENCE_VMA``, 3 ``SINVAL_VMA``
+     - with ``virt`` clear, the stage-1 translations of V=0. With ``virt``
+       set (sfence.vma in VS mode), the VS-stage translations of VMID
+       ``vmid``. ``addr_valid`` limits it to ``addr``, ``id_valid`` to the
+       non-global entries of ASID ``id``.
+   * - 1 ``HFENCE_VVMA``, 4 ``HINVAL_VVMA``
+     - the VS-stage translations of VMID ``vmid``, with the same address and
+       ASID operands
+   * - 2 ``HFENCE_GVMA``, 5 ``HINVAL_GVMA``
+     - every translation with V set, of VMID ``id`` when ``id_valid`` is set,
+       else of every VMID. The address operand (a guest physical address) is
+       ignored, and the whole VMID is cleared.
+   * - 6 ``W_INVAL`` (sfence.w.inval)
+     - nothing to invalidate, done in order
+   * - 7 ``INVAL_IR`` (sfence.inval.ir)
+     - done once every earlier invalidation is done
+
+An address fence clears every entry whose stage-1 leaf covers the address, so
+the 4 KiB fragments of a 2 MiB leaf all go with a fence of any address in the
+leaf. A fence is done only when no TLB level and no walk cache can return an
+entry that it covers, and when no walk or refill that began before it can
+still install one. The block may clear more than a fence asks for, never less.
+Bumps take priority over fence work but never reorder fences.
+
+Context CSRs
+------------
+
+The core writes its copies with ``core_csr_valid_i`` and ``csr_write_t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - select
+     - CSR
+     - fields taken
+   * - 0
+     - satp
+     - MODE (0 Bare, 8 Sv39, 9 Sv48), ASID, PPN
+   * - 1
+     - vsatp
+     - as satp
+   * - 2
+     - hgatp
+     - MODE (0 Bare, 8 Sv39x4, 9 Sv48x4), VMID, PPN
+   * - 3
+     - mstatus
+     - SUM (bit 18), MXR (bit 19)
+   * - 4
+     - vsstatus
+     - SUM (bit 18), MXR (bit 19)
+   * - 5
+     - menvcfg
+     - PBMTE (bit 62)
+   * - 6
+     - henvcfg
+     - PBMTE (bit 62)
+   * - 7
+     - enclave context
+     - enclave ID in bits 5:0, 0 for the host
+
+A satp, vsatp or hgatp write with another MODE is ignored whole.
+``core_enclave_o`` drives the enclave ID in force. Writing a CSR invalidates
+nothing, as in the privileged architecture, and software fences as usual.
+
+Monitor registers
+-----------------
+
+The APB4 completer has 32-bit registers at word offsets. ``pstrb`` and
+``pprot`` are ignored and every write writes the whole register. Every access
+completes in its access phase without wait states, except a write to
+EPOCH_BUMP, which holds ``apb_pready_o`` low until the bump is taken (at most
+until the enclave's previous counter is zero, when the bump wraps). An access
+to an unmapped offset, a write to a read-only register and a refused
+SHOOTDOWN answer PSLVERR and change nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 17 8 66
+
+   * - offset
+     - register
+     - access
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x50474F01
+   * - 0x004
+     - NODE
+     - RO
+     - [1:0] node ID, [11:8] instances on the ring
+   * - 0x010
+     - OWN_BASE_LO
+     - RW
+     - [31:3] ownership table base, PA[31:3]
+   * - 0x014
+     - OWN_BASE_HI
+     - RW
+     - [7:0] PA[39:32] of the base
+   * - 0x018
+     - OWN_LIMIT
+     - RW
+     - [18:0] number of 2 MiB regions that the table covers
+   * - 0x01C
+     - OWN_CTRL
+     - RW
+     - [0] ownership checking enabled
+   * - 0x020
+     - EPOCH_BUMP
+     - WO
+     - [5:0] enclave to bump at this instance
+   * - 0x024
+     - EPOCH_SELECT
+     - RW
+     - [5:0] enclave shown in EPOCH_VALUE
+   * - 0x028
+     - EPOCH_VALUE
+     - RO
+     - [7:0] epoch, [15:8] current counter, [23:16] previous counter
+   * - 0x030
+     - SHOOTDOWN
+     - WO
+     - [5:0] enclave, [8] scope all instances (1) or this one (0)
+   * - 0x034
+     - SD_STATUS
+     - RO
+     - [0] busy, [1] done, [2] timeout
+   * - 0x038
+     - SD_TIMEOUT
+     - RW
+     - shootdown timeout in cycles, 0 never, reset 0x00010000
+   * - 0x040
+     - LOG_BASE_LO
+     - RW
+     - [31:5] log ring base, PA[31:5]
+   * - 0x044
+     - LOG_BASE_HI
+     - RW
+     - [7:0] PA[39:32] of the log base
+   * - 0x048
+     - LOG_SIZE
+     - RW
+     - [15:0] records in the ring, 0 disables the log
+   * - 0x04C
+     - LOG_HEAD
+     - RO
+     - [15:0] index of the next record that the block writes
+   * - 0x050
+     - LOG_TAIL
+     - RW
+     - [15:0] index of the next record that software reads
+   * - 0x054
+     - LOG_OVERFLOW
+     - RO
+     - [15:0] records dropped because the ring was full
+   * - 0x060
+     - IRQ_STATUS
+     - RW1C
+     - [0] log not empty (follows head and tail), [1] log write error,
+       [2] counter underflow, [3] shootdown done, [4] shootdown timeout
+   * - 0x064
+     - IRQ_ENABLE
+     - RW
+     - enables of the IRQ_STATUS bits
+   * - 0x068
+     - ERROR
+     - RW1C
+     - [0] counter underflow, [1] log write error
+
+``irq_o`` is high while any enabled IRQ_STATUS bit is set. A write to
+OWN_BASE_LO, OWN_BASE_HI, OWN_LIMIT or OWN_CTRL flushes the ownership cache
+and makes every ownership read and check in flight stale.
+
+SHOOTDOWN starts a shootdown of the enclave. It is refused while a shootdown
+started at this instance is busy, and also until this instance's reset
+announcement has come back around the ring. SD_STATUS.busy is set from the
+accepted write until done or timeout. SD_STATUS.done reads 1 once this
+instance's own part and an acknowledgment from every other instance are in,
+and SD_STATUS.timeout reads 1 if SD_TIMEOUT cycles pass first. Both stay set
+until the next SHOOTDOWN is accepted.
+
+Ownership table
+---------------
+
+The table has two levels in memory. Region descriptors are 64-bit words at
+OWN_BASE + PA[39:21] x 8, one for each 2 MiB region below OWN_LIMIT. Pages of
+regions at or beyond the limit are free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - descriptor [1:0]
+     - kind
+     - content
+   * - 0
+     - invalid
+     - every page of the region is free
+   * - 1
+     - uniform
+     - bits [31:16] hold one page entry for all 512 pages
+   * - 2
+     - table
+     - bits [39:12] hold PA[39:12] of an array of 512 16-bit page entries;
+       the entry of page i is at array + 2i, four to a 64-bit word
+   * - 3
+     - reserved
+     - every page of the region is free
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - page entry bits
+     - field
+   * - 15
+     - owned (0: the page is free)
+   * - 14:9
+     - owner enclave, 0 the host
+   * - 8:7
+     - state: 0 private, 1 shared-read, 2 shared-write, 3 reserved
+   * - 6
+     - reserved, zero
+   * - 5:0
+     - key index
+
+Table reads use key index 0. A read answered with an error denies the page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - page state
+     - requester is the owner
+     - requester is another enclave or the host
+   * - free
+     - denied
+     - denied
+   * - private
+     - read, write, execute
+     - denied
+   * - shared-read
+     - read, write, execute
+     - read
+   * - shared-write
+     - read, write, execute
+     - read, write
+   * - reserved
+     - read, write, execute
+     - denied
+
+A stage-1 page-table page must be owned by the requesting enclave and a
+G-stage page-table page by the host, in any state but reserved. A table page
+is checked before it is read, and the PTE read carries the table page's key
+index. After reset checking is disabled, and every page then reads as
+private to the host with key 0, so only the host translates.
+
+Software changes an entry in memory, then issues SHOOTDOWN for the enclave.
+A change that takes rights away also bumps the previous owner, the host
+included.
+
+Violation log
+-------------
+
+Every ownership denial answered to the core writes a 32-byte record to the
+log ring in memory, at LOG_BASE + LOG_HEAD x 32, as one four-beat burst, and
+LOG_HEAD then advances modulo LOG_SIZE. When LOG_HEAD + 1 equals LOG_TAIL the
+ring is full, the record is dropped and LOG_OVERFLOW increments, stopping at
+0xFFFF. The ring therefore holds at most LOG_SIZE - 1 records. Records wait in
+a four-record queue, fetch before load before store when they arrive
+together, and a record that finds the queue full is dropped and counted too.
+The head advances when the write response returns. A write answered with an
+error sets ERROR.LOG_WRITE and the head still advances. With LOG_SIZE 0
+records are discarded and not counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - word
+     - content
+   * - 0
+     - [5:0] requester enclave, [13:8] owner enclave, [16] owned,
+       [18:17] state, [21:20] access type, [22] page-table page,
+       [23] G-stage table, [25:24] node ID, other bits zero
+   * - 1
+     - virtual address
+   * - 2
+     - guest physical address
+   * - 3
+     - physical address of the denied page
+
+Memory interface
+----------------
+
+Every read is a single 64-bit beat (ARLEN 0, ARSIZE 3, ARBURST INCR) with the
+key index on ARUSER. PTE and ownership-table reads share a pool of eight read
+IDs, so up to eight reads are outstanding, each ID carries one read at a time,
+and responses may return in any order across IDs. RREADY is high whenever the
+instance is out of reset, and every response is consumed exactly once. A read
+answered with SLVERR or DECERR is an access fault for a PTE and a denial for an
+ownership-table word.
+
+Log records are written as one four-beat INCR burst of 64-bit beats with all
+strobes set and AWUSER 0, with one burst outstanding. A write answered with an
+error sets the sticky error bit and the interrupt status. While the instance is
+in reset it drives no valid and no ready, and the interconnect drops its reads
+in flight.
+
+Shootdown ring
+--------------
+
+Each instance sends one ``ring_msg_t`` a cycle to its successor and receives
+one from its predecessor, with no backpressure. ``kind`` 0 is an empty slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - kind
+     - fields used
+   * - 1 command
+     - initiator, sequence number, enclave
+   * - 2 acknowledgment
+     - initiator, responder, sequence number
+   * - 3 announcement
+     - initiator (the announcing node)
+
+A node registers its ring input. In every cycle it either consumes the
+message (an acknowledgment addressed to it, or its own command or announcement
+coming home) or forwards it unchanged, and it inserts a message of its own
+only into an empty slot. Every node keeps one pending command per initiator,
+and a new command from that initiator replaces the old one. Nothing is dropped
+while every node is out of reset, because each node waits to send only its own
+command, its announcement and one acknowledgment per initiator.
+
+A SHOOTDOWN with scope all sends a command around the ring. At every node that
+it reaches, the initiator included, the command bumps the enclave, waits until
+that enclave's previous counter is zero and then sends an acknowledgment to
+the initiator. The initiator ignores an acknowledgment that does not carry its
+current sequence number. A SHOOTDOWN with scope local does the same at this
+instance alone. EPOCH_BUMP only bumps.
+
+A node leaving reset sends an announcement, and every node that sees it drops
+that initiator's pending command and acknowledgment. The node initiates
+nothing until one copy of its announcement has come back, and it sends the
+announcement again every 64 cycles until one does. This covers a node released
+from reset while its neighbours are still in reset, where the first copy is
+lost.
+
+``ring_quiesce_i`` must be asserted at least two cycles before the
+instance's reset is asserted and held until then. While it is high the node
+drives an empty ring output and inserts nothing, so an asynchronous reset
+cannot corrupt a message that a running neighbour is capturing.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - outcome
+   * - a load and a store to one page in one cycle
+     - both are looked up in that cycle, each against its own access type. If
+       both miss, the later slot waits on the earlier one and both are
+       answered from one walk.
+   * - a bump and a lookup in one cycle
+     - a hit answers with the epoch tag read in that cycle and is counted
+       under the previous epoch. An L2 answer or walk completion arriving in
+       that cycle is dropped and the request is looked up again.
+   * - a token and a bump in one cycle
+     - the token is applied after the bump's counter move, so a token of the
+       old epoch decrements the previous counter
+   * - a fence with misses and walks in flight
+     - the walks become stale, install nothing and restart, and their misses
+       are answered from the restarted walk. The fence is done once the
+       arrays are clear.
+   * - two shootdowns crossing on the ring
+     - both complete. Each bumps the enclave once at every node. Two bumps of
+       one enclave add their counters, so neither shootdown completes while
+       an access of either old epoch is outstanding.
+   * - a SHOOTDOWN written while one is busy
+     - refused with PSLVERR, the running one is unaffected
+   * - a context CSR write with misses queued
+     - the queued misses keep the context of their own requests
+   * - two walks for one page and context
+     - the second joins the first, and one walk answers both
+   * - an ownership-register write during a walk
+     - the walk's checks in flight become stale and are sent again
+
+Targets
+-------
+
+The specification's targets, each measured by ``make test`` as stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - target
+     - measurement
+   * - L1 hit
+     - a request accepted in cycle t answers in t+1, with a load and a store
+       accepted every cycle back to back
+   * - L2 hit
+     - an L1 miss in cycle t refills the L1 by the end of t+4 and is answered
+       by t+5, for 4 KiB, 64 KiB and superpage entries, also when the fetch,
+       load and store ports miss in the same cycle and while the miss queue is
+       full
+   * - walk throughput
+     - against a memory that answers each read 40 cycles after its address
+       handshake, independent L2 misses sustain at least one refill every 16
+       cycles in Sv39, Sv48, Sv39 over Sv39x4 and Sv48 over Sv48x4, with the
+       levels above the stage-1 leaf and the G-stage translation of each leaf
+       page hitting in the walk caches and the ownership words not cached
+   * - idle shootdown
+     - four instances, nothing outstanding: DONE within 48 cycles of the APB
+       write to SHOOTDOWN, an epoch wrap included
+   * - shootdown with traffic
+     - DONE within 8 cycles of the last retire token that it waited for
+   * - clock
+     - 80 MHz at the slow corner
