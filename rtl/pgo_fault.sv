@@ -163,7 +163,7 @@ module pgo_fault
   assign fault_axi_write_valid_o = write_valid_q;
   assign fault_axi_write_o       = write_q;
 
-  // Head, overflow count and the sticky write error
+  // Head, overflow count and the write error event
   logic [LOG_INDEX_W-1:0] overflow_q;
   logic [LOG_INDEX_W-1:0] overflow_sum;
   logic                   write_error_q;
@@ -185,9 +185,7 @@ module pgo_fault
       end else begin
         overflow_q <= overflow_sum;
       end
-      if (write_busy_q && axi_fault_write_done_i && axi_fault_write_error_i) begin
-        write_error_q <= 1'b1;
-      end
+      write_error_q <= write_busy_q && axi_fault_write_done_i && axi_fault_write_error_i;
     end
   end
 

@@ -10,6 +10,7 @@ module pgo_fault_checker
     input logic              axi_fault_write_ready_i,
     input log_write_t        fault_axi_write_o,
     input logic              axi_fault_write_done_i,
+    input logic              axi_fault_write_error_i,
     input logic        [2:0] queue_count_q,
     input logic              write_busy_q
 );
@@ -54,9 +55,9 @@ module pgo_fault_checker
       fault_regs_status_o.overflow
   ));
 
-  error_sticky :
+  error_follows_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fault_regs_status_o.write_error |=> fault_regs_status_o.write_error);
+    fault_regs_status_o.write_error |-> $past(axi_fault_write_done_i && axi_fault_write_error_i));
 
 endmodule
 
