@@ -508,7 +508,7 @@ package pgo_pkg;
   // Page number bits that a page of a given size ignores
   function automatic logic [VPN_W-1:0] size_mask(page_size_e size);
     logic [VPN_W-1:0] mask;
-    unique case (size)
+    case (size)
       SIZE_64K:  mask = VPN_W'(4'hf);
       SIZE_2M:   mask = VPN_W'(9'h1ff);
       SIZE_1G:   mask = VPN_W'(18'h3ffff);
@@ -580,7 +580,7 @@ package pgo_pkg;
   // Exception code of a fault kind for an access type
   function automatic logic [CAUSE_W-1:0] fault_cause(walk_status_e status, access_e access);
     logic [CAUSE_W-1:0] cause;
-    unique case (status)
+    case (status)
       WALK_PAGE_FAULT: begin
         cause = (access == ACCESS_EXEC) ? CAUSE_FETCH_PAGE :
                 (access == ACCESS_LOAD) ? CAUSE_LOAD_PAGE : CAUSE_STORE_PAGE;
@@ -600,11 +600,11 @@ package pgo_pkg;
   // Virtual address fits the request's translation mode; otherwise the walker raises the fault
   function automatic logic vaddr_in_range(logic [VA_W-1:0] vaddr, xlate_ctx_t ctx);
     logic in_range;
-    unique case (ctx.s1_mode)
+    case (ctx.s1_mode)
       S1_SV39: in_range = (vaddr[VA_W-1:38] == '0) || (vaddr[VA_W-1:38] == '1);
       S1_SV48: in_range = (vaddr[VA_W-1:47] == '0) || (vaddr[VA_W-1:47] == '1);
       default: begin
-        unique case (ctx.g_mode)
+        case (ctx.g_mode)
           G_SV39X4: in_range = (vaddr[VA_W-1:41] == '0);
           G_SV48X4: in_range = (vaddr[VA_W-1:50] == '0);
           default:  in_range = (vaddr[VA_W-1:PA_W] == '0);
@@ -632,7 +632,7 @@ package pgo_pkg;
     walk_status_e status;
 
     // Stage 1 with privilege, SUM and MXR
-    unique case (access)
+    case (access)
       ACCESS_EXEC: s1_ok = entry.s1_execute;
       ACCESS_LOAD: s1_ok = hlvx ? entry.s1_execute : (entry.s1_read || (ctx.mxr_s1 && entry.s1_execute));
       default:     s1_ok = entry.s1_write && entry.s1_dirty;
@@ -645,7 +645,7 @@ package pgo_pkg;
     s1_ok = s1_ok || entry.s1_bare;
 
     // G-stage, every access as user
-    unique case (access)
+    case (access)
       ACCESS_EXEC: g_ok = entry.g_execute;
       ACCESS_LOAD: g_ok = hlvx ? entry.g_execute : (entry.g_read || (ctx.mxr_g && entry.g_execute));
       default:     g_ok = entry.g_write && entry.g_dirty;
@@ -653,7 +653,7 @@ package pgo_pkg;
     g_ok = g_ok || entry.g_bare;
 
     // Ownership of the data page
-    unique case (access)
+    case (access)
       ACCESS_EXEC: own_ok = entry.rights.execute;
       ACCESS_LOAD: own_ok = entry.rights.read;
       default:     own_ok = entry.rights.write;
