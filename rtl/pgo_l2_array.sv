@@ -1,0 +1,204 @@
+// Set-associative array of 4 KiB and 64 KiB entries: 256 sets of four ways in one
+// dual-port RAM row, with valid bits, owner and requester enclaves, a 64 KiB marker
+// and the pseudo-LRU state in flops. Each port reads or writes one set a cycle; the
+// read entries come back in the next cycle with their flop fields attached, so a bump
+// or clear made in between is already seen in the valid bits.
+
+module pgo_l2_array
+  import pgo_pkg::*;
+  import pgo_l2_pkg::*;
+(
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    // RAM ports
+    input  logic       [   L2_PORTS-1:0]               port_enable_i,
+    input  logic       [   L2_PORTS-1:0]               port_write_i,
+    input  logic       [   L2_PORTS-1:0][L2_SET_W-1:0] port_set_i,
+    input  logic       [   L2_PORTS-1:0][L2_WAY_W-1:0] port_way_i,
+    input  tlb_entry_t [   L2_PORTS-1:0]               port_entry_i,
+    // Read results, one cycle after the read
+    output logic       [   L2_PORTS-1:0][L2_SET_W-1:0] port_set_o,
+    output logic       [   L2_PORTS-1:0][ L2_WAYS-1:0] port_valid_o,
+    output tlb_entry_t [   L2_PORTS-1:0][ L2_WAYS-1:0] port_entry_o,
+    // 64 KiB markers of the sets that the channels would probe
+    input  logic       [L2_CHANNELS-1:0][L2_SET_W-1:0] flag_set_i,
+    output logic       [L2_CHANNELS-1:0]               flag_o,
+    // Fill slot of one set
+    input  logic       [   L2_SET_W-1:0]               query_set_i,
+    output logic       [    L2_WAYS-1:0]               query_valid_o,
+    output logic       [   L2_WAY_W-1:0]               query_victim_o,
+    // Replacement updates
+    input  logic       [   L2_LANES-1:0]               touch_valid_i,
+    input  logic       [   L2_LANES-1:0][L2_SET_W-1:0] touch_set_i,
+    input  logic       [   L2_LANES-1:0][L2_WAY_W-1:0] touch_way_i,
+    // Clears
+    input  logic                                       bump_valid_i,
+    input  bump_t                                      bump_i,
+    input  logic                                       flush_i,
+    input  logic       [   L2_PORTS-1:0][ L2_WAYS-1:0] sweep_clear_i
+);
+
+  logic [ L2_SETS-1:0][ L2_WAYS-1:0]                valid_q;
+  logic [ L2_SETS-1:0][ L2_WAYS-1:0]                large_q;
+  logic [ L2_SETS-1:0][ L2_WAYS-1:0][ENCLAVE_W-1:0] enclave_q;
+  logic [ L2_SETS-1:0][ L2_WAYS-1:0][ENCLAVE_W-1:0] owner_q;
+  logic [ L2_SETS-1:0][         2:0]                plru_q;
+  logic [L2_PORTS-1:0][L2_SET_W-1:0]                read_set_q;
+
+  // RAM row
+  logic [L2_PORTS-1:0][L2_ROW_W-1:0]                row_wdata;
+  logic [L2_PORTS-1:0][L2_ROW_W-1:0]                row_wmask;
+  logic [L2_PORTS-1:0][L2_ROW_W-1:0]                row_rdata;
+
+  always_comb begin
+    for (int port = 0; port < L2_PORTS; port++) begin
+      row_wdata[port] = '0;
+      row_wmask[port] = '0;
+      for (int way = 0; way < L2_WAYS; way++) begin
+        row_wdata[port][way*L2_RECORD_W+:L2_RECORD_W] = pack_record(port_entry_i[port]);
+        if (port_way_i[port] == L2_WAY_W'(way)) begin
+          row_wmask[port][way*L2_RECORD_W+:L2_RECORD_W] = '1;
+        end
+      end
+    end
+  end
+
+  pgo_ram_2p #(
+      .WIDTH(L2_ROW_W),
+      .DEPTH(L2_SETS)
+  ) u_ram (
+      .clk_i     (clk_i),
+      .a_enable_i(port_enable_i[0]),
+      .a_write_i (port_write_i[0]),
+      .a_addr_i  (port_set_i[0]),
+      .a_wdata_i (row_wdata[0]),
+      .a_wmask_i (row_wmask[0]),
+      .a_rdata_o (row_rdata[0]),
+      .b_enable_i(port_enable_i[1]),
+      .b_write_i (port_write_i[1]),
+      .b_addr_i  (port_set_i[1]),
+      .b_wdata_i (row_wdata[1]),
+      .b_wmask_i (row_wmask[1]),
+      .b_rdata_o (row_rdata[1])
+  );
+
+  // Read results with flop fields of the set read in the previous cycle
+  always_comb begin
+    for (int port = 0; port < L2_PORTS; port++) begin
+      port_set_o[port]   = read_set_q[port];
+      port_valid_o[port] = valid_q[read_set_q[port]];
+      for (int way = 0; way < L2_WAYS; way++) begin
+        port_entry_o[port][way] = unpack_record(
+          row_rdata[port][way*L2_RECORD_W+:L2_RECORD_W],
+          enclave_q[read_set_q[port]][way],
+          owner_q[read_set_q[port]][way]
+        );
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_set_q <= '0;
+    end else begin
+      for (int port = 0; port < L2_PORTS; port++) begin
+        if (port_enable_i[port] && !port_write_i[port]) begin
+          read_set_q[port] <= port_set_i[port];
+        end
+      end
+    end
+  end
+
+  // 64 KiB markers
+  always_comb begin
+    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+      flag_o[channel] = |(valid_q[flag_set_i[channel]] & large_q[flag_set_i[channel]]);
+    end
+  end
+
+  // Fill slot
+  assign query_valid_o  = valid_q[query_set_i];
+  assign query_victim_o = plru_victim(plru_q[query_set_i]);
+
+  // Valid bits
+  logic [L2_SETS-1:0][L2_WAYS-1:0] valid_next;
+
+  always_comb begin
+    valid_next = valid_q;
+    for (int set = 0; set < L2_SETS; set++) begin
+      for (int way = 0; way < L2_WAYS; way++) begin
+        if (flush_i) begin
+          valid_next[set][way] = 1'b0;
+        end
+        if (bump_valid_i
+            && ((enclave_q[set][way] == bump_i.enclave) || (owner_q[set][way] == bump_i.enclave))) begin
+          valid_next[set][way] = 1'b0;
+        end
+      end
+    end
+    for (int port = 0; port < L2_PORTS; port++) begin
+      for (int way = 0; way < L2_WAYS; way++) begin
+        if (sweep_clear_i[port][way]) begin
+          valid_next[read_set_q[port]][way] = 1'b0;
+        end
+      end
+    end
+    // The caller never writes in a cycle with a bump or a flush
+    for (int port = 0; port < L2_PORTS; port++) begin
+      if (port_enable_i[port] && port_write_i[port]) begin
+        valid_next[port_set_i[port]][port_way_i[port]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= valid_next;
+    end
+  end
+
+  // Flop fields written with the entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      large_q   <= '0;
+      enclave_q <= '0;
+      owner_q   <= '0;
+    end else begin
+      for (int port = 0; port < L2_PORTS; port++) begin
+        if (port_enable_i[port] && port_write_i[port]) begin
+          large_q[port_set_i[port]][port_way_i[port]]   <= (port_entry_i[port].size == SIZE_64K);
+          enclave_q[port_set_i[port]][port_way_i[port]] <= port_entry_i[port].enclave;
+          owner_q[port_set_i[port]][port_way_i[port]]   <= port_entry_i[port].owner;
+        end
+      end
+    end
+  end
+
+  // Pseudo-LRU, hits in lane order then the written ways
+  logic [L2_SETS-1:0][2:0] plru_next;
+
+  always_comb begin
+    plru_next = plru_q;
+    for (int lane = 0; lane < L2_LANES; lane++) begin
+      if (touch_valid_i[lane]) begin
+        plru_next[touch_set_i[lane]] = plru_touch(plru_next[touch_set_i[lane]], touch_way_i[lane]);
+      end
+    end
+    for (int port = 0; port < L2_PORTS; port++) begin
+      if (port_enable_i[port] && port_write_i[port]) begin
+        plru_next[port_set_i[port]] = plru_touch(plru_next[port_set_i[port]], port_way_i[port]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plru_q <= '0;
+    end else begin
+      plru_q <= plru_next;
+    end
+  end
+
+endmodule

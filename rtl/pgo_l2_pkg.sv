@@ -1,0 +1,171 @@
+// Second-level TLB record layout and entry comparisons
+
+package pgo_l2_pkg;
+
+  import pgo_pkg::*;
+
+  localparam int unsigned L2_SET_W = $clog2(L2_SETS);
+  localparam int unsigned L2_WAY_W = $clog2(L2_WAYS);
+  localparam int unsigned L2_RECORD_W = 144;
+  localparam int unsigned L2_ROW_W = L2_WAYS * L2_RECORD_W;
+  localparam int unsigned L2_LANES = 2;
+  localparam int unsigned L2_PORTS = 2;
+  localparam int unsigned L2_CHANNELS = 3;
+  localparam int unsigned SUPER_INDEX_W = $clog2(L2_SUPER_ENTRIES);
+
+  // Miss queue entries
+  typedef enum logic [1:0] {
+    MQ_FREE = 2'd0,
+    MQ_WAIT = 2'd1,
+    MQ_WALK = 2'd2,
+    MQ_DONE = 2'd3
+  } mq_state_e;
+
+  typedef struct packed {
+    logic [VPN_W-1:0]      vpn;
+    xlate_ctx_t            ctx;
+    logic [ITLB_SLOTS-1:0] itlb_slots;
+    logic [DTLB_SLOTS-1:0] dtlb_slots;
+  } mq_entry_t;
+
+  // Entry fields kept in the SRAM; valid, owner and requester enclave stay in flops
+  typedef struct packed {
+    logic [VPN_W-1:0]  vpn;
+    page_size_e        size;
+    page_size_e        s1_size;
+    logic              virt;
+    logic              s1_bare;
+    logic              g_bare;
+    logic [ASID_W-1:0] asid;
+    logic              is_global;
+    logic [VMID_W-1:0] vmid;
+    logic [PPN_W-1:0]  ppn;
+    logic              s1_read;
+    logic              s1_write;
+    logic              s1_execute;
+    logic              s1_user;
+    logic              s1_dirty;
+    logic              g_read;
+    logic              g_write;
+    logic              g_execute;
+    logic              g_dirty;
+    pbmt_e             pbmt;
+    logic              owned;
+    own_state_e        own_state;
+    own_rights_t       rights;
+    logic [KEY_W-1:0]  key;
+  } l2_fields_t;
+
+  localparam int unsigned L2_FIELDS_W = $bits(l2_fields_t);
+  localparam int unsigned L2_PAD_W = L2_RECORD_W - L2_FIELDS_W;
+
+  typedef struct packed {
+    logic [L2_PAD_W-1:0] pad;
+    l2_fields_t          fields;
+  } l2_record_t;
+
+  // Enclave and owner are dropped here, and the padding and payload fields are
+  // ignored by the comparisons below; Verilator would flag those unused bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic l2_record_t pack_record(tlb_entry_t entry);
+    l2_record_t record;
+    record.pad               = '0;
+    record.fields.vpn        = entry.vpn;
+    record.fields.size       = entry.size;
+    record.fields.s1_size    = entry.s1_size;
+    record.fields.virt       = entry.virt;
+    record.fields.s1_bare    = entry.s1_bare;
+    record.fields.g_bare     = entry.g_bare;
+    record.fields.asid       = entry.asid;
+    record.fields.is_global  = entry.is_global;
+    record.fields.vmid       = entry.vmid;
+    record.fields.ppn        = entry.ppn;
+    record.fields.s1_read    = entry.s1_read;
+    record.fields.s1_write   = entry.s1_write;
+    record.fields.s1_execute = entry.s1_execute;
+    record.fields.s1_user    = entry.s1_user;
+    record.fields.s1_dirty   = entry.s1_dirty;
+    record.fields.g_read     = entry.g_read;
+    record.fields.g_write    = entry.g_write;
+    record.fields.g_execute  = entry.g_execute;
+    record.fields.g_dirty    = entry.g_dirty;
+    record.fields.pbmt       = entry.pbmt;
+    record.fields.owned      = entry.owned;
+    record.fields.own_state  = entry.own_state;
+    record.fields.rights     = entry.rights;
+    record.fields.key        = entry.key;
+    return record;
+  endfunction
+
+  function automatic tlb_entry_t unpack_record(l2_record_t record, logic [ENCLAVE_W-1:0] enclave,
+                                               logic [ENCLAVE_W-1:0] owner);
+    tlb_entry_t entry;
+    entry.vpn        = record.fields.vpn;
+    entry.size       = record.fields.size;
+    entry.s1_size    = record.fields.s1_size;
+    entry.enclave    = enclave;
+    entry.virt       = record.fields.virt;
+    entry.s1_bare    = record.fields.s1_bare;
+    entry.g_bare     = record.fields.g_bare;
+    entry.asid       = record.fields.asid;
+    entry.is_global  = record.fields.is_global;
+    entry.vmid       = record.fields.vmid;
+    entry.ppn        = record.fields.ppn;
+    entry.s1_read    = record.fields.s1_read;
+    entry.s1_write   = record.fields.s1_write;
+    entry.s1_execute = record.fields.s1_execute;
+    entry.s1_user    = record.fields.s1_user;
+    entry.s1_dirty   = record.fields.s1_dirty;
+    entry.g_read     = record.fields.g_read;
+    entry.g_write    = record.fields.g_write;
+    entry.g_execute  = record.fields.g_execute;
+    entry.g_dirty    = record.fields.g_dirty;
+    entry.pbmt       = record.fields.pbmt;
+    entry.owner      = owner;
+    entry.owned      = record.fields.owned;
+    entry.own_state  = record.fields.own_state;
+    entry.rights     = record.fields.rights;
+    entry.key        = record.fields.key;
+    return entry;
+  endfunction
+
+  // Two entries that cover one page for exactly the same context
+  function automatic logic same_page_context(tlb_entry_t a, tlb_entry_t b);
+    logic [VPN_W-1:0] mask;
+    mask = size_mask(a.size);
+    return (a.size == b.size)
+        && ((a.vpn & ~mask) == (b.vpn & ~mask))
+        && (a.enclave == b.enclave)
+        && (a.virt == b.virt)
+        && (a.s1_bare == b.s1_bare)
+        && (a.g_bare == b.g_bare)
+        && (a.is_global == b.is_global)
+        && (a.asid == b.asid)
+        && (a.vmid == b.vmid);
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Set of an entry in the SRAM array: VPN[7:0] for 4 KiB pages, VPN[11:4] for 64 KiB pages
+  function automatic logic [L2_SET_W-1:0] set_of(logic [L2_SET_W+3:0] vpn, page_size_e size);
+    return (size == SIZE_64K) ? vpn[4+:L2_SET_W] : vpn[0+:L2_SET_W];
+  endfunction
+
+  // Tree pseudo-LRU over four ways: bit 0 picks the half, bits 1 and 2 the way in each half
+  function automatic logic [2:0] plru_touch(logic [2:0] state, logic [L2_WAY_W-1:0] way);
+    logic [2:0] next;
+    next    = state;
+    next[0] = !way[1];
+    if (way[1]) begin
+      next[2] = !way[0];
+    end else begin
+      next[1] = !way[0];
+    end
+    return next;
+  endfunction
+
+  function automatic logic [L2_WAY_W-1:0] plru_victim(logic [2:0] state);
+    return state[0] ? {1'b1, state[2]} : {1'b0, state[1]};
+  endfunction
+
+endpackage
