@@ -1,0 +1,680 @@
+"""Second-level TLB testbench: the bench plays both L1s, the walkers, the epoch unit and the fence sequencer."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from l2_model import (CTX_FIELDS, INVAL_FIELDS, L2_HIT, L2_QUEUE_FULL, L2_QUEUED, LOOKUP_FIELDS,
+                      MISS_QUEUE_DEPTH, PTW_RESP_FIELDS, REQ_FIELDS, SIZE_1G, SIZE_2M, SIZE_4K,
+                      SIZE_64K, WALK_LEAF, WALK_REQ_FIELDS, WALK_RESP_FIELDS, MissQueueModel,
+                      PageTables, bump_match, entry_match, freeze, inval_match, pack, unpack, width)
+
+ITLB_SLOTS = 4
+DTLB_SLOTS = 8
+REQ_W = width(REQ_FIELDS)
+LOOKUP_W = width(LOOKUP_FIELDS)
+# L2 hit target: an L1 miss in cycle t is refilled by the end of t+4, and its L2
+# request is valid in t+1, so the answer comes at most 3 cycles after the request.
+HIT_LATENCY = 3
+
+
+def make_ctx(enclave, virt, asid, vmid=0, s1_mode=1, g_mode=0, priv=0):
+    return {"enclave": enclave, "virt": virt, "priv": priv, "s1_mode": s1_mode, "asid": asid,
+            "s1_root": 0x1000 + asid, "g_mode": g_mode if virt else 0,
+            "vmid": vmid if virt else 0, "g_root": 0x2000 + vmid if virt else 0, "sum": 0,
+            "mxr_s1": 0, "mxr_g": 0, "pbmte_s1": 0, "pbmte_g": 0}
+
+
+CONTEXTS = [
+    make_ctx(1, 0, 5),
+    make_ctx(2, 1, 7, vmid=3, g_mode=1),
+    make_ctx(1, 0, 9),
+    make_ctx(0, 0, 0, s1_mode=0),
+    make_ctx(3, 1, 7, vmid=4, g_mode=1),
+]
+
+
+def field_bits(handle, low, bits):
+    """An integer from bits [low +: bits] of a signal; X or Z there is an error."""
+    text = str(handle.value)
+    top = len(text) - low
+    part = text[top - bits:top]
+    if any(c not in "01" for c in part):
+        raise ValueError(f"{handle._name}[{low}+:{bits}] is not known: {part}")
+    return int(part, 2)
+
+
+class Slot:
+    def __init__(self, dtlb, index):
+        self.dtlb = dtlb
+        self.index = index
+        self.state = "idle"      # idle, send, sent, waiting, parked
+        self.vpn = 0
+        self.ctx = None
+        self.force = False
+        self.first_valid = None  # cycle in which the current request was first offered
+        self.accept_cycle = None
+        self.answers = []        # (cycle, kind, latency, entry or result)
+
+    @property
+    def key(self):
+        return (self.dtlb, self.index)
+
+
+class Harness:
+    def __init__(self, dut, seed, tables=None):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.tables = tables or PageTables(seed)
+        self.cycle = 0
+        self.itlb = [Slot(0, i) for i in range(ITLB_SLOTS)]
+        self.dtlb = [Slot(1, i) for i in range(DTLB_SLOTS)]
+        self.channel_slot = [None, None, None]
+        self.mq = MissQueueModel()
+        self.valid_entries = set()
+        self.walk_pending = []          # [due cycle, index, result]
+        self.walk_ready_share = 1.0
+        self.walk_delay = (4, 30)
+        self.walker_hold = False
+        self.forward_expect = None
+        self.prev_walk = None
+        self.bump_next = None
+        self.inval_pending = None
+        self.inval_taken_cycle = None
+        self.busy_cycles = 0
+        self.freed_pulses = 0
+        self.errors = []
+        self.counts = {"hit": 0, "queued": 0, "full": 0, "walks": 0, "merge": 0, "stale": 0,
+                       "bump": 0, "inval": 0, "completion": 0}
+        self.max_latency = 0
+
+    # Scenario interface
+    def slot(self, dtlb, index):
+        return (self.dtlb if dtlb else self.itlb)[index]
+
+    def request(self, dtlb, index, vpn, ctx, force=False):
+        slot = self.slot(dtlb, index)
+        assert slot.state == "idle", f"slot {slot.key} is busy"
+        slot.vpn, slot.ctx, slot.force = vpn, ctx, force
+        slot.state = "send"
+        slot.first_valid = None
+
+    def idle(self):
+        return all(s.state == "idle" for s in self.itlb + self.dtlb)
+
+    def fail(self, message):
+        self.errors.append(f"cycle {self.cycle}: {message}")
+        self.dut._log.error("cycle %d: %s", self.cycle, message)
+
+    async def reset(self):
+        cocotb.start_soon(Clock(self.dut.clk_i, 10, unit="ns").start())
+        dut = self.dut
+        dut.rst_ni.value = 0
+        dut.tlb_l2_req_valid_i.value = 0
+        dut.tlb_l2_req_i.value = 0
+        dut.ptw_l2_walk_ready_i.value = 0
+        dut.ptw_l2_walk_valid_i.value = 0
+        dut.ptw_l2_walk_resp_i.value = 0
+        dut.epoch_bump_valid_i.value = 0
+        dut.epoch_bump_i.value = 0
+        dut.sdn_inval_valid_i.value = 0
+        dut.sdn_inval_i.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+
+    async def run(self, cycles, until=None):
+        for _ in range(cycles):
+            await self.step()
+            if until is not None and until():
+                return True
+        return until is None
+
+    async def settle(self, limit=3000):
+        done = await self.run(limit, until=lambda: self.idle() and not self.walk_pending
+                              and self.inval_pending is None and self.mq.open_count() == 0)
+        if not done:
+            busy = [(s.key, s.state) for s in self.itlb + self.dtlb if s.state != "idle"]
+            walks = [(e["vpn"], e["state"], e["index"], sorted(e["slots"])) for e in self.mq.entries]
+            for name in ("tlb_l2_req_valid_i", "l2_tlb_req_ready_o", "wait_q", "fill_state_q", "fill_sram",
+                         "needs_ports", "flag", "pointer_q", "running_q"):
+                self.dut._log.info("%s = %s", name, getattr(self.dut, name).value)
+            raise AssertionError(f"traffic did not drain: slots {busy} walks {walks} "
+                                 f"pending {len(self.walk_pending)} errors {self.errors[:3]}")
+
+    # One clock cycle: drive at the falling edge, sample once settled
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        self.cycle += 1
+
+        # Channels: itlb slots on channel 0, dtlb slots on channels 1 and 2
+        for channel in range(3):
+            if self.channel_slot[channel] is None:
+                pool = self.itlb if channel == 0 else self.dtlb
+                for slot in pool:
+                    if slot.state == "send" and slot not in self.channel_slot:
+                        self.channel_slot[channel] = slot
+                        break
+        valid = 0
+        payload = 0
+        for channel, slot in enumerate(self.channel_slot):
+            if slot is not None:
+                valid |= 1 << channel
+                if slot.first_valid is None:
+                    slot.first_valid = self.cycle
+                word = pack(REQ_FIELDS, {"dtlb": slot.dtlb, "slot": slot.index, "vpn": slot.vpn,
+                                         "ctx": slot.ctx, "force_walk": int(slot.force)})
+                payload |= word << (channel * REQ_W)
+        dut.tlb_l2_req_valid_i.value = valid
+        dut.tlb_l2_req_i.value = payload
+
+        # Bump and invalidation
+        bump = self.bump_next
+        self.bump_next = None
+        dut.epoch_bump_valid_i.value = int(bump is not None)
+        dut.epoch_bump_i.value = bump or 0
+        dut.sdn_inval_valid_i.value = int(self.inval_pending is not None)
+        dut.sdn_inval_i.value = pack(INVAL_FIELDS, self.inval_pending) if self.inval_pending else 0
+
+        # Walker: ready, and one completion a cycle, never with a bump or an invalidation offered
+        walk_ready = int(self.rng.random() < self.walk_ready_share and not self.walker_hold)
+        dut.ptw_l2_walk_ready_i.value = walk_ready
+        completion = None
+        if bump is None and self.inval_pending is None and not self.walker_hold:
+            due = [item for item in self.walk_pending if item[0] <= self.cycle]
+            if due:
+                completion = due[0]
+                self.walk_pending.remove(completion)
+        dut.ptw_l2_walk_valid_i.value = int(completion is not None)
+        dut.ptw_l2_walk_resp_i.value = (pack(PTW_RESP_FIELDS, {"index": completion[1], "result": completion[2]})
+                                        if completion else 0)
+
+        await ReadOnly()
+        self.sample(valid, bump, completion, walk_ready)
+
+    def sample(self, valid, bump, completion, walk_ready):
+        dut = self.dut
+        ready = int(dut.l2_tlb_req_ready_o.value)
+        inval_ready = int(dut.l2_sdn_inval_ready_o.value)
+        busy = int(dut.l2_sdn_inval_busy_o.value)
+        inval_taken = self.inval_pending is not None and inval_ready
+        stale = bump is not None or inval_taken
+        if stale:
+            self.counts["stale"] += 1
+        if ready & ~valid:
+            self.fail(f"ready {ready:03b} without valid {valid:03b}")
+        if busy and inval_ready:
+            self.fail("invalidation ready while busy")
+        self.busy_cycles += busy
+
+        # Lookup answers (issued in the previous cycle)
+        lane_valid = int(dut.l2_tlb_lookup_valid_o.value)
+        for lane in range(2):
+            if lane_valid >> lane & 1:
+                resp = unpack(LOOKUP_FIELDS, field_bits(dut.l2_tlb_lookup_resp_o, lane * LOOKUP_W, LOOKUP_W))
+                self.check_answer(resp, stale)
+
+        # Walk completion forwarded from the previous cycle
+        walk_valid = int(dut.l2_tlb_walk_valid_o.value)
+        if self.forward_expect is not None:
+            entry, result = self.forward_expect
+            self.forward_expect = None
+            if not walk_valid:
+                self.fail("walk completion not forwarded in the next cycle")
+            else:
+                resp = unpack(WALK_RESP_FIELDS, int(dut.l2_tlb_walk_resp_o.value))
+                self.check_forward(resp, entry, result, stale)
+        elif walk_valid:
+            self.fail("walk completion forwarded without a walk result")
+
+        if int(dut.l2_tlb_queue_freed_o.value):
+            self.freed_pulses += 1
+            self.mq.done_count = max(0, self.mq.done_count - 1)
+            for slot in self.itlb + self.dtlb:
+                if slot.state == "parked":
+                    slot.state = "send"
+                    slot.first_valid = None
+
+        # Completion sent this cycle
+        if completion is not None:
+            _, index, result = completion
+            entry = next((e for e in self.mq.entries if e["index"] == index and e["state"] == "walk"), None)
+            if entry is None:
+                self.fail(f"completion for index {index} with no walk")
+            else:
+                entry["state"] = "done"
+                self.mq.done_count += 1
+                self.counts["completion"] += 1
+                if result["status"] == WALK_LEAF:
+                    self.valid_entries.add(freeze(result["entry"]))
+                self.forward_expect = (entry, result)
+
+        # Walk request handshake
+        walk_valid_req = int(dut.l2_ptw_walk_valid_o.value)
+        req = unpack(WALK_REQ_FIELDS, int(dut.l2_ptw_walk_req_o.value)) if walk_valid_req else None
+        if self.prev_walk is not None:
+            if req is None or freeze(req) != self.prev_walk:
+                self.fail("walk request changed or dropped before it was taken")
+        self.prev_walk = freeze(req) if (req is not None and not walk_ready) else None
+        if req is not None and walk_ready:
+            self.take_walk(req)
+
+        # Requests taken this cycle
+        for channel in range(3):
+            slot = self.channel_slot[channel]
+            if slot is not None and ready >> channel & 1:
+                slot.state = "sent"
+                slot.accept_cycle = self.cycle
+                self.channel_slot[channel] = None
+
+        # Clears take effect at the end of the cycle
+        if bump is not None:
+            self.counts["bump"] += 1
+            self.valid_entries = {e for e in self.valid_entries if not bump_match(dict(e), bump)}
+        if inval_taken:
+            self.counts["inval"] += 1
+            inval = self.inval_pending
+            self.valid_entries = {e for e in self.valid_entries if not inval_match(dict(e), inval)}
+            self.inval_pending = None
+            self.inval_taken_cycle = self.cycle
+
+    def check_answer(self, resp, stale):
+        slot = self.slot(resp["dtlb"], resp["slot"])
+        if slot.state != "sent":
+            self.fail(f"answer for slot {slot.key} in state {slot.state}")
+            return
+        if slot.accept_cycle != self.cycle - 1:
+            self.fail(f"slot {slot.key} answered {self.cycle - slot.accept_cycle} cycles after it was taken")
+        latency = self.cycle - slot.first_valid
+        if stale:
+            slot.state = "send"
+            slot.first_valid = None
+            return
+        status = resp["status"]
+        if status == L2_HIT:
+            entry = resp["entry"]
+            self.counts["hit"] += 1
+            self.max_latency = max(self.max_latency, latency)
+            if slot.force:
+                self.fail(f"force-walk request of slot {slot.key} hit")
+            if not entry_match(entry, slot.vpn, slot.ctx):
+                self.fail(f"slot {slot.key} hit an entry that does not match vpn {slot.vpn:#x}")
+            if freeze(entry) not in self.valid_entries:
+                self.fail(f"slot {slot.key} hit an entry that is not valid: {entry}")
+            slot.answers.append((self.cycle, "hit", latency, entry))
+            slot.state = "idle"
+        elif status == L2_QUEUED:
+            self.counts["queued"] += 1
+            entry = self.mq.find_open(slot.vpn, slot.ctx)
+            if entry is not None:
+                entry["slots"].add(slot.key)
+                self.counts["merge"] += 1
+            else:
+                if self.mq.open_count() >= MISS_QUEUE_DEPTH:
+                    self.fail(f"slot {slot.key} queued with {self.mq.open_count()} walks open")
+                self.mq.entries.append({"key": (slot.vpn, freeze(slot.ctx)), "vpn": slot.vpn,
+                                        "ctx": slot.ctx, "slots": {slot.key}, "index": None,
+                                        "state": "wait"})
+            slot.answers.append((self.cycle, "queued", latency, None))
+            slot.state = "waiting"
+        elif status == L2_QUEUE_FULL:
+            self.counts["full"] += 1
+            if self.mq.find_open(slot.vpn, slot.ctx) is not None:
+                self.fail(f"slot {slot.key} refused although a walk of its page is open")
+            elif self.mq.open_count() + self.mq.done_count < MISS_QUEUE_DEPTH:
+                self.fail(f"slot {slot.key} refused with {self.mq.open_count()} walks open")
+            slot.answers.append((self.cycle, "full", latency, None))
+            slot.state = "parked"
+        else:
+            self.fail(f"slot {slot.key} answered with status {status}")
+
+    def take_walk(self, req):
+        key = (req["vpn"], freeze(req["ctx"]))
+        entry = next((e for e in self.mq.entries if e["key"] == key and e["state"] == "wait"), None)
+        if entry is None:
+            self.fail(f"walk request for vpn {req['vpn']:#x} that no miss asked for")
+            return
+        if any(e["index"] == req["index"] and e["state"] in ("walk", "done") for e in self.mq.entries):
+            self.fail(f"walk request reuses index {req['index']} still in flight")
+        entry["state"] = "walk"
+        entry["index"] = req["index"]
+        self.counts["walks"] += 1
+        result = self.tables.walk(req["vpn"], req["ctx"])
+        due = self.cycle + self.rng.randint(*self.walk_delay)
+        self.walk_pending.append([due, req["index"], result])
+        self.walk_pending.sort(key=lambda item: item[0])
+
+    def check_forward(self, resp, entry, result, stale):
+        itlb = {(0, i) for i in range(ITLB_SLOTS) if resp["itlb_slots"] >> i & 1}
+        dtlb = {(1, i) for i in range(DTLB_SLOTS) if resp["dtlb_slots"] >> i & 1}
+        if itlb | dtlb != entry["slots"]:
+            self.fail(f"completion masks {sorted(itlb | dtlb)} expected {sorted(entry['slots'])}")
+        if freeze(resp["result"]) != freeze(result):
+            self.fail("completion result differs from the walker's")
+        self.mq.entries.remove(entry)
+        for key in entry["slots"]:
+            slot = self.slot(*key)
+            if slot.state != "waiting":
+                self.fail(f"completion for slot {key} in state {slot.state}")
+                continue
+            if stale:
+                slot.state = "send"
+                slot.first_valid = None
+            else:
+                slot.answers.append((self.cycle, "walk", None, result))
+                slot.state = "idle"
+
+    def summary(self):
+        self.dut._log.info("cycles %d counts %s max hit latency %d", self.cycle, self.counts,
+                           self.max_latency)
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+
+
+def vpn_in_set(rng, set_small, set_large=None):
+    """A page number whose 4 KiB probe reads set_small and, if given, whose 64 KiB probe reads set_large."""
+    high = rng.randrange(1 << 10) << 12
+    if set_large is None:
+        return high | (rng.randrange(16) << 8) | set_small
+    # vpn[7:0] = set_small and vpn[11:4] = set_large must agree on vpn[7:4]
+    assert (set_small >> 4) == (set_large & 0xF)
+    return high | (set_large << 4) | (set_small & 0xF)
+
+
+async def fill_pages(h, pages, dtlb=1):
+    """Miss on each (vpn, ctx) one at a time and wait for the walk, so the L2 holds the entries."""
+    for vpn, ctx in pages:
+        h.request(dtlb, 0, vpn, ctx)
+        await h.settle()
+    await h.run(20)
+
+
+# Tests
+@cocotb.test()
+async def hit_latency_three_channels(dut):
+    """4 KiB, 64 KiB and superpage hits within the target, all three channels in one cycle, both probes each."""
+    h = Harness(dut, 11)
+    await h.reset()
+    ctx = CONTEXTS[0]
+    rng = random.Random(3)
+    for kind in (SIZE_4K, SIZE_64K, SIZE_2M):
+        pages = []
+        targets = []
+        for channel in range(3):
+            set_small = 0x10 * (channel + 1) + (5 if kind == SIZE_4K else 6) + (0 if kind != SIZE_2M else 2)
+            set_large = (set_small >> 4) | (0x30 + 0x40 * channel)
+            vpn = vpn_in_set(rng, set_small, set_large)
+            # A 64 KiB entry in the 64 KiB probe set, so every lookup needs both ports
+            large_vpn = (rng.randrange(1 << 10) << 12) | (set_large << 4)
+            h.tables.force_size(ctx, large_vpn, SIZE_64K, SIZE_64K)
+            pages.append((large_vpn, ctx))
+            h.tables.force_size(ctx, vpn, kind, kind)
+            pages.append((vpn, ctx))
+            targets.append(vpn)
+        await fill_pages(h, pages)
+        start_hits = h.counts["hit"]
+        h.request(0, 1, targets[0], ctx)
+        h.request(1, 1, targets[1], ctx)
+        h.request(1, 2, targets[2], ctx)
+        await h.settle()
+        results = [h.slot(0, 1).answers[-1], h.slot(1, 1).answers[-1], h.slot(1, 2).answers[-1]]
+        for answer in results:
+            assert answer[1] == "hit", f"size {kind}: expected an L2 hit, got {answer[1]}"
+            assert answer[2] <= HIT_LATENCY, f"size {kind}: hit after {answer[2]} cycles"
+        assert h.counts["hit"] - start_hits == 3
+        dut._log.info("size %d hit latencies %s", kind, [a[2] for a in results])
+    h.summary()
+
+
+@cocotb.test()
+async def hit_latency_queue_full(dut):
+    """With eight walks held, a new miss is refused and parked, and hits still answer within the target."""
+    h = Harness(dut, 12)
+    await h.reset()
+    ctx = CONTEXTS[1]
+    rng = random.Random(5)
+    hits = []
+    for size in (SIZE_4K, SIZE_64K, SIZE_1G):
+        vpn = (rng.randrange(1 << 20) << 18) | rng.randrange(1 << 12)
+        h.tables.force_size(ctx, vpn, size, size)
+        hits.append(vpn)
+    await fill_pages(h, [(vpn, ctx) for vpn in hits])
+
+    # Eight distinct misses that the walker does not take yet
+    h.walker_hold = True
+    for index in range(8):
+        vpn = 0x4000000 + index * 0x1000 + 0x7
+        h.tables.force_size(ctx, vpn, SIZE_4K, SIZE_4K)
+        h.request(1, index, vpn, ctx)
+    await h.run(20)
+    assert h.mq.open_count() == 8, f"{h.mq.open_count()} walks open"
+    assert all(h.slot(1, i).state == "waiting" for i in range(8))
+
+    # A ninth miss is refused and parked
+    h.request(0, 0, 0x5000000, ctx)
+    await h.run(6)
+    assert h.slot(0, 0).answers[-1][1] == "full"
+    assert h.slot(0, 0).state == "parked"
+
+    # Hits still answer on time
+    for hit_index, vpn in enumerate(hits):
+        h.request(0, 1 + hit_index, vpn, ctx)
+    await h.run(12)
+    for hit_index in range(len(hits)):
+        answer = h.slot(0, 1 + hit_index).answers[-1]
+        assert answer[1] == "hit", f"expected a hit with the queue full, got {answer[1]}"
+        assert answer[2] <= HIT_LATENCY, f"hit after {answer[2]} cycles with the queue full"
+    assert h.slot(0, 0).state == "parked"
+
+    # Walks complete, entries free, and the parked slot resends after the freed pulse
+    h.walker_hold = False
+    h.walk_delay = (5, 20)
+    await h.settle()
+    assert h.freed_pulses > 0
+    assert h.slot(0, 0).answers[-1][1] == "walk"
+    h.summary()
+
+
+@cocotb.test()
+async def merge_onto_walk(dut):
+    """Misses on one page and context join one walk; a different context gets its own walk."""
+    h = Harness(dut, 13)
+    await h.reset()
+    h.walk_delay = (20, 20)
+    vpn = 0x123456
+    h.tables.force_size(CONTEXTS[0], vpn, SIZE_4K, SIZE_4K)
+    h.request(1, 0, vpn, CONTEXTS[0])
+    h.request(1, 1, vpn, CONTEXTS[0])
+    h.request(0, 0, vpn, CONTEXTS[0])
+    await h.run(8)
+    h.request(1, 2, vpn, CONTEXTS[0])
+    h.request(1, 3, vpn, CONTEXTS[2])
+    await h.settle()
+    assert h.counts["walks"] == 2, f"{h.counts['walks']} walks for two contexts"
+    assert h.counts["merge"] == 3, f"{h.counts['merge']} merges"
+    for key in ((1, 0), (1, 1), (0, 0), (1, 2), (1, 3)):
+        assert h.slot(*key).answers[-1][1] == "walk"
+    h.summary()
+
+
+def random_inval(rng, ctx, vpn):
+    kind = rng.randrange(6)
+    inval = {"virt": ctx["virt"], "g_stage": 0, "addr_valid": 0, "vpn": 0, "asid_valid": 0, "asid": 0,
+             "vmid_valid": 0, "vmid": 0}
+    if kind == 0:
+        pass
+    elif kind == 1:
+        inval.update(asid_valid=1, asid=ctx["asid"], vmid_valid=ctx["virt"], vmid=ctx["vmid"])
+    elif kind == 2:
+        inval.update(addr_valid=1, vpn=vpn, vmid_valid=ctx["virt"], vmid=ctx["vmid"])
+    elif kind == 3:
+        inval.update(addr_valid=1, vpn=vpn, asid_valid=1, asid=ctx["asid"])
+    elif kind == 4:
+        inval.update(g_stage=1, virt=0, vmid_valid=1, vmid=ctx["vmid"])
+    else:
+        inval.update(virt=1, vmid_valid=1, vmid=ctx["vmid"])
+    return inval
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random lookups on a small page pool with walker delays, bumps and invalidations, checked against the model."""
+    h = Harness(dut, 21)
+    await h.reset()
+    rng = random.Random(21)
+    pool = []
+    for _ in range(48):
+        ctx = rng.choice(CONTEXTS)
+        vpn = rng.randrange(1 << 16) | (rng.randrange(4) << 30)
+        pool.append((vpn, ctx))
+    h.walk_ready_share = 0.7
+    h.walk_delay = (3, 40)
+    for _ in range(10000):
+        for slot in h.itlb + h.dtlb:
+            if slot.state == "idle" and rng.random() < 0.3:
+                vpn, ctx = rng.choice(pool)
+                if rng.random() < 0.2:
+                    vpn = vpn ^ rng.randrange(16)
+                h.request(slot.dtlb, slot.index, vpn, ctx, force=rng.random() < 0.05)
+        if rng.random() < 0.004:
+            h.bump_next = rng.choice([1, 2, 3])
+        if h.inval_pending is None and rng.random() < 0.004:
+            vpn, ctx = rng.choice(pool)
+            h.inval_pending = random_inval(rng, ctx, vpn)
+        await h.step()
+    await h.settle()
+    h.dut._log.info("random traffic counts %s", h.counts)
+    assert h.counts["hit"] > 500, f"only {h.counts['hit']} hits"
+    assert h.counts["merge"] > 0 and h.counts["bump"] > 0 and h.counts["inval"] > 0
+    h.summary()
+
+
+@cocotb.test()
+async def sweep_blocks_covered_hits(dut):
+    """An ASID fence sweeps every set with busy high, covered entries never hit meanwhile, others still do."""
+    h = Harness(dut, 31)
+    await h.reset()
+    rng = random.Random(31)
+    covered_ctx, other_ctx = CONTEXTS[0], CONTEXTS[2]
+    pages = []
+    for index in range(12):
+        ctx = covered_ctx if index % 2 == 0 else other_ctx
+        vpn = (index << 12) | rng.randrange(256)
+        h.tables.force_size(ctx, vpn, SIZE_4K, SIZE_4K)
+        pages.append((vpn, ctx))
+    h.tables.fault_share = 0.0
+    await fill_pages(h, pages)
+    covered = [p for p in pages if p[1] is covered_ctx]
+    others = [p for p in pages if p[1] is other_ctx]
+    h.inval_pending = {"virt": 0, "g_stage": 0, "addr_valid": 0, "vpn": 0, "asid_valid": 1,
+                       "asid": covered_ctx["asid"], "vmid_valid": 0, "vmid": 0}
+    await h.run(2)
+    assert h.inval_pending is None
+    start = h.busy_cycles
+    # Keep looking up while the sweep runs
+    for round_index in range(10):
+        vpn, ctx = covered[round_index % len(covered)]
+        h.request(1, 0, vpn, ctx)
+        vpn, ctx = others[round_index % len(others)]
+        h.request(0, 0, vpn, ctx)
+        await h.settle()
+    await h.run(200, until=lambda: not int(dut.l2_sdn_inval_busy_o.value))
+    busy = h.busy_cycles - start
+    assert busy >= 128, f"sweep busy for only {busy} cycles"
+    for vpn, ctx in others:
+        h.request(0, 1, vpn, ctx)
+        await h.settle()
+        assert h.slot(0, 1).answers[-1][1] == "hit", "an entry the fence does not cover was lost"
+    h.summary()
+
+
+@cocotb.test()
+async def address_fence_fragments(dut):
+    """A 2 MiB stage-1 leaf cached as 4 KiB fragments: an address fence clears every fragment."""
+    h = Harness(dut, 41)
+    await h.reset()
+    ctx = CONTEXTS[0]
+    base = 0x40000
+    h.tables.force_size(ctx, base, SIZE_4K, SIZE_2M)
+    h.tables.fault_share = 0.0
+    fragments = [base + 0x3, base + 0x85, base + 0x1F0]
+    await fill_pages(h, [(vpn, ctx) for vpn in fragments])
+    for vpn in fragments:
+        h.request(1, 3, vpn, ctx)
+        await h.settle()
+        assert h.slot(1, 3).answers[-1][1] == "hit"
+    h.inval_pending = {"virt": 0, "g_stage": 0, "addr_valid": 1, "vpn": base + 0x3, "asid_valid": 0,
+                       "asid": 0, "vmid_valid": 0, "vmid": 0}
+    await h.run(2)
+    await h.run(400, until=lambda: not int(dut.l2_sdn_inval_busy_o.value))
+    assert h.busy_cycles >= 128, "address fence with fragments cached did not sweep"
+    h.walk_delay = (200, 200)
+    for vpn in fragments:
+        h.request(1, 3, vpn, ctx)
+        await h.run(4)
+        assert h.slot(1, 3).answers[-1][1] == "queued", f"fragment {vpn:#x} still hit after the fence"
+        await h.settle()
+    h.summary()
+
+
+@cocotb.test()
+async def address_fence_probe(dut):
+    """With no fragments cached, an address fence probes two sets in a few cycles and clears only its page."""
+    h = Harness(dut, 51)
+    await h.reset()
+    ctx = CONTEXTS[0]
+    h.tables.fault_share = 0.0
+    small = 0x12345
+    large = 0x2A3B7
+    other = 0x12346
+    h.tables.force_size(ctx, small, SIZE_4K, SIZE_4K)
+    h.tables.force_size(ctx, large, SIZE_64K, SIZE_64K)
+    h.tables.force_size(ctx, other, SIZE_4K, SIZE_4K)
+    await fill_pages(h, [(small, ctx), (large, ctx), (other, ctx)])
+    for vpn in (small, large):
+        h.inval_pending = {"virt": 0, "g_stage": 0, "addr_valid": 1, "vpn": vpn, "asid_valid": 0,
+                           "asid": 0, "vmid_valid": 0, "vmid": 0}
+        start = h.busy_cycles
+        await h.run(12)
+        assert h.inval_pending is None
+        assert 0 < h.busy_cycles - start <= 4, f"probe busy for {h.busy_cycles - start} cycles"
+    h.walk_delay = (100, 100)
+    for vpn, expected in ((small, "queued"), (large ^ 0x5, "queued"), (other, "hit")):
+        h.request(1, 4, vpn, ctx)
+        await h.run(4)
+        assert h.slot(1, 4).answers[-1][1] == expected, f"vpn {vpn:#x}: {h.slot(1, 4).answers[-1][1]}"
+        await h.settle()
+    h.summary()
+
+
+@cocotb.test()
+async def bump_clears_owner_and_requester(dut):
+    """A bump clears every entry owned or requested by the enclave in the same cycle, others keep hitting."""
+    h = Harness(dut, 61)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    pages = []
+    for index, ctx in enumerate((CONTEXTS[0], CONTEXTS[1], CONTEXTS[4], CONTEXTS[3])):
+        for size in (SIZE_4K, SIZE_2M):
+            vpn = (index << 20) | (size << 14) | 0x21
+            h.tables.force_size(ctx, vpn, size, size)
+            pages.append((vpn, ctx))
+    await fill_pages(h, pages)
+    enclave = 3
+    entries = [h.tables.walk(vpn, ctx)["entry"] for vpn, ctx in pages]
+    assert any(e["owner"] == enclave and e["enclave"] != enclave for e in entries), "no foreign page owned"
+    assert any(e["enclave"] == enclave for e in entries)
+    h.bump_next = enclave
+    await h.run(1)
+    h.walk_delay = (100, 100)
+    for vpn, ctx in pages:
+        entry = h.tables.walk(vpn, ctx)["entry"]
+        expected = "queued" if bump_match(entry, enclave) else "hit"
+        h.request(0, 2, vpn, ctx)
+        await h.run(4)
+        assert h.slot(0, 2).answers[-1][1] == expected, f"vpn {vpn:#x} enclave {ctx['enclave']} owner {entry['owner']}"
+        await h.settle()
+    h.summary()
