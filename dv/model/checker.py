@@ -1,0 +1,461 @@
+"""Acceptance of translation responses against the history of tables, fences and bumps."""
+
+from collections import Counter
+from dataclasses import dataclass, field
+
+from .constants import (EPOCH_MODULUS, GPA_MASK, PAGE_BYTES, Access, FaultKind,
+                        FenceKind, PageSize)
+from .epoch import EpochCounters
+from .memory import Memory
+from .ownership import OwnConfig, own_lookup
+from .walk import Context, Csrs, translations
+
+INFINITY = float("inf")
+VMA_KINDS = (FenceKind.SFENCE_VMA, FenceKind.SINVAL_VMA)
+VVMA_KINDS = (FenceKind.HFENCE_VVMA, FenceKind.HINVAL_VVMA)
+GVMA_KINDS = (FenceKind.HFENCE_GVMA, FenceKind.HINVAL_GVMA)
+SINVAL_KINDS = (FenceKind.SINVAL_VMA, FenceKind.HINVAL_VVMA, FenceKind.HINVAL_GVMA)
+
+
+@dataclass(frozen=True)
+class Fence:
+    """One fence as the core issues it.
+
+    addr and asid_or_vmid are the rs1 and rs2 operands, None for x0. For the
+    G-stage kinds rs1 holds the guest physical address shifted right by two
+    and rs2 the VMID. virt is V when the fence was executed and vmid is the
+    hgatp.VMID in force.
+    """
+    kind: FenceKind
+    virt: bool = False
+    addr: int | None = None
+    asid_or_vmid: int | None = None
+    vmid: int = 0
+
+
+@dataclass(frozen=True)
+class PortContext:
+    """Where and when a request was accepted, with the context it captured."""
+    instance: int
+    ctx: Context
+    accepted: float
+
+
+@dataclass(frozen=True)
+class Response:
+    fault: bool = False
+    paddr: int = 0
+    key: int = 0
+    pbmt: int = 0
+    tag_enclave: int = 0
+    tag_epoch: int = 0
+    cause: int = 0
+    tval: int = 0
+    gpa_valid: bool = False
+    gpa: int = 0
+    implicit: bool = False
+    tag: int = 0
+
+    def describe(self):
+        head = f"epoch tag ({self.tag_enclave}, {self.tag_epoch})"
+        if not self.fault:
+            return f"pa {self.paddr:#x} key {self.key} pbmt {self.pbmt} {head}"
+        text = f"cause {self.cause} tval {self.tval:#x}"
+        if self.gpa_valid:
+            text += f" gpa {self.gpa:#x}{' implicit' if self.implicit else ''}"
+        return f"{text} {head}"
+
+
+@dataclass
+class _FenceRecord:
+    fence: Fence
+    version: int
+    issued: float
+    done: float | None = None
+
+
+@dataclass
+class _BumpRecord:
+    enclave: int
+    version: int
+    begin: float
+    end: float | None = None
+
+
+@dataclass
+class _Instance:
+    csrs: Csrs = field(default_factory=Csrs)
+    own_configs: list = field(default_factory=lambda: [(0, OwnConfig())])
+    fences: list = field(default_factory=list)
+    bumps: list = field(default_factory=list)
+    outstanding: Counter = field(default_factory=Counter)
+    counters: EpochCounters = field(default_factory=EpochCounters)
+    underflows: int = 0
+    floor: int = 0
+    errors: list = field(default_factory=list)
+
+
+def _span(size):
+    return PAGE_BYTES[PageSize(size)]
+
+
+def fence_covers(fence, ctx, request, result):
+    """True when the fence invalidates a translation of the request that gave result."""
+    kind = FenceKind(fence.kind)
+    if kind in (FenceKind.W_INVAL, FenceKind.INVAL_IR):
+        return False
+    if kind in GVMA_KINDS:
+        if not ctx.virt:
+            return False
+        if fence.asid_or_vmid is not None and ctx.vmid != fence.asid_or_vmid:
+            return False
+        if fence.addr is None:
+            return True
+        gpa = (fence.addr << 2) & GPA_MASK
+        if result.ok:
+            span = _span(result.g_size if result.g_size is not None else PageSize.SIZE_4K)
+            return (result.guest_page << 12) // span == gpa // span
+        return result.gpa is not None and result.gpa >> 12 == gpa >> 12
+    if kind in VVMA_KINDS:
+        if not ctx.virt or ctx.vmid != fence.vmid:
+            return False
+    else:
+        if bool(fence.virt) != ctx.virt or (ctx.virt and ctx.vmid != fence.vmid):
+            return False
+    if fence.addr is not None:
+        span = _span(result.s1_size if result.ok else PageSize.SIZE_4K)
+        if request.vaddr // span != fence.addr // span:
+            return False
+    if fence.asid_or_vmid is not None:
+        if result.is_global or ctx.asid != fence.asid_or_vmid:
+            return False
+    return True
+
+
+class Model:
+    """Reference model of every instance on one shared memory.
+
+    The testbench keeps model.now at the current time (any monotonic unit,
+    cycles for instance) or passes time= to each call. Page-table and
+    ownership updates are made through model.memory, which versions every
+    write, and reach the bus memory through a listener.
+    """
+
+    def __init__(self, instances=4, memory=None, range_limit=256):
+        self.now = 0
+        self.memory = memory or Memory()
+        self.memory.clock = lambda: self.now
+        self.instances = [_Instance() for _ in range(instances)]
+        self.range_limit = range_limit
+        self.shootdowns = {}
+
+    # Time
+    def _time(self, time):
+        if time is not None:
+            self.now = max(self.now, time)
+            return time
+        return self.now
+
+    # Context CSRs
+    def csr_write(self, instance, select, data, time=None):
+        self._time(time)
+        return self.instances[instance].csrs.write(select, data)
+
+    def context(self, instance, virt=False, priv=1):
+        return self.instances[instance].csrs.context(virt, priv)
+
+    # Ownership configuration
+    def set_own_config(self, instance, config, time=None):
+        self._time(time)
+        version = self.memory.touch()
+        self.instances[instance].own_configs.append((version, config))
+
+    def own_config(self, instance, version=None):
+        version = self.memory.version if version is None else version
+        chosen = OwnConfig()
+        for start, config in self.instances[instance].own_configs:
+            if start <= version:
+                chosen = config
+        return chosen
+
+    def own_config_change(self, instance, version):
+        """Version at which the ownership configuration in force at a version was set."""
+        last = 0
+        for start, _ in self.instances[instance].own_configs:
+            if start <= version:
+                last = start
+        return last
+
+    _own_config_change = own_config_change
+
+    def own_entries(self, instance, pa, floor=0, time=None):
+        """Ownership answers for pa at one instance, newest first, down to version floor.
+
+        Yields (oldest version, newest version, OwnAnswer) for each stretch of
+        versions over which the answer did not change.
+        """
+        version = self.memory.version_at(self.now if time is None else time)
+        while version >= floor:
+            answer = own_lookup(self.memory, self.own_config(instance, version), pa, version)
+            oldest = self.own_config_change(instance, version)
+            for address in answer.reads:
+                oldest = max(oldest, self.memory.last_change(address, version),
+                             self.memory.last_error_change(address, version))
+            yield max(oldest, floor), version, answer
+            version = oldest - 1
+
+    def reset_instance(self, instance, time=None):
+        """The instance and its core leave reset: nothing translated before can come back."""
+        self._time(time)
+        fresh = _Instance()
+        fresh.floor = self.memory.touch()
+        fresh.own_configs = [(0, OwnConfig())]
+        self.instances[instance] = fresh
+        return fresh
+
+    # Fences
+    def fence_issue(self, instance, fence, time=None):
+        """Record a fence when the port takes it; returns a handle for fence_done."""
+        now = self._time(time)
+        record = _FenceRecord(fence, self.memory.version, now)
+        self.instances[instance].fences.append(record)
+        return record
+
+    def fence_done(self, instance, handle=None, time=None):
+        """Record a done pulse; without a handle it completes the oldest open fence."""
+        now = self._time(time)
+        if handle is None:
+            handle = next(record for record in self.instances[instance].fences
+                          if record.done is None)
+        handle.done = now
+        return handle
+
+    def fence(self, instance, fence, time=None):
+        """Fence issued and done at once."""
+        return self.fence_done(instance, self.fence_issue(instance, fence, time), time)
+
+    def _effective_fences(self, instance, accepted):
+        """(fence, cut version) of every fence in force for a request accepted at that time."""
+        records = self.instances[instance].fences
+        effective = []
+        for position, record in enumerate(records):
+            kind = FenceKind(record.fence.kind)
+            if kind in (FenceKind.W_INVAL, FenceKind.INVAL_IR):
+                continue
+            if kind not in SINVAL_KINDS:
+                if record.done is not None and record.done < accepted:
+                    effective.append((record.fence, record.version))
+                continue
+            # Svinval: stores are ordered by an earlier SFENCE.W.INVAL and the
+            # invalidation reaches later walks only after a later SFENCE.INVAL.IR.
+            cut = 0
+            for earlier in records[:position]:
+                if earlier.fence.kind == FenceKind.W_INVAL:
+                    cut = earlier.version
+            ordered = any(later.fence.kind == FenceKind.INVAL_IR and later.done is not None
+                          and later.done < accepted for later in records[position + 1:])
+            if ordered and cut:
+                effective.append((record.fence, cut))
+        return effective
+
+    # Bumps and shootdowns
+    def bump_begin(self, instance, enclave, time=None):
+        now = self._time(time)
+        record = _BumpRecord(enclave, self.memory.version, now)
+        self.instances[instance].bumps.append(record)
+        return record
+
+    def bump_end(self, instance, handle, time=None):
+        handle.end = self._time(time)
+        state = self.instances[instance]
+        if not state.counters.bump(handle.enclave):
+            state.errors.append(f"time {handle.end}: bump of enclave {handle.enclave} wrapped the"
+                                f" epoch with {state.counters.previous[handle.enclave]} accesses"
+                                " of older epochs outstanding")
+            state.counters.epoch[handle.enclave] = 0
+            state.counters.previous[handle.enclave] += state.counters.current[handle.enclave]
+            state.counters.current[handle.enclave] = 0
+        return handle
+
+    def epoch_bump(self, instance, enclave, time=None):
+        """EPOCH_BUMP taken at once."""
+        return self.bump_end(instance, self.bump_begin(instance, enclave, time), time)
+
+    def shootdown_begin(self, enclave, instances=None, time=None):
+        """SHOOTDOWN written: every instance in the scope will bump the enclave."""
+        instances = range(len(self.instances)) if instances is None else instances
+        handles = [(index, self.bump_begin(index, enclave, time)) for index in instances]
+        self.shootdowns[enclave] = handles
+        return handles
+
+    def shootdown_done(self, enclave, time=None):
+        """SD_STATUS read DONE: every bump of the shootdown has happened."""
+        for index, handle in self.shootdowns.pop(enclave, []):
+            if handle.end is None:
+                self.bump_end(index, handle, time)
+
+    def _effective_bumps(self, instance, accepted):
+        return [(record.enclave, record.version) for record in self.instances[instance].bumps
+                if record.end is not None and record.end < accepted]
+
+    def epochs_between(self, instance, enclave, start, end):
+        """Epoch values the enclave may have had at the instance during [start, end]."""
+        bumps = [record for record in self.instances[instance].bumps if record.enclave == enclave]
+        values = set()
+        for position in range(len(bumps) + 1):
+            begin = bumps[position - 1].begin if position else -INFINITY
+            finish = INFINITY
+            if position < len(bumps):
+                finish = bumps[position].end if bumps[position].end is not None else INFINITY
+            if begin <= end and finish >= start:
+                values.add(position % EPOCH_MODULUS)
+        return values
+
+    def epoch(self, instance, enclave):
+        """Epoch after every recorded bump, begun or done."""
+        return sum(1 for record in self.instances[instance].bumps
+                   if record.enclave == enclave) % EPOCH_MODULUS
+
+    # Acceptable outcomes
+    def candidates(self, port, request, time=None):
+        """Outcomes the model accepts: list of (result, oldest version, newest version)."""
+        now = self._time(time)
+        ctx = port.ctx
+        fences = self._effective_fences(port.instance, port.accepted)
+        bumps = self._effective_bumps(port.instance, port.accepted)
+        floor = self.instances[port.instance].floor
+        for fence, cut in fences:
+            if fence.addr is None and fence.asid_or_vmid is None and _whole_context(fence, ctx):
+                floor = max(floor, cut)
+        for enclave, cut in bumps:
+            if enclave == ctx.enclave:
+                floor = max(floor, cut)
+
+        accepted = []
+        version = self.memory.version_at(now)
+        ranges = 0
+        while version >= floor and ranges < self.range_limit:
+            ranges += 1
+            config = self.own_config(port.instance, version)
+            results, reads = translations(self.memory, ctx, request, config, version)
+            oldest = self.own_config_change(port.instance, version)
+            for item in reads:
+                if isinstance(item, tuple):
+                    oldest = max(oldest, self.memory.last_error_change(item[1], version))
+                else:
+                    oldest = max(oldest, self.memory.last_change(item, version))
+            for result in results:
+                killed = any(cut > version and fence_covers(fence, ctx, request, result)
+                             for fence, cut in fences)
+                killed = killed or any(cut > version and enclave in (ctx.enclave, result.owner)
+                                       for enclave, cut in bumps)
+                if not killed:
+                    accepted.append((result, max(oldest, floor), version))
+            version = oldest - 1
+        return _merge(accepted)
+
+    def check_response(self, port, request, response, time=None):
+        """(ok, explanation) for one response; the response is then counted as outstanding."""
+        now = self._time(time)
+        ctx = port.ctx
+        candidates = self.candidates(port, request, now)
+        self.instances[port.instance].outstanding[(response.tag_enclave, response.tag_epoch)] += 1
+        self.instances[port.instance].counters.capture(response.tag_enclave, response.tag_epoch)
+        reasons = []
+        for result, oldest, newest in candidates:
+            problem = self._mismatch(port, request, response, result, now)
+            if problem is None:
+                return True, f"matches {result.describe()} of versions {oldest}..{newest}"
+            reasons.append(f"versions {oldest}..{newest}: expected {result.describe()}, {problem}")
+        if not candidates:
+            reasons.append("no state since the last covering fence or bump gives any outcome")
+        access = Access(request.access).name.lower()
+        head = (f"instance {port.instance} enclave {ctx.enclave} {access} of {request.vaddr:#x}"
+                f" got {response.describe()}")
+        return False, head + "; " + "; ".join(reasons)
+
+    def _mismatch(self, port, request, response, result, now):
+        ctx = port.ctx
+        if response.fault != (not result.ok):
+            return "fault and translation differ"
+        if result.ok:
+            if response.paddr != result.paddr:
+                return f"pa {response.paddr:#x} differs"
+            if response.key != result.key:
+                return f"key {response.key} differs"
+            if response.pbmt != result.pbmt:
+                return f"pbmt {response.pbmt} differs"
+            tag_owner = result.owner
+        else:
+            if response.cause != result.cause:
+                return f"cause {response.cause} differs"
+            if response.tval != request.vaddr:
+                return f"tval {response.tval:#x} differs"
+            if result.fault == FaultKind.GUEST_PAGE:
+                if not response.gpa_valid or response.gpa != result.gpa:
+                    return "guest physical address differs"
+                if bool(response.implicit) != result.implicit:
+                    return "implicit flag differs"
+            elif response.gpa_valid:
+                return "gpa_valid is set on a fault that is not a guest-page fault"
+            tag_owner = ctx.enclave
+        if response.tag_enclave != tag_owner:
+            return f"epoch tag enclave {response.tag_enclave} is not {tag_owner}"
+        epochs = self.epochs_between(port.instance, tag_owner, port.accepted, now)
+        if response.tag_epoch not in epochs:
+            return f"epoch tag epoch {response.tag_epoch} is not one of {sorted(epochs)}"
+        return None
+
+    # Retire tokens and shootdown completion
+    def retire(self, instance, enclave, epoch, time=None):
+        """One retire token; False when no response with that tag is outstanding."""
+        self._time(time)
+        state = self.instances[instance]
+        state.counters.retire(enclave, epoch)
+        if state.outstanding[(enclave, epoch)] == 0:
+            state.underflows += 1
+            return False
+        state.outstanding[(enclave, epoch)] -= 1
+        return True
+
+    def outstanding(self, instance, enclave=None):
+        counts = self.instances[instance].outstanding
+        return sum(count for (owner, _), count in counts.items() if enclave in (None, owner))
+
+    def check_done(self, enclave, instances=None):
+        """(ok, explanation) for DONE: no access of the enclave from an old epoch is outstanding."""
+        instances = range(len(self.instances)) if instances is None else instances
+        problems = []
+        for index in instances:
+            current = self.epoch(index, enclave)
+            for (owner, epoch), count in self.instances[index].outstanding.items():
+                if owner == enclave and epoch != current and count:
+                    problems.append(f"instance {index} has {count} outstanding under epoch {epoch}")
+        if problems:
+            return False, f"DONE for enclave {enclave} with " + ", ".join(problems)
+        return True, f"no access of enclave {enclave} from an old epoch is outstanding"
+
+
+def _merge(accepted):
+    """One row per distinct outcome, with the oldest and newest version that gives it."""
+    rows = {}
+    for result, oldest, newest in accepted:
+        if result in rows:
+            low, high = rows[result]
+            rows[result] = (min(low, oldest), max(high, newest))
+        else:
+            rows[result] = (oldest, newest)
+    return [(result, low, high) for result, (low, high) in rows.items()]
+
+
+def _whole_context(fence, ctx):
+    """True when a fence without address or identifier covers every translation of ctx."""
+    kind = FenceKind(fence.kind)
+    if kind in GVMA_KINDS:
+        return ctx.virt
+    if kind in VVMA_KINDS:
+        return ctx.virt and ctx.vmid == fence.vmid
+    if kind in VMA_KINDS:
+        return bool(fence.virt) == ctx.virt and (not ctx.virt or ctx.vmid == fence.vmid)
+    return False
+

@@ -1,0 +1,397 @@
+"""Acceptance rule: fences, bumps, epoch tags, Svinval, NAPOT groups and shootdown completion."""
+
+import pytest
+
+from . import (Access, Allocator, Cause, EpochCounters, Fence, FenceKind, GMode, Model,
+               OwnershipTable, PageSize, PortContext, Priv, Request, Response, S1Mode,
+               owned_by, translate)
+from .conftest import World
+
+
+def new_world(s1_mode=S1Mode.SV39, g_mode=GMode.BARE):
+    model = Model(instances=2)
+    world = World(s1_mode, g_mode, memory=model.memory)
+    return model, world
+
+
+def translation(paddr, owner=0, epoch=0, key=0, pbmt=0):
+    return Response(paddr=paddr, key=key, pbmt=pbmt, tag_enclave=owner, tag_epoch=epoch)
+
+
+def fault(cause, tval, enclave=0, epoch=0, gpa=None, implicit=False):
+    return Response(fault=True, cause=cause, tval=tval, tag_enclave=enclave, tag_epoch=epoch,
+                    gpa_valid=gpa is not None, gpa=gpa or 0, implicit=implicit)
+
+
+def check(model, ctx, va, response, access=Access.LOAD, instance=0, accepted=None):
+    port = PortContext(instance, ctx, model.now if accepted is None else accepted)
+    model.now += 1
+    return model.check_response(port, Request(va, access), response)
+
+
+def test_remap_needs_fence():
+    model, w = new_world()
+    ctx = w.context(virt=False)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    w.stage1.map(0x1000, 0x9100_0000, PageSize.SIZE_4K, "rw")
+    model.now = 20
+    assert check(model, ctx, 0x1008, translation(0x9000_0008))[0]
+    assert check(model, ctx, 0x1008, translation(0x9100_0008))[0]
+    ok, why = check(model, ctx, 0x1008, translation(0x9200_0008))
+    assert not ok and "0x92000008" in why
+
+    model.fence(0, Fence(FenceKind.SFENCE_VMA))
+    model.now += 1
+    assert not check(model, ctx, 0x1008, translation(0x9000_0008))[0]
+    assert check(model, ctx, 0x1008, translation(0x9100_0008))[0]
+
+
+def test_fault_from_an_old_state():
+    model, w = new_world()
+    ctx = w.context(virt=False)
+    model.now = 5
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    assert check(model, ctx, 0x1000, fault(Cause.STORE_PAGE, 0x1000), Access.STORE)[0]
+    assert not check(model, ctx, 0x1000, fault(Cause.LOAD_PAGE, 0x1000), Access.STORE)[0]
+    assert not check(model, ctx, 0x1000, fault(Cause.STORE_PAGE, 0x1001), Access.STORE)[0]
+    model.fence(0, Fence(FenceKind.SFENCE_VMA, addr=0x1000))
+    model.now += 1
+    assert not check(model, ctx, 0x1000, fault(Cause.STORE_PAGE, 0x1000), Access.STORE)[0]
+    assert check(model, ctx, 0x1000, translation(0x9000_0000), Access.STORE)[0]
+
+
+def test_fence_only_counts_once_done_before_acceptance():
+    model, w = new_world()
+    ctx = w.context(virt=False)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    w.stage1.map(0x1000, 0x9100_0000, PageSize.SIZE_4K, "rw")
+    model.now = 11
+    handle = model.fence_issue(0, Fence(FenceKind.SFENCE_VMA))
+    model.now = 12
+    assert check(model, ctx, 0x1000, translation(0x9000_0000), accepted=11)[0]
+    model.fence_done(0, handle, time=13)
+    model.now = 14
+    assert check(model, ctx, 0x1000, translation(0x9000_0000), accepted=12)[0]
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000), accepted=14)[0]
+    assert check(model, ctx, 0x1000, translation(0x9000_0000), instance=1)[0]
+
+
+def test_fence_issued_before_the_write_does_not_cover_it():
+    model, w = new_world()
+    ctx = w.context(virt=False)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    model.fence(0, Fence(FenceKind.SFENCE_VMA))
+    model.now = 11
+    w.stage1.map(0x1000, 0x9100_0000, PageSize.SIZE_4K, "rw")
+    model.now = 12
+    assert check(model, ctx, 0x1000, translation(0x9000_0000))[0]
+
+
+def test_address_fence_uses_stage1_leaf_size():
+    model, w = new_world()
+    ctx = w.context(virt=False)
+    w.stage1.map(0x20_0000, 0x9020_0000, PageSize.SIZE_2M, "rw")
+    w.stage1.map(0x60_0000, 0x9060_0000, PageSize.SIZE_2M, "rw")
+    model.now = 10
+    w.stage1.map(0x20_0000, 0x9040_0000, PageSize.SIZE_2M, "rw")
+    w.stage1.map(0x60_0000, 0x9080_0000, PageSize.SIZE_2M, "rw")
+    model.now = 20
+    model.fence(0, Fence(FenceKind.SFENCE_VMA, addr=0x3F_F000))
+    model.now = 21
+    assert not check(model, ctx, 0x20_1000, translation(0x9020_1000))[0]
+    assert check(model, ctx, 0x20_1000, translation(0x9040_1000))[0]
+    assert check(model, ctx, 0x60_1000, translation(0x9060_1000))[0]
+
+
+@pytest.mark.parametrize("fence_asid, glob, covered", [(5, False, True), (6, False, False),
+                                                      (5, True, False), (None, True, True)])
+def test_asid_fence(fence_asid, glob, covered):
+    model, w = new_world()
+    ctx = w.context(virt=False, asid=5)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw", glob=glob)
+    model.now = 10
+    w.stage1.map(0x1000, 0x9100_0000, PageSize.SIZE_4K, "rw", glob=glob)
+    model.fence(0, Fence(FenceKind.SFENCE_VMA, asid_or_vmid=fence_asid), time=20)
+    model.now = 21
+    assert check(model, ctx, 0x1000, translation(0x9000_0000))[0] == (not covered)
+
+
+@pytest.mark.parametrize("fence, covered", [
+    (Fence(FenceKind.SFENCE_VMA, virt=False), False),
+    (Fence(FenceKind.SFENCE_VMA, virt=True, vmid=3), True),
+    (Fence(FenceKind.SFENCE_VMA, virt=True, vmid=4), False),
+    (Fence(FenceKind.HFENCE_VVMA, vmid=3), True),
+    (Fence(FenceKind.HFENCE_VVMA, vmid=4), False),
+    (Fence(FenceKind.HFENCE_VVMA, vmid=3, addr=0x7000), True),
+    (Fence(FenceKind.HFENCE_VVMA, vmid=3, addr=0x8000), False),
+    (Fence(FenceKind.HFENCE_GVMA), True),
+    (Fence(FenceKind.HFENCE_GVMA, asid_or_vmid=3), True),
+    (Fence(FenceKind.HFENCE_GVMA, asid_or_vmid=2), False),
+    (Fence(FenceKind.HFENCE_GVMA, addr=0x2_0000_3000 >> 2), True),
+    (Fence(FenceKind.HFENCE_GVMA, addr=0x2_0000_4000 >> 2), False),
+    (Fence(FenceKind.W_INVAL), False),
+])
+def test_virtualized_fences(fence, covered):
+    model, w = new_world(S1Mode.SV39, GMode.SV39X4)
+    ctx = w.context(virt=True, vmid=3)
+    w.stage1.map(0x7000, 0x2_0000_3000, PageSize.SIZE_4K, "rw")
+    w.gstage.map(0x2_0000_3000, 0x9000_0000, PageSize.SIZE_4K, "rw", user=True)
+    model.now = 10
+    w.gstage.map(0x2_0000_3000, 0x9100_0000, PageSize.SIZE_4K, "rw", user=True)
+    model.fence(0, fence, time=20)
+    model.now = 21
+    assert check(model, ctx, 0x7000, translation(0x9000_0000))[0] == (not covered)
+    assert check(model, ctx, 0x7000, translation(0x9100_0000))[0]
+
+
+def test_svinval_sequence():
+    model, w = new_world()
+    ctx = w.context(virt=False)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    w.stage1.map(0x1000, 0x9100_0000, PageSize.SIZE_4K, "rw")
+    model.now = 20
+    model.fence(0, Fence(FenceKind.SINVAL_VMA))
+    model.now = 21
+    assert check(model, ctx, 0x1000, translation(0x9000_0000))[0]
+    model.fence(0, Fence(FenceKind.INVAL_IR))
+    model.now = 22
+    assert check(model, ctx, 0x1000, translation(0x9000_0000))[0]
+
+    model.fence(0, Fence(FenceKind.W_INVAL))
+    model.fence(0, Fence(FenceKind.SINVAL_VMA, addr=0x1000))
+    model.now = 30
+    assert check(model, ctx, 0x1000, translation(0x9000_0000))[0]
+    model.fence(0, Fence(FenceKind.INVAL_IR), time=32)
+    model.now = 33
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000))[0]
+    assert check(model, ctx, 0x1000, translation(0x9100_0000))[0]
+
+
+def test_napot_group_members_are_interchangeable():
+    model, w = new_world()
+    ctx = w.context(virt=False)
+    w.stage1.map(0x10000, 0x9001_0000, PageSize.SIZE_64K, "rw")
+    w.stage1.map(0x13000, 0x9203_0000, PageSize.SIZE_4K, "rw")
+    model.fence(0, Fence(FenceKind.SFENCE_VMA), time=5)
+    model.now = 6
+    assert check(model, ctx, 0x13004, translation(0x9203_0004))[0]
+    assert check(model, ctx, 0x13004, translation(0x9001_3004))[0]
+    assert check(model, ctx, 0x15004, translation(0x9001_5004))[0]
+    assert not check(model, ctx, 0x15004, translation(0x9203_5004))[0]
+
+
+# Bumps and epoch tags
+def ownership_world():
+    model, w = new_world()
+    own = OwnershipTable(model.memory, Allocator(0x9F00_0000, 1 << 20), 0x800)
+    own.set_range(0x8000_0000, 1 << 26, owned_by(5))
+    own.set_page(0x9000_0000, owned_by(5, 12))
+    for instance in range(2):
+        model.set_own_config(instance, own.config())
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rwx")
+    return model, w, own
+
+
+def test_reclaim_by_bump():
+    model, w, own = ownership_world()
+    ctx = w.context(virt=False, enclave=5)
+    model.now = 10
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, owner=5, key=12))[0]
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000, owner=5, key=13))[0]
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000, owner=0, key=12))[0]
+
+    model.now = 20
+    own.set_page(0x9000_0000, owned_by(6, 3, ))
+    model.now = 21
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, owner=5, key=12))[0]
+    assert check(model, ctx, 0x1000, fault(Cause.LOAD_ACCESS, 0x1000, enclave=5))[0]
+
+    model.epoch_bump(0, 5, time=30)
+    model.now = 31
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000, owner=5, epoch=1, key=12))[0]
+    assert not check(model, ctx, 0x1000, fault(Cause.LOAD_ACCESS, 0x1000, enclave=5))[0]
+    assert check(model, ctx, 0x1000, fault(Cause.LOAD_ACCESS, 0x1000, enclave=5, epoch=1))[0]
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, owner=5, key=12), instance=1)[0]
+
+
+def test_bump_of_owner_kills_other_requesters():
+    model, w, own = ownership_world()
+    own.set_page(0x9000_0000, owned_by(7, 2, 1))
+    ctx = w.context(virt=False, enclave=5)
+    model.now = 10
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, owner=7, key=2))[0]
+    own.set_page(0x9000_0000, owned_by(7, 2))
+    model.now = 20
+    model.epoch_bump(0, 3, time=20)
+    model.now = 21
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, owner=7, key=2))[0]
+    model.epoch_bump(0, 7, time=22)
+    model.now = 23
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000, owner=7, key=2, epoch=1))[0]
+    assert check(model, ctx, 0x1000, fault(Cause.LOAD_ACCESS, 0x1000, enclave=5))[0]
+
+
+def test_epoch_window_during_bump():
+    model, w, own = ownership_world()
+    ctx = w.context(virt=False, enclave=5)
+    model.now = 10
+    handle = model.bump_begin(0, 5)
+    model.now = 12
+    response = translation(0x9000_0000, owner=5, key=12)
+    assert check(model, ctx, 0x1000, response, accepted=11)[0]
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 5, 1, 12), accepted=11)[0]
+    model.bump_end(0, handle, time=13)
+    model.now = 14
+    assert not check(model, ctx, 0x1000, response, accepted=14)[0]
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 5, 1, 12), accepted=14)[0]
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000, 5, 2, 12), accepted=14)[0]
+
+
+def test_shootdown_done_and_outstanding():
+    model, w, own = ownership_world()
+    ctx = w.context(virt=False, enclave=5)
+    model.now = 10
+    for instance in range(2):
+        assert check(model, ctx, 0x1000, translation(0x9000_0000, 5, 0, 12), instance=instance)[0]
+    model.shootdown_begin(5, time=20)
+    assert model.outstanding(0, 5) == 1 and model.outstanding(1) == 1
+    model.shootdown_done(5, time=30)
+    ok, why = model.check_done(5)
+    assert not ok and "instance 0" in why and "instance 1" in why
+    assert model.retire(0, 5, 0) and model.retire(1, 5, 0)
+    assert model.check_done(5)[0]
+    assert not model.retire(1, 5, 0)
+    assert model.instances[1].counters.underflow
+    model.now = 31
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000, 5, 0, 12), accepted=31)[0]
+
+
+def test_ownership_enable_without_bump_keeps_old_translation():
+    model, w, own = ownership_world()
+    model.set_own_config(0, own.config(enable=False))
+    ctx = w.context(virt=False, enclave=0)
+    own.set_range(0x8000_0000, 1 << 26, owned_by(0))
+    model.now = 10
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 0, 0, 0))[0]
+    model.set_own_config(0, own.config())
+    model.now = 20
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 0, 0, 0))[0]
+    assert check(model, ctx, 0x1000, fault(Cause.LOAD_ACCESS, 0x1000, enclave=0))[0]
+    model.epoch_bump(0, 0, time=21)
+    model.now = 22
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000, 0, 1, 0))[0]
+
+
+def test_guest_fault_fields():
+    model, w = new_world(S1Mode.SV39, GMode.SV39X4)
+    ctx = w.context(virt=True, priv=Priv.S)
+    w.stage1.map(0x7000, 0x2_0000_3000, PageSize.SIZE_4K, "rw")
+    model.fence(0, Fence(FenceKind.HFENCE_GVMA), time=1)
+    model.fence(0, Fence(FenceKind.HFENCE_VVMA), time=1)
+    model.now = 2
+    expected = translate(model.memory, ctx, Request(0x7123))
+    assert expected.gpa == 0x2_0000_3123
+    assert check(model, ctx, 0x7123, fault(Cause.LOAD_GUEST_PAGE, 0x7123, gpa=0x2_0000_3123))[0]
+    assert not check(model, ctx, 0x7123, fault(Cause.LOAD_GUEST_PAGE, 0x7123, gpa=0x2_0000_3000))[0]
+    assert not check(model, ctx, 0x7123,
+                     fault(Cause.LOAD_GUEST_PAGE, 0x7123, gpa=0x2_0000_3123, implicit=True))[0]
+    assert not check(model, ctx, 0x7123, fault(Cause.LOAD_GUEST_PAGE, 0x7123))[0]
+
+
+# Counters
+def test_epoch_counters():
+    counters = EpochCounters()
+    counters.capture(5, 0)
+    counters.capture(5, 0)
+    assert counters.readback(5) == 0x0200
+    assert counters.bump(5)
+    assert counters.readback(5) == 0x02_00_01
+    counters.capture(5, 1)
+    counters.capture(5, 0)
+    assert counters.readback(5) == 0x03_01_01
+    assert counters.retire(5, 0) and counters.retire(5, 1)
+    assert counters.readback(5) == 0x02_00_01
+    assert counters.bump(5)
+    assert counters.readback(5) == 0x02_00_02
+    assert not counters.retire(5, 2)
+    assert counters.underflow
+
+
+def test_epoch_wrap_waits_for_previous():
+    counters = EpochCounters()
+    for _ in range(255):
+        assert counters.bump(9)
+    assert counters.epoch[9] == 255
+    counters.capture(9, 254)
+    assert not counters.bump(9)
+    assert counters.retire(9, 254)
+    assert counters.bump(9) and counters.epoch[9] == 0
+
+
+def test_outstanding_limit():
+    counters = EpochCounters()
+    for _ in range(238):
+        counters.capture(1, 0)
+    assert counters.accepting()
+    counters.capture(2, 0)
+    assert not counters.accepting()
+
+
+def test_reset_forgets_old_states():
+    model, w = new_world()
+    ctx = w.context(virt=False)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    w.stage1.map(0x1000, 0x9100_0000, PageSize.SIZE_4K, "rw")
+    model.now = 20
+    assert check(model, ctx, 0x1000, translation(0x9000_0000), instance=1)[0]
+    model.reset_instance(1)
+    model.now = 21
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000), instance=1)[0]
+    assert check(model, ctx, 0x1000, translation(0x9100_0000), instance=1)[0]
+    assert check(model, ctx, 0x1000, translation(0x9000_0000), instance=0)[0]
+
+
+def test_own_entries_history():
+    model, w, own = ownership_world()
+    model.now = 10
+    own.set_page(0x9000_0000, owned_by(6, 3))
+    model.now = 20
+    rows = list(model.own_entries(0, 0x9000_0123))
+    assert rows[0][2].entry == owned_by(6, 3)
+    assert any(row[2].entry == owned_by(5, 12) for row in rows[1:])
+    newest = rows[0]
+    assert list(model.own_entries(0, 0x9000_0123, floor=newest[0])) == [newest]
+
+
+def test_wrap_with_outstanding_is_recorded():
+    model, w, own = ownership_world()
+    ctx = w.context(virt=False, enclave=5)
+    for _ in range(254):
+        model.epoch_bump(0, 5)
+    model.now += 1
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 5, 254, 12))[0]
+    model.epoch_bump(0, 5)
+    assert not model.instances[0].errors
+    model.epoch_bump(0, 5)
+    assert model.instances[0].errors and "wrapped" in model.instances[0].errors[0]
+    assert model.epoch(0, 5) == 0
+
+
+def test_fragment_of_a_superpage():
+    model, w = new_world()
+    w.stage1.map(0x4000_0000, 0x8000_0000, PageSize.SIZE_1G, "rw")
+    result = translate(model.memory, w.context(virt=False), Request(0x4123_4567))
+    assert result.fragment(0x4123_4567) == (0x4000_0000, 0x8000_0000, 1 << 30)
+
+
+def test_counter_overflow_is_sticky():
+    counters = EpochCounters()
+    for _ in range(256):
+        counters.capture(3, 0)
+    assert counters.overflow
