@@ -416,12 +416,14 @@ The core writes its copies with ``core_csr_valid_i`` and ``csr_write_t``.
      - PBMTE (bit 62)
    * - 6
      - henvcfg
-     - PBMTE (bit 62)
+     - PBMTE (bit 62), in effect only while menvcfg.PBMTE is set
    * - 7
      - enclave context
      - enclave ID in bits 5:0, 0 for the host
 
-A satp, vsatp or hgatp write with another MODE is ignored whole.
+A satp or vsatp write with another MODE is ignored whole. The hgatp fields
+are WARL in the usual way, so a write with another MODE keeps the old mode and
+writes VMID and PPN, and PPN[1:0] always read as zero.
 ``core_enclave_o`` drives the enclave ID in force. Writing a CSR invalidates
 nothing, as in the privileged architecture, and software fences as usual.
 

@@ -538,7 +538,7 @@ package pgo_pkg;
     ctx.sum      = virt ? csr.vsstatus_sum : csr.mstatus_sum;
     ctx.mxr_s1   = csr.mstatus_mxr | (virt & csr.vsstatus_mxr);
     ctx.mxr_g    = csr.mstatus_mxr;
-    ctx.pbmte_s1 = virt ? csr.henvcfg_pbmte : csr.menvcfg_pbmte;
+    ctx.pbmte_s1 = virt ? (csr.henvcfg_pbmte & csr.menvcfg_pbmte) : csr.menvcfg_pbmte;
     ctx.pbmte_g  = csr.menvcfg_pbmte;
     return ctx;
   endfunction

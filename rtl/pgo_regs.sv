@@ -1,7 +1,7 @@
 // Context CSR copies and the APB4 monitor registers
 //
 // The core writes its translation CSRs through a valid-only port and we keep legal copies,
-// dropping a satp, vsatp or hgatp write whose MODE we do not support. The APB completer
+// dropping a satp or vsatp write whose MODE we do not support. The APB completer
 // decodes in the setup phase and answers in the first access cycle, except EPOCH_BUMP,
 // which holds PREADY low until the bump is taken. Interrupt sources are edge-captured into
 // IRQ_STATUS and ERROR, and irq_o is registered.
@@ -162,13 +162,14 @@ module pgo_regs
           end
         end
         CSR_HGATP: begin
-          // PPN[1:0] read as zero because the Sv39x4 and Sv48x4 roots are 16 KiB aligned
+          // hgatp fields are WARL, so an unsupported MODE keeps the old mode and the rest is
+          // written. PPN[1:0] read as zero because the Sv39x4 and Sv48x4 roots are 16 KiB aligned.
           if (csr_mode inside {SATP_MODE_BARE, SATP_MODE_SV39, SATP_MODE_SV48}) begin
             csr_q.hgatp_mode <= (csr_mode == SATP_MODE_SV39) ? G_SV39X4 :
                                 (csr_mode == SATP_MODE_SV48) ? G_SV48X4 : G_BARE;
-            csr_q.hgatp_vmid <= csr_data[44+:VMID_W];
-            csr_q.hgatp_ppn <= {csr_data[ROOT_PPN_W-1:2], 2'b00};
           end
+          csr_q.hgatp_vmid <= csr_data[44+:VMID_W];
+          csr_q.hgatp_ppn  <= {csr_data[ROOT_PPN_W-1:2], 2'b00};
         end
         CSR_MSTATUS: begin
           csr_q.mstatus_sum <= csr_data[MSTATUS_SUM_BIT];

@@ -57,10 +57,16 @@ class Csrs:
     _SATP_MODES = {SATP_MODE_BARE: 0, SATP_MODE_SV39: 1, SATP_MODE_SV48: 2}
 
     def write(self, select, data):
-        """Apply one CSR write; a write of an unsupported MODE is dropped whole."""
+        """Apply one CSR write; a satp or vsatp write of an unsupported MODE is dropped whole."""
         select = CsrSelect(select)
         mode = data >> 60
-        if select in (CsrSelect.SATP, CsrSelect.VSATP, CsrSelect.HGATP):
+        if select == CsrSelect.HGATP:
+            # hgatp fields are WARL: an unsupported MODE keeps the old mode, the rest is written
+            if mode in self._SATP_MODES:
+                self.hgatp_mode = GMode(self._SATP_MODES[mode])
+            self.hgatp_vmid = data >> 44 & VMID_MASK
+            self.hgatp_ppn = data & ROOT_PPN_MASK & ~0x3
+        elif select in (CsrSelect.SATP, CsrSelect.VSATP):
             if mode not in self._SATP_MODES:
                 return False
             ppn = data & ROOT_PPN_MASK
@@ -68,12 +74,9 @@ class Csrs:
             if select == CsrSelect.SATP:
                 self.satp_mode, self.satp_asid = S1Mode(code), data >> 44 & ASID_MASK
                 self.satp_ppn = ppn
-            elif select == CsrSelect.VSATP:
+            else:
                 self.vsatp_mode, self.vsatp_asid = S1Mode(code), data >> 44 & ASID_MASK
                 self.vsatp_ppn = ppn
-            else:
-                self.hgatp_mode, self.hgatp_vmid = GMode(code), data >> 44 & VMID_MASK
-                self.hgatp_ppn = ppn
         elif select == CsrSelect.MSTATUS:
             self.mstatus_sum = bool(data >> MSTATUS_SUM_BIT & 1)
             self.mstatus_mxr = bool(data >> MSTATUS_MXR_BIT & 1)
@@ -101,7 +104,7 @@ class Csrs:
             sum=self.vsstatus_sum if virt else self.mstatus_sum,
             mxr_s1=self.mstatus_mxr or (virt and self.vsstatus_mxr),
             mxr_g=self.mstatus_mxr,
-            pbmte_s1=self.henvcfg_pbmte if virt else self.menvcfg_pbmte,
+            pbmte_s1=(self.henvcfg_pbmte and self.menvcfg_pbmte) if virt else self.menvcfg_pbmte,
             pbmte_g=self.menvcfg_pbmte)
 
 
