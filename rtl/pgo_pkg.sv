@@ -353,6 +353,8 @@ package pgo_pkg;
     logic [LEVEL_W-1:0]   level;
     logic [GPA_W-1:0]     gpa;
     logic [PPN_W-1:0]     table_ppn;
+    logic                 s1_leaf;
+    logic                 g_leaf;
     tlb_entry_t           entry;
   } walk_result_t;
 
@@ -623,15 +625,10 @@ package pgo_pkg;
     return {ppn, vaddr[OFFSET_W-1:0]};
   endfunction
 
-  // Permission check of one access against an entry: WALK_LEAF when it passes
-  function automatic walk_status_e entry_check(tlb_entry_t entry, access_e access, logic hlvx,
-                                               xlate_ctx_t ctx);
-    logic         s1_ok;
-    logic         g_ok;
-    logic         own_ok;
-    walk_status_e status;
-
-    // Stage 1 with privilege, SUM and MXR
+  // Stage-1 permission of one access, with privilege, SUM and MXR
+  function automatic logic s1_allows(tlb_entry_t entry, access_e access, logic hlvx,
+                                     xlate_ctx_t ctx);
+    logic s1_ok;
     case (access)
       ACCESS_EXEC: s1_ok = entry.s1_execute;
       ACCESS_LOAD: s1_ok = hlvx ? entry.s1_execute : (entry.s1_read || (ctx.mxr_s1 && entry.s1_execute));
@@ -642,15 +639,31 @@ package pgo_pkg;
     end else if (entry.s1_user) begin
       s1_ok = s1_ok && ctx.sum && (access != ACCESS_EXEC);
     end
-    s1_ok = s1_ok || entry.s1_bare;
+    return s1_ok || entry.s1_bare;
+  endfunction
 
-    // G-stage, every access as user
+  // G-stage permission of one access, every access checked as a user access
+  function automatic logic g_allows(tlb_entry_t entry, access_e access, logic hlvx,
+                                    xlate_ctx_t ctx);
+    logic g_ok;
     case (access)
       ACCESS_EXEC: g_ok = entry.g_execute;
       ACCESS_LOAD: g_ok = hlvx ? entry.g_execute : (entry.g_read || (ctx.mxr_g && entry.g_execute));
       default:     g_ok = entry.g_write && entry.g_dirty;
     endcase
-    g_ok = g_ok || entry.g_bare;
+    return g_ok || entry.g_bare;
+  endfunction
+
+  // Permission check of one access against an entry: WALK_LEAF when it passes
+  function automatic walk_status_e entry_check(tlb_entry_t entry, access_e access, logic hlvx,
+                                               xlate_ctx_t ctx);
+    logic         s1_ok;
+    logic         g_ok;
+    logic         own_ok;
+    walk_status_e status;
+
+    s1_ok = s1_allows(entry, access, hlvx, ctx);
+    g_ok  = g_allows(entry, access, hlvx, ctx);
 
     // Ownership of the data page
     case (access)
@@ -667,6 +680,24 @@ package pgo_pkg;
       status = WALK_ACCESS_FAULT;
     end else begin
       status = WALK_LEAF;
+    end
+    return status;
+  endfunction
+
+  // Answer of one waiting request to a walk result. A fault found after the stage-1 leaf
+  // (or after the G-stage leaf) yields to a permission failure of the earlier stage, because
+  // the privileged architecture checks each leaf's permissions before it goes on.
+  function automatic walk_status_e result_check(walk_result_t result, access_e access,
+                                                logic hlvx, xlate_ctx_t ctx);
+    walk_status_e status;
+    if (result.status == WALK_LEAF) begin
+      status = entry_check(result.entry, access, hlvx, ctx);
+    end else if (result.s1_leaf && !s1_allows(result.entry, access, hlvx, ctx)) begin
+      status = WALK_PAGE_FAULT;
+    end else if (result.g_leaf && !g_allows(result.entry, access, hlvx, ctx)) begin
+      status = WALK_GUEST_FAULT;
+    end else begin
+      status = result.status;
     end
     return status;
   endfunction
