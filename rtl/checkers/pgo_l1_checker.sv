@@ -1,0 +1,190 @@
+// Invariants of a first-level TLB: unique entries, one answer per slot, stable L2 requests
+
+module pgo_l1_checker
+  import pgo_pkg::*;
+#(
+    parameter  int unsigned ENTRIES  = 32,
+    parameter  int unsigned SLOTS    = 4,
+    parameter  int unsigned PORTS    = 1,
+    parameter  int unsigned CHANNELS = 1,
+    parameter  bit          IS_DTLB  = 1'b0,
+    localparam int unsigned PORT_W   = (PORTS > 1) ? $clog2(PORTS) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic        [PORTS-1:0] tlb_core_ready_o,
+    input logic        [PORTS-1:0] tlb_core_resp_valid_o,
+    input xlate_resp_t [PORTS-1:0] tlb_core_resp_o,
+    input logic        [PORTS-1:0] hit_accept,
+    input logic        [PORTS-1:0] tlb_epoch_capture_valid_o,
+    input logic        [PORTS-1:0] tlb_fault_log_valid_o,
+
+    input logic            [CHANNELS-1:0] tlb_l2_req_valid_o,
+    input logic            [CHANNELS-1:0] l2_tlb_req_ready_i,
+    input l2_req_t         [CHANNELS-1:0] tlb_l2_req_o,
+    input logic            [         1:0] l2_tlb_lookup_valid_i,
+    input l2_lookup_resp_t [         1:0] l2_tlb_lookup_resp_i,
+
+    // Array and slot state
+    input logic       [ENTRIES-1:0]             entry_valid,
+    input tlb_entry_t [ENTRIES-1:0]             entry,
+    input logic       [  SLOTS-1:0][       2:0] slot_state,
+    input logic       [  SLOTS-1:0][PORT_W-1:0] slot_port,
+    input xlate_req_t [  SLOTS-1:0]             slot_req
+);
+
+  localparam logic [2:0] STATE_FREE = 3'd0;
+  localparam logic [2:0] STATE_LOOKUP = 3'd2;
+
+  // Identical entries
+  logic duplicate;
+
+  always_comb begin
+    duplicate = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = i + 1; j < ENTRIES; j++) begin
+        if (entry_valid[i] && entry_valid[j]
+            && (entry[i].size == entry[j].size)
+            && ((entry[i].vpn & ~size_mask(
+                entry[i].size
+            )) == (entry[j].vpn & ~size_mask(
+                entry[j].size
+            ))) && (entry[i].enclave == entry[j].enclave) && (entry[i].virt == entry[j].virt) &&
+                (entry[i].s1_bare == entry[j].s1_bare) && (entry[i].g_bare == entry[j].g_bare) &&
+                (entry[i].vmid == entry[j].vmid) && (entry[i].asid == entry[j].asid) &&
+                (entry[i].is_global == entry[j].is_global)) begin
+          duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_unique_entries :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !duplicate);
+
+  // Slots freed in this cycle, by port
+  logic [SLOTS-1:0][2:0] slot_state_past;
+  logic [PORTS-1:0]      hit_past;
+  logic [PORTS-1:0][1:0] freed_count;
+  logic [PORTS-1:0]      freed_tag_ok;
+  logic                  past_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_state_past <= '0;
+      hit_past        <= '0;
+      past_valid_q    <= 1'b0;
+    end else begin
+      slot_state_past <= slot_state;
+      hit_past        <= hit_accept;
+      past_valid_q    <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      freed_count[p]  = '0;
+      freed_tag_ok[p] = 1'b1;
+      for (int s = 0; s < SLOTS; s++) begin
+        if ((slot_state_past[s] != STATE_FREE) && (slot_state[s] == STATE_FREE)
+            && (slot_port[s] == PORT_W'(p))) begin
+          freed_count[p] = freed_count[p] + 2'd1;
+          freed_tag_ok[p] = freed_tag_ok[p] && tlb_core_resp_valid_o[p]
+                         && (tlb_core_resp_o[p].tag == slot_req[s].tag);
+        end
+      end
+    end
+  end
+
+  // A response comes from exactly one source: last cycle's hit or one slot that has just freed
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    a_one_source :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      past_valid_q |-> (tlb_core_resp_valid_o[p]
+                        == ((hit_past[p] ? 2'd1 : 2'd0) + freed_count[p] == 2'd1)));
+    a_no_double :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(hit_past[p] && (freed_count[p] != 2'd0)));
+    a_freed_tag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) freed_tag_ok[p]);
+    a_capture_response :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tlb_epoch_capture_valid_o[p] |=> tlb_core_resp_valid_o[p]);
+    a_log_with_fault :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tlb_fault_log_valid_o[p] |-> tlb_core_resp_valid_o[p] && tlb_core_resp_o[p].fault);
+  end
+
+  // Ready is low in reset
+  a_ready_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> (tlb_core_ready_o == '0));
+
+  // L2 requests hold until taken
+  for (genvar k = 0; k < CHANNELS; k++) begin : g_channel
+    a_request_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tlb_l2_req_valid_o[k] && !l2_tlb_req_ready_i[k]
+      |=> tlb_l2_req_valid_o[k] && $stable(
+        tlb_l2_req_o[k]
+    ));
+    a_request_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tlb_l2_req_valid_o[k] |-> (tlb_l2_req_o[k].dtlb == IS_DTLB)
+                               && (tlb_l2_req_o[k].slot < L1_SLOT_W'(SLOTS)));
+  end
+
+  // Lookup answers reach only slots that wait for one, and every such slot gets one
+  for (genvar k = 0; k < 2; k++) begin : g_lane
+    a_lane_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      l2_tlb_lookup_valid_i[k] && (l2_tlb_lookup_resp_i[k].dtlb == IS_DTLB)
+      |-> (l2_tlb_lookup_resp_i[k].slot < L1_SLOT_W'(SLOTS))
+          && (slot_state[l2_tlb_lookup_resp_i[k].slot[$clog2(
+        SLOTS
+    )-1:0]] == STATE_LOOKUP));
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    logic answered_here;
+    always_comb begin
+      answered_here = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        answered_here = answered_here
+                     || (l2_tlb_lookup_valid_i[k] && (l2_tlb_lookup_resp_i[k].dtlb == IS_DTLB)
+                         && (l2_tlb_lookup_resp_i[k].slot == L1_SLOT_W'(s)));
+      end
+    end
+    a_lookup_answered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (slot_state[s] == STATE_LOOKUP) |-> answered_here);
+  end
+
+endmodule
+
+bind pgo_l1_tlb pgo_l1_checker #(
+    .ENTRIES (ENTRIES),
+    .SLOTS   (SLOTS),
+    .PORTS   (PORTS),
+    .CHANNELS(CHANNELS),
+    .IS_DTLB (IS_DTLB)
+) u_l1_checker (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .tlb_core_ready_o         (tlb_core_ready_o),
+    .tlb_core_resp_valid_o    (tlb_core_resp_valid_o),
+    .tlb_core_resp_o          (tlb_core_resp_o),
+    .hit_accept               (hit_accept),
+    .tlb_epoch_capture_valid_o(tlb_epoch_capture_valid_o),
+    .tlb_fault_log_valid_o    (tlb_fault_log_valid_o),
+    .tlb_l2_req_valid_o       (tlb_l2_req_valid_o),
+    .l2_tlb_req_ready_i       (l2_tlb_req_ready_i),
+    .tlb_l2_req_o             (tlb_l2_req_o),
+    .l2_tlb_lookup_valid_i    (l2_tlb_lookup_valid_i),
+    .l2_tlb_lookup_resp_i     (l2_tlb_lookup_resp_i),
+    .entry_valid              (u_array.valid_q),
+    .entry                    (u_array.entry_q),
+    .slot_state               (u_slots.state_q),
+    .slot_port                (u_slots.port_q),
+    .slot_req                 (u_slots.req_q)
+);

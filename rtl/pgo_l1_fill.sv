@@ -1,0 +1,186 @@
+// Fill ports of a first-level TLB
+//
+// The lookup lanes keep their own write ports (both share the itlb's single port, which sees at
+// most one of them in a cycle). A walk completion is written a cycle later from a holding
+// register through a port that no lane claims. Every fill target comes from a probe of the
+// array made with registered page and context, so only the final select waits for the L2.
+
+module pgo_l1_fill
+  import pgo_pkg::*;
+#(
+    parameter  int unsigned ENTRIES  = 32,
+    parameter  int unsigned SLOTS    = 4,
+    parameter  int unsigned CHANNELS = 1,
+    parameter  int unsigned WRITES   = 1,
+    parameter  bit          IS_DTLB  = 1'b0,
+    localparam int unsigned SLOT_W   = $clog2(SLOTS),
+    localparam int unsigned PROBES   = CHANNELS + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic            [1:0] l2_lookup_valid_i,
+    input l2_lookup_resp_t [1:0] l2_lookup_resp_i,
+    input logic                  l2_walk_valid_i,
+    input logic                  l2_walk_leaf_i,
+    input tlb_entry_t            l2_walk_entry_i,
+
+    // Slots sent to the L2 in the last cycle, and the slots a walk completes
+    input logic       [CHANNELS-1:0]             sent_valid_i,
+    input logic       [CHANNELS-1:0][SLOT_W-1:0] sent_slot_i,
+    input logic       [   SLOTS-1:0]             walk_slots_i,
+    input logic       [   SLOTS-1:0][ VPN_W-1:0] slot_vpn_i,
+    input xlate_ctx_t [   SLOTS-1:0]             slot_ctx_i,
+    input logic                                  stale_i,
+
+    // Array probes
+    output logic       [PROBES-1:0][  VPN_W-1:0] probe_vpn_o,
+    output xlate_ctx_t [PROBES-1:0]              probe_ctx_o,
+    input  logic       [PROBES-1:0][ENTRIES-1:0] probe_match_i,
+
+    output logic       [WRITES-1:0]              write_valid_o,
+    output tlb_entry_t [WRITES-1:0]              write_entry_o,
+    output logic       [WRITES-1:0][ENTRIES-1:0] write_match_o
+);
+
+  function automatic logic [SLOT_W-1:0] first_index(logic [SLOTS-1:0] request);
+    logic [SLOT_W-1:0] index;
+    index = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (request[s]) begin
+        index = SLOT_W'(s);
+      end
+    end
+    return index;
+  endfunction
+
+  // Holding register for walk fills
+  logic                   pending_q;
+  logic       [VPN_W-1:0] pending_vpn_q;
+  xlate_ctx_t             pending_ctx_q;
+  tlb_entry_t             pending_entry_q;
+
+  // One probe per channel for the slot it sent, and one for the holding register
+  always_comb begin
+    for (int k = 0; k < CHANNELS; k++) begin
+      probe_vpn_o[k] = slot_vpn_i[sent_slot_i[k]];
+      probe_ctx_o[k] = slot_ctx_i[sent_slot_i[k]];
+    end
+    probe_vpn_o[CHANNELS] = pending_vpn_q;
+    probe_ctx_o[CHANNELS] = pending_ctx_q;
+  end
+
+  // Lanes of this TLB and the probes of their slots
+  logic       [1:0]              lane_mine;
+  logic       [1:0]              lane_write;
+  logic       [1:0][ENTRIES-1:0] lane_match;
+  logic       [1:0][  VPN_W-1:0] lane_vpn;
+  xlate_ctx_t [1:0]              lane_ctx;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      logic lane_sent;
+      lane_mine[l]  = l2_lookup_valid_i[l] && (l2_lookup_resp_i[l].dtlb == IS_DTLB);
+      lane_sent     = 1'b0;
+      lane_match[l] = '0;
+      lane_vpn[l]   = '0;
+      lane_ctx[l]   = '0;
+      for (int k = 0; k < CHANNELS; k++) begin
+        if (sent_valid_i[k] && (l2_lookup_resp_i[l].slot == L1_SLOT_W'(sent_slot_i[k]))) begin
+          lane_sent     = 1'b1;
+          lane_match[l] = probe_match_i[k];
+          lane_vpn[l]   = probe_vpn_o[k];
+          lane_ctx[l]   = probe_ctx_o[k];
+        end
+      end
+      lane_write[l] = lane_mine[l] && lane_sent && (l2_lookup_resp_i[l].status == L2_HIT)
+                   && !stale_i;
+    end
+  end
+
+  // Port assignment
+  logic       [WRITES-1:0]            port_lane;
+  logic       [WRITES-1:0]            port_pending;
+  logic                               pending_placed;
+  logic       [WRITES-1:0][VPN_W-1:0] port_vpn;
+  xlate_ctx_t [WRITES-1:0]            port_ctx;
+
+  always_comb begin
+    port_lane = '0;
+    if (WRITES == 1) begin
+      port_lane[0] = |lane_mine;
+    end else begin
+      for (int w = 0; w < WRITES; w++) begin
+        port_lane[w] = lane_mine[w];
+      end
+    end
+
+    port_pending   = '0;
+    pending_placed = 1'b0;
+    for (int w = 0; w < WRITES; w++) begin
+      if (!port_lane[w] && pending_q && !pending_placed) begin
+        port_pending[w] = 1'b1;
+        pending_placed  = 1'b1;
+      end
+    end
+
+    for (int w = 0; w < WRITES; w++) begin
+      int unsigned l;
+      l = (WRITES == 1) ? (lane_mine[0] ? 0 : 1) : w;
+      if (port_lane[w]) begin
+        write_valid_o[w] = lane_write[l];
+        write_entry_o[w] = l2_lookup_resp_i[l].entry;
+        write_match_o[w] = lane_match[l];
+        port_vpn[w]      = lane_vpn[l];
+        port_ctx[w]      = lane_ctx[l];
+      end else if (port_pending[w]) begin
+        write_valid_o[w] = !stale_i;
+        write_entry_o[w] = pending_entry_q;
+        write_match_o[w] = probe_match_i[CHANNELS];
+        port_vpn[w]      = pending_vpn_q;
+        port_ctx[w]      = pending_ctx_q;
+      end else begin
+        write_valid_o[w] = 1'b0;
+        write_entry_o[w] = '0;
+        write_match_o[w] = '0;
+        port_vpn[w]      = '0;
+        port_ctx[w]      = '0;
+      end
+    end
+
+    // Two fills of one page in the same cycle keep only the first, so entries stay unique
+    for (int w = 1; w < WRITES; w++) begin
+      if (write_valid_o[w-1] && entry_match(write_entry_o[w-1], port_vpn[w], port_ctx[w])) begin
+        write_valid_o[w] = 1'b0;
+      end
+    end
+  end
+
+  // A walk fill waits here for one cycle; one that finds the register still full is dropped
+  logic walk_write;
+  logic pending_load;
+
+  assign walk_write   = l2_walk_valid_i && (|walk_slots_i) && l2_walk_leaf_i && !stale_i;
+  assign pending_load = walk_write && (!pending_q || pending_placed);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+    end else if (stale_i) begin
+      pending_q <= 1'b0;
+    end else if (pending_load) begin
+      pending_q <= 1'b1;
+    end else if (pending_placed) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pending_load) begin
+      pending_vpn_q   <= slot_vpn_i[first_index(walk_slots_i)];
+      pending_ctx_q   <= slot_ctx_i[first_index(walk_slots_i)];
+      pending_entry_q <= l2_walk_entry_i;
+    end
+  end
+
+endmodule

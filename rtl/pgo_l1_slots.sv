@@ -1,0 +1,639 @@
+// Miss slots of a first-level TLB
+//
+// A slot holds one missed request with the context captured at its acceptance, sends it to
+// the L2 and turns the L2 answer or walk completion into the response for its own access. A
+// request whose page and context equal a waiting slot's follows that slot and takes its result.
+// Finished answers that cannot use the response register at once wait in the slot and leave
+// oldest first, one per port and cycle, in cycles in which the port has accepted nothing.
+
+module pgo_l1_slots
+  import pgo_pkg::*;
+#(
+    parameter  int unsigned SLOTS    = 4,
+    parameter  int unsigned PORTS    = 1,
+    parameter  int unsigned CHANNELS = 1,
+    parameter  bit          IS_DTLB  = 1'b0,
+    localparam int unsigned SLOT_W   = $clog2(SLOTS),
+    localparam int unsigned PORT_W   = (PORTS > 1) ? $clog2(PORTS) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocation from the lookup stage
+    input  logic       [PORTS-1:0] alloc_valid_i,
+    input  xlate_req_t [PORTS-1:0] alloc_req_i,
+    input  xlate_ctx_t [PORTS-1:0] alloc_ctx_i,
+    input  logic       [PORTS-1:0] alloc_force_walk_i,
+    input  logic       [PORTS-1:0] alloc_out_of_range_i,
+    input  logic       [PORTS-1:0] port_accept_i,
+    output logic       [PORTS-1:0] port_slot_free_o,
+    output logic       [PORTS-1:0] port_answer_due_o,
+
+    // Answers of missed requests, without the epoch
+    output logic        [PORTS-1:0] answer_valid_o,
+    output xlate_resp_t [PORTS-1:0] answer_o,
+    output logic        [PORTS-1:0] answer_log_valid_o,
+    output log_record_t [PORTS-1:0] answer_log_o,
+
+    // L2 requests and answers
+    output logic            [CHANNELS-1:0] l2_req_valid_o,
+    input  logic            [CHANNELS-1:0] l2_req_ready_i,
+    output l2_req_t         [CHANNELS-1:0] l2_req_o,
+    input  logic            [         1:0] l2_lookup_valid_i,
+    input  l2_lookup_resp_t [         1:0] l2_lookup_resp_i,
+    input  logic                           l2_walk_valid_i,
+    input  l2_walk_resp_t                  l2_walk_resp_i,
+    input  logic                           l2_queue_freed_i,
+
+    // Bump or taken invalidation in this cycle
+    input logic stale_i,
+
+    // State for the fill ports
+    output logic       [CHANNELS-1:0]             sent_valid_o,
+    output logic       [CHANNELS-1:0][SLOT_W-1:0] sent_slot_o,
+    output logic       [   SLOTS-1:0]             walk_slots_o,
+    output logic       [   SLOTS-1:0][ VPN_W-1:0] slot_vpn_o,
+    output xlate_ctx_t [   SLOTS-1:0]             slot_ctx_o
+);
+
+  typedef enum logic [2:0] {
+    SLOT_FREE   = 3'd0,
+    SLOT_SEND   = 3'd1,
+    SLOT_LOOKUP = 3'd2,
+    SLOT_WALK   = 3'd3,
+    SLOT_PARKED = 3'd4,
+    SLOT_FOLLOW = 3'd5,
+    SLOT_DONE   = 3'd6
+  } slot_state_e;
+
+  // Finished answer of one slot
+  typedef struct packed {
+    logic                 fault;
+    logic [CAUSE_W-1:0]   cause;
+    logic [PA_W-1:0]      paddr;
+    logic [KEY_W-1:0]     key;
+    pbmt_e                pbmt;
+    logic                 gpa_valid;
+    logic [GPA_W-1:0]     gpa;
+    logic                 implicit;
+    logic [ENCLAVE_W-1:0] enclave;
+    logic                 log_valid;
+    logic [ENCLAVE_W-1:0] owner;
+    logic                 owned;
+    own_state_e           own_state;
+    logic                 table_page;
+    logic                 g_stage;
+  } answer_t;
+
+  function automatic logic [SLOTS-1:0] lowest(logic [SLOTS-1:0] request);
+    return request & (~request + SLOTS'(1'b1));
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] index_of(logic [SLOTS-1:0] onehot);
+    logic [SLOT_W-1:0] index;
+    index = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (onehot[s]) begin
+        index = index | SLOT_W'(s);
+      end
+    end
+    return index;
+  endfunction
+
+  // Slot state
+  slot_state_e [SLOTS-1:0]             state_q;
+  slot_state_e [SLOTS-1:0]             state_d;
+  logic        [SLOTS-1:0][PORT_W-1:0] port_q;
+  xlate_req_t  [SLOTS-1:0]             req_q;
+  xlate_ctx_t  [SLOTS-1:0]             ctx_q;
+  logic        [SLOTS-1:0]             force_walk_q;
+  logic        [SLOTS-1:0]             force_walk_d;
+  logic        [SLOTS-1:0]             out_of_range_q;
+  logic        [SLOTS-1:0][SLOT_W-1:0] leader_q;
+  answer_t     [SLOTS-1:0]             answer_q;
+  logic        [SLOTS-1:0][ SLOTS-1:0] older_q;
+  logic                                turn_q;
+
+  logic        [SLOTS-1:0]             slot_free;
+  logic        [SLOTS-1:0]             slot_send;
+  logic        [SLOTS-1:0]             slot_done;
+  logic        [SLOTS-1:0]             slot_walk;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_free[s] = state_q[s] == SLOT_FREE;
+      slot_send[s] = state_q[s] == SLOT_SEND;
+      slot_done[s] = state_q[s] == SLOT_DONE;
+      slot_walk[s] = state_q[s] == SLOT_WALK;
+    end
+  end
+
+  // Walk completion mask of this TLB
+  logic [SLOTS-1:0] walk_mask;
+
+  if (IS_DTLB) begin : g_dtlb_mask
+    logic unused_itlb_slots;
+    assign walk_mask         = l2_walk_resp_i.dtlb_slots;
+    assign unused_itlb_slots = ^l2_walk_resp_i.itlb_slots;
+  end else begin : g_itlb_mask
+    logic unused_dtlb_slots;
+    assign walk_mask         = l2_walk_resp_i.itlb_slots;
+    assign unused_dtlb_slots = ^l2_walk_resp_i.dtlb_slots;
+  end
+
+  // Free slots for the ports
+  logic [SLOTS-1:0] free_low;
+  logic [SLOTS-1:0] free_high;
+
+  always_comb begin
+    free_low  = lowest(slot_free);
+    free_high = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_free[s]) begin
+        free_high = '0;
+        free_high[s] = 1'b1;
+      end
+    end
+  end
+
+  // With a single free slot and two ports, the ports take turns so that neither starves
+  if (PORTS == 1) begin : g_one_port
+    assign port_slot_free_o[0] = |slot_free;
+  end else begin : g_two_ports
+    logic free_many;
+    assign free_many = free_low != free_high;
+    assign port_slot_free_o[0] = free_many || ((|slot_free) && !turn_q);
+    assign port_slot_free_o[1] = free_many || ((|slot_free) && turn_q);
+  end
+
+  logic [PORTS-1:0][SLOTS-1:0] alloc_slot;
+
+  always_comb begin
+    alloc_slot[0] = alloc_valid_i[0] ? free_low : '0;
+    for (int p = 1; p < PORTS; p++) begin
+      alloc_slot[p] = alloc_valid_i[p] ? free_high : '0;
+    end
+  end
+
+  // Merge onto a waiting slot of the same page and context
+  logic [PORTS-1:0][SLOTS-1:0] merge_with;
+  logic [PORTS-1:0]            merge;
+  logic [SLOTS-1:0]            can_lead;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      can_lead[s] = ((state_q[s] == SLOT_SEND) || (state_q[s] == SLOT_PARKED)
+                     || ((state_q[s] == SLOT_WALK) && !(l2_walk_valid_i && walk_mask[s])))
+                 && !out_of_range_q[s];
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        merge_with[p][s] = can_lead[s] && (
+            vpn_of(req_q[s].vaddr) == vpn_of(alloc_req_i[p].vaddr)) && (ctx_q[s] == alloc_ctx_i[p]);
+      end
+    end
+
+    // A store that misses together with a load of the same page follows the load's new slot
+    for (int p = 1; p < PORTS; p++) begin
+      if (!(|merge_with[p]) && !(|merge_with[0]) && alloc_valid_i[0] && !alloc_out_of_range_i[0]
+          && (vpn_of(
+              alloc_req_i[0].vaddr
+          ) == vpn_of(
+              alloc_req_i[p].vaddr
+          )) && (alloc_ctx_i[0] == alloc_ctx_i[p])) begin
+        merge_with[p] = alloc_slot[0];
+      end
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      merge_with[p] = lowest(merge_with[p]);
+      merge[p] = (|merge_with[p]) && !alloc_out_of_range_i[p];
+    end
+  end
+
+  // Results reaching each slot
+  walk_result_t [SLOTS-1:0] own_result;
+  logic         [SLOTS-1:0] own_from_hit;
+  logic         [SLOTS-1:0] own_final;
+  logic         [SLOTS-1:0] lane_here;
+  l2_status_e   [SLOTS-1:0] lane_status;
+  logic         [SLOTS-1:0] walk_here;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      lane_here[s]    = 1'b0;
+      lane_status[s]  = L2_QUEUED;
+      own_result[s]   = l2_walk_resp_i.result;
+      own_from_hit[s] = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        if (l2_lookup_valid_i[k] && (l2_lookup_resp_i[k].dtlb == IS_DTLB)
+            && (l2_lookup_resp_i[k].slot == L1_SLOT_W'(s)) && (state_q[s] == SLOT_LOOKUP)) begin
+          lane_here[s]         = 1'b1;
+          lane_status[s]       = l2_lookup_resp_i[k].status;
+          own_result[s]        = '0;
+          own_result[s].status = WALK_LEAF;
+          own_result[s].entry  = l2_lookup_resp_i[k].entry;
+          own_from_hit[s]      = 1'b1;
+        end
+      end
+      walk_here[s] = l2_walk_valid_i && walk_mask[s] && slot_walk[s];
+      own_final[s] = !stale_i && ((lane_here[s] && (lane_status[s] == L2_HIT)) || walk_here[s]);
+    end
+  end
+
+  // Followers take their leader's result
+  walk_result_t [SLOTS-1:0] result;
+  logic         [SLOTS-1:0] result_from_hit;
+  logic         [SLOTS-1:0] result_final;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (state_q[s] == SLOT_FOLLOW) begin
+        result[s]          = own_result[leader_q[s]];
+        result_from_hit[s] = own_from_hit[leader_q[s]];
+        result_final[s]    = own_final[leader_q[s]];
+      end else begin
+        result[s]          = own_result[s];
+        result_from_hit[s] = own_from_hit[s];
+        result_final[s]    = own_final[s];
+      end
+    end
+  end
+
+  // Answer of each slot for its own access
+  answer_t [SLOTS-1:0] answer_d;
+  logic    [SLOTS-1:0] resend_d;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_answer
+    walk_status_e check;
+    walk_status_e range_status;
+    logic         walk_fault;
+    logic         implicit;
+
+    always_comb begin
+      check      = result_check(result[s], req_q[s].access, req_q[s].hlvx, ctx_q[s]);
+      walk_fault = (result[s].status != WALK_LEAF) && (check == result[s].status);
+      implicit   = walk_fault && result[s].implicit;
+      if (ctx_q[s].s1_mode != S1_BARE) begin
+        range_status = WALK_PAGE_FAULT;
+      end else if (ctx_q[s].g_mode != G_BARE) begin
+        range_status = WALK_GUEST_FAULT;
+      end else begin
+        range_status = WALK_ACCESS_FAULT;
+      end
+
+      answer_d[s]           = '0;
+      answer_d[s].enclave   = ctx_q[s].enclave;
+      answer_d[s].owner     = result[s].entry.owner;
+      answer_d[s].owned     = result[s].entry.owned;
+      answer_d[s].own_state = result[s].entry.own_state;
+      resend_d[s]           = 1'b0;
+
+      // The L2 may hand an out-of-range address the walk of its in-range alias, so the
+      // slot raises the range fault itself whatever came back
+      if (out_of_range_q[s]) begin
+        answer_d[s].fault     = 1'b1;
+        answer_d[s].cause     = fault_cause(range_status, req_q[s].access);
+        answer_d[s].gpa_valid = range_status == WALK_GUEST_FAULT;
+        answer_d[s].gpa       = req_q[s].vaddr[GPA_W-1:0];
+      end else if (check == WALK_LEAF) begin
+        answer_d[s].paddr   = entry_paddr(result[s].entry, req_q[s].vaddr);
+        answer_d[s].key     = result[s].entry.key;
+        answer_d[s].pbmt    = result[s].entry.pbmt;
+        answer_d[s].enclave = result[s].entry.owner;
+      end else begin
+        // A cached entry has no guest physical address, so a denial found on an L2 hit
+        // is walked again before it is reported
+        resend_d[s] = result_from_hit[s];
+        answer_d[s].fault = 1'b1;
+        answer_d[s].cause = fault_cause(check, req_q[s].access);
+        answer_d[s].gpa_valid = check == WALK_GUEST_FAULT;
+        answer_d[s].implicit = implicit;
+        answer_d[s].gpa       = implicit ? result[s].gpa
+                                         : {result[s].gpa[GPA_W-1:OFFSET_W], req_q[s].vaddr[OFFSET_W-1:0]};
+        if (walk_fault) begin
+          answer_d[s].paddr      = {result[s].table_ppn, OFFSET_W'(0)};
+          answer_d[s].log_valid  = (check == WALK_ACCESS_FAULT) && result[s].own_denied;
+          answer_d[s].table_page = 1'b1;
+          answer_d[s].g_stage    = result[s].g_stage;
+        end else begin
+          answer_d[s].paddr     = entry_paddr(result[s].entry, req_q[s].vaddr);
+          answer_d[s].log_valid = check == WALK_ACCESS_FAULT;
+        end
+      end
+    end
+  end
+
+  logic [SLOTS-1:0] answer_new;
+
+  assign answer_new = result_final & ~resend_d;
+
+  // Response select, finished answers first and the oldest of a group first
+  logic [PORTS-1:0][SLOTS-1:0] answer_select;
+  logic [PORTS-1:0]            answer_from_done;
+  logic [SLOTS-1:0]            answered;
+
+  always_comb begin
+    answered = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      logic [SLOTS-1:0] done_here;
+      logic [SLOTS-1:0] new_here;
+      logic [SLOTS-1:0] candidate;
+      for (int s = 0; s < SLOTS; s++) begin
+        done_here[s] = slot_done[s] && (port_q[s] == PORT_W'(p));
+        new_here[s]  = answer_new[s] && (port_q[s] == PORT_W'(p));
+      end
+      answer_from_done[p] = |done_here;
+      candidate = answer_from_done[p] ? done_here : new_here;
+      for (int s = 0; s < SLOTS; s++) begin
+        answer_select[p][s] = candidate[s] && !(|(candidate & older_column(SLOT_W'(s))));
+      end
+      answer_valid_o[p] = !port_accept_i[p] && (|candidate);
+      if (answer_valid_o[p]) begin
+        answered = answered | answer_select[p];
+      end
+      port_answer_due_o[p] = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if ((port_q[s] == PORT_W'(p)) && ((state_q[s] == SLOT_DONE) || (state_q[s] == SLOT_LOOKUP))) begin
+          port_answer_due_o[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic logic [SLOTS-1:0] older_column(logic [SLOT_W-1:0] slot);
+    logic [SLOTS-1:0] column;
+    for (int j = 0; j < SLOTS; j++) begin
+      column[j] = older_q[j][slot];
+    end
+    return column;
+  endfunction
+
+  // Answer payload
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      answer_t    chosen;
+      xlate_req_t chosen_req;
+      xlate_ctx_t chosen_ctx;
+      chosen     = '0;
+      chosen_req = '0;
+      chosen_ctx = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (answer_select[p][s]) begin
+          chosen     = chosen | (answer_from_done[p] ? answer_q[s] : answer_d[s]);
+          chosen_req = chosen_req | req_q[s];
+          chosen_ctx = chosen_ctx | ctx_q[s];
+        end
+      end
+
+      answer_o[p]                   = '0;
+      answer_o[p].tag               = chosen_req.tag;
+      answer_o[p].fault             = chosen.fault;
+      answer_o[p].paddr             = chosen.fault ? '0 : chosen.paddr;
+      answer_o[p].key               = chosen.key;
+      answer_o[p].pbmt              = chosen.pbmt;
+      answer_o[p].epoch_tag.enclave = chosen.enclave;
+      answer_o[p].cause             = chosen.cause;
+      answer_o[p].tval              = chosen.fault ? chosen_req.vaddr : '0;
+      answer_o[p].gpa_valid         = chosen.gpa_valid;
+      answer_o[p].gpa               = chosen.gpa_valid ? chosen.gpa : '0;
+      answer_o[p].implicit          = chosen.implicit;
+
+      answer_log_valid_o[p]         = answer_valid_o[p] && chosen.log_valid;
+      answer_log_o[p].requester     = chosen_ctx.enclave;
+      answer_log_o[p].owner         = chosen.owner;
+      answer_log_o[p].owned         = chosen.owned;
+      answer_log_o[p].state         = chosen.own_state;
+      answer_log_o[p].access        = chosen_req.access;
+      answer_log_o[p].table_page    = chosen.table_page;
+      answer_log_o[p].g_stage       = chosen.g_stage;
+      answer_log_o[p].vaddr         = chosen_req.vaddr;
+      answer_log_o[p].gpa           = chosen.gpa;
+      answer_log_o[p].paddr         = chosen.paddr;
+    end
+  end
+
+  // L2 request channels; a request once shown stays until it is taken
+  logic [CHANNELS-1:0]             hold_q;
+  logic [CHANNELS-1:0][SLOT_W-1:0] hold_slot_q;
+  logic [CHANNELS-1:0][ SLOTS-1:0] channel_pick;
+  logic [   SLOTS-1:0]             sent;
+
+  always_comb begin
+    logic [SLOTS-1:0] available;
+    available = slot_send;
+    for (int k = 0; k < CHANNELS; k++) begin
+      if (hold_q[k]) begin
+        available[hold_slot_q[k]] = 1'b0;
+      end
+    end
+    sent = '0;
+    for (int k = 0; k < CHANNELS; k++) begin
+      if (hold_q[k]) begin
+        channel_pick[k] = '0;
+        channel_pick[k][hold_slot_q[k]] = 1'b1;
+      end else begin
+        channel_pick[k] = lowest(available);
+        available       = available & ~channel_pick[k];
+      end
+      l2_req_valid_o[k] = |channel_pick[k];
+      if (l2_req_valid_o[k] && l2_req_ready_i[k]) begin
+        sent = sent | channel_pick[k];
+      end
+
+      l2_req_o[k] = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (channel_pick[k][s]) begin
+          l2_req_o[k].vpn        = vpn_of(req_q[s].vaddr);
+          l2_req_o[k].ctx        = ctx_q[s];
+          l2_req_o[k].force_walk = force_walk_q[s];
+        end
+      end
+      l2_req_o[k].dtlb = IS_DTLB;
+      l2_req_o[k].slot = L1_SLOT_W'(index_of(channel_pick[k]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q       <= '0;
+      hold_slot_q  <= '0;
+      sent_valid_o <= '0;
+    end else begin
+      for (int k = 0; k < CHANNELS; k++) begin
+        hold_q[k]       <= l2_req_valid_o[k] && !l2_req_ready_i[k];
+        sent_valid_o[k] <= l2_req_valid_o[k] && l2_req_ready_i[k];
+        if (l2_req_valid_o[k]) begin
+          hold_slot_q[k] <= index_of(channel_pick[k]);
+        end
+      end
+    end
+  end
+
+  // Slot transitions
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      state_d[s]      = state_q[s];
+      force_walk_d[s] = force_walk_q[s];
+
+      case (state_q[s])
+        SLOT_SEND: begin
+          if (sent[s]) begin
+            state_d[s] = SLOT_LOOKUP;
+          end
+        end
+        SLOT_LOOKUP: begin
+          if (!lane_here[s] || stale_i) begin
+            state_d[s] = SLOT_SEND;
+          end else if (lane_status[s] == L2_QUEUED) begin
+            state_d[s] = SLOT_WALK;
+          end else if (lane_status[s] == L2_QUEUE_FULL) begin
+            state_d[s] = l2_queue_freed_i ? SLOT_SEND : SLOT_PARKED;
+          end else if (lane_status[s] != L2_HIT) begin
+            state_d[s] = SLOT_SEND;
+          end
+        end
+        SLOT_WALK: begin
+          if (walk_here[s] && stale_i) begin
+            state_d[s] = SLOT_SEND;
+          end
+        end
+        SLOT_PARKED: begin
+          if (l2_queue_freed_i) begin
+            state_d[s] = SLOT_SEND;
+          end
+        end
+        SLOT_DONE: begin
+          if (answered[s]) begin
+            state_d[s] = SLOT_FREE;
+          end else if (stale_i) begin
+            // A finished answer that has not left by a bump or invalidation is fetched again
+            state_d[s] = SLOT_SEND;
+          end
+        end
+        default: begin
+        end
+      endcase
+
+      if (result_final[s]) begin
+        if (resend_d[s]) begin
+          state_d[s]      = SLOT_SEND;
+          force_walk_d[s] = 1'b1;
+        end else if (answered[s]) begin
+          state_d[s] = SLOT_FREE;
+        end else begin
+          state_d[s] = SLOT_DONE;
+        end
+      end
+
+      for (int p = 0; p < PORTS; p++) begin
+        if (alloc_slot[p][s]) begin
+          state_d[s]      = merge[p] ? SLOT_FOLLOW : SLOT_SEND;
+          force_walk_d[s] = alloc_force_walk_i[p];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= {SLOTS{SLOT_FREE}};
+      force_walk_q <= '0;
+      turn_q       <= 1'b0;
+    end else begin
+      state_q      <= state_d;
+      force_walk_q <= force_walk_d;
+      turn_q       <= !turn_q;
+    end
+  end
+
+  // Request, context and age, loaded at allocation
+  logic [SLOTS-1:0]            slot_load;
+  logic [SLOTS-1:0][SLOTS-1:0] slot_older;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    logic                    load;
+    logic       [PORT_W-1:0] load_port;
+    logic       [ SLOTS-1:0] load_older;
+    logic       [SLOT_W-1:0] load_leader;
+    logic                    load_out_of_range;
+    xlate_req_t              load_req;
+    xlate_ctx_t              load_ctx;
+
+    assign slot_load[s]  = load;
+    assign slot_older[s] = load_older;
+
+    always_comb begin
+      load              = 1'b0;
+      load_port         = '0;
+      load_leader       = '0;
+      load_older        = ~slot_free;
+      load_out_of_range = 1'b0;
+      load_req          = '0;
+      load_ctx          = '0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (alloc_slot[p][s]) begin
+          load              = 1'b1;
+          load_port         = PORT_W'(p);
+          load_leader       = index_of(merge_with[p]);
+          load_out_of_range = alloc_out_of_range_i[p];
+          load_req          = alloc_req_i[p];
+          load_ctx          = alloc_ctx_i[p];
+          for (int q = 0; q < p; q++) begin
+            load_older = load_older | alloc_slot[q];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        port_q[s]         <= '0;
+        out_of_range_q[s] <= 1'b0;
+        leader_q[s]       <= '0;
+      end else if (load) begin
+        port_q[s]         <= load_port;
+        out_of_range_q[s] <= load_out_of_range;
+        leader_q[s]       <= load_leader;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (load) begin
+        req_q[s] <= load_req;
+        ctx_q[s] <= load_ctx;
+      end
+      if (result_final[s] && !resend_d[s] && !answered[s]) begin
+        answer_q[s] <= answer_d[s];
+      end
+    end
+  end
+
+  // Column s says which slots are older than s; row s is cleared when s is taken again
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        for (int j = 0; j < SLOTS; j++) begin
+          if (slot_load[s]) begin
+            older_q[j][s] <= slot_older[s][j] && (j != s);
+          end else if (slot_load[j]) begin
+            older_q[j][s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Slot state for the fill ports
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_vpn_o[s] = vpn_of(req_q[s].vaddr);
+    end
+  end
+
+  assign slot_ctx_o   = ctx_q;
+  assign sent_slot_o  = hold_slot_q;
+  assign walk_slots_o = walk_mask & slot_walk;
+
+endmodule

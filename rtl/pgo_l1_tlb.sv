@@ -1,0 +1,277 @@
+// First-level TLB with one or two lookup ports
+//
+// A request accepted in cycle t is compared with every entry in t and a hit that passes its
+// permission check is answered from the response register in t+1, with the epoch captured in
+// t. Everything else takes a miss slot. A port drops ready while one of its slots may answer in
+// the next cycle, so a missed request always finds the response register free.
+
+module pgo_l1_tlb
+  import pgo_pkg::*;
+#(
+    parameter int unsigned ENTRIES  = 32,
+    parameter int unsigned SLOTS    = 4,
+    parameter int unsigned PORTS    = 1,
+    parameter int unsigned CHANNELS = 1,
+    parameter int unsigned WRITES   = 1,
+    parameter bit          IS_DTLB  = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Core ports
+    input  logic        [PORTS-1:0] core_tlb_valid_i,
+    output logic        [PORTS-1:0] tlb_core_ready_o,
+    input  xlate_req_t  [PORTS-1:0] core_tlb_req_i,
+    output logic        [PORTS-1:0] tlb_core_resp_valid_o,
+    output xlate_resp_t [PORTS-1:0] tlb_core_resp_o,
+
+    input csr_state_t regs_tlb_csr_i,
+
+    // Epoch capture
+    output logic [PORTS-1:0]                tlb_epoch_capture_valid_o,
+    output logic [PORTS-1:0][ENCLAVE_W-1:0] tlb_epoch_capture_enclave_o,
+    input  logic [PORTS-1:0][  EPOCH_W-1:0] epoch_tlb_capture_epoch_i,
+    input  logic                            epoch_tlb_accept_i,
+
+    // Clears
+    input logic   epoch_bump_valid_i,
+    input bump_t  epoch_bump_i,
+    input logic   sdn_inval_valid_i,
+    input inval_t sdn_inval_i,
+    input logic   l2_sdn_inval_ready_i,
+
+    // Second level
+    output logic            [CHANNELS-1:0] tlb_l2_req_valid_o,
+    input  logic            [CHANNELS-1:0] l2_tlb_req_ready_i,
+    output l2_req_t         [CHANNELS-1:0] tlb_l2_req_o,
+    input  logic            [         1:0] l2_tlb_lookup_valid_i,
+    input  l2_lookup_resp_t [         1:0] l2_tlb_lookup_resp_i,
+    input  logic                           l2_tlb_walk_valid_i,
+    input  l2_walk_resp_t                  l2_tlb_walk_resp_i,
+    input  logic                           l2_tlb_queue_freed_i,
+
+    // Violation log
+    output logic        [PORTS-1:0] tlb_fault_log_valid_o,
+    output log_record_t [PORTS-1:0] tlb_fault_log_o
+);
+
+  logic stale;
+  logic inval_taken;
+
+  assign inval_taken = sdn_inval_valid_i && l2_sdn_inval_ready_i;
+  assign stale       = inval_taken || epoch_bump_valid_i;
+
+  // Lookup stage
+  logic       [PORTS-1:0][VPN_W-1:0] lookup_vpn;
+  xlate_ctx_t [PORTS-1:0]            lookup_ctx;
+  logic       [PORTS-1:0]            lookup_in_range;
+  logic       [PORTS-1:0]            lookup_hit;
+  tlb_entry_t [PORTS-1:0]            lookup_entry;
+  logic       [PORTS-1:0]            lookup_pass;
+  logic       [PORTS-1:0]            accept;
+  logic       [PORTS-1:0]            hit_accept;
+  logic       [PORTS-1:0]            alloc_valid;
+  logic       [PORTS-1:0]            alloc_force_walk;
+  logic       [PORTS-1:0]            lookup_touch;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      lookup_ctx[p] = make_ctx(regs_tlb_csr_i, core_tlb_req_i[p].virt, core_tlb_req_i[p].priv);
+      lookup_vpn[p] = vpn_of(core_tlb_req_i[p].vaddr);
+      lookup_in_range[p] = vaddr_in_range(core_tlb_req_i[p].vaddr, lookup_ctx[p]);
+      lookup_pass[p] = lookup_in_range[p] && lookup_hit[p] &&
+          (entry_check(lookup_entry[p], core_tlb_req_i[p].access, core_tlb_req_i[p].hlvx,
+                       lookup_ctx[p]) == WALK_LEAF);
+      accept[p] = core_tlb_valid_i[p] && tlb_core_ready_o[p];
+      hit_accept[p] = accept[p] && lookup_pass[p];
+      alloc_valid[p] = accept[p] && !lookup_pass[p];
+      alloc_force_walk[p] = !lookup_in_range[p] || lookup_hit[p];
+      lookup_touch[p] = accept[p] && lookup_in_range[p] && lookup_hit[p];
+    end
+  end
+
+  // Entry array
+  localparam int unsigned PROBES = CHANNELS + 1;
+
+  logic       [WRITES-1:0]              write_valid;
+  tlb_entry_t [WRITES-1:0]              write_entry;
+  logic       [WRITES-1:0][ENTRIES-1:0] write_match;
+  logic       [PROBES-1:0][  VPN_W-1:0] probe_vpn;
+  xlate_ctx_t [PROBES-1:0]              probe_ctx;
+  logic       [PROBES-1:0][ENTRIES-1:0] probe_match;
+
+  pgo_l1_array #(
+      .ENTRIES(ENTRIES),
+      .LOOKUPS(PORTS),
+      .WRITES (WRITES),
+      .PROBES (PROBES)
+  ) u_array (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lookup_vpn_i  (lookup_vpn),
+      .lookup_ctx_i  (lookup_ctx),
+      .lookup_touch_i(lookup_touch),
+      .lookup_hit_o  (lookup_hit),
+      .lookup_entry_o(lookup_entry),
+      .probe_vpn_i   (probe_vpn),
+      .probe_ctx_i   (probe_ctx),
+      .probe_match_o (probe_match),
+      .write_valid_i (write_valid),
+      .write_entry_i (write_entry),
+      .write_match_i (write_match),
+      .inval_valid_i (inval_taken),
+      .inval_i       (sdn_inval_i),
+      .bump_valid_i  (epoch_bump_valid_i),
+      .bump_i        (epoch_bump_i)
+  );
+
+  // Miss slots
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+
+  logic        [CHANNELS-1:0]             sent_valid;
+  logic        [CHANNELS-1:0][SLOT_W-1:0] sent_slot;
+  logic        [   SLOTS-1:0]             walk_slots;
+  logic        [   SLOTS-1:0][ VPN_W-1:0] slot_vpn;
+  xlate_ctx_t  [   SLOTS-1:0]             slot_ctx;
+  logic        [   PORTS-1:0]             slot_free;
+  logic        [   PORTS-1:0]             answer_due;
+  logic        [   PORTS-1:0]             answer_valid;
+  xlate_resp_t [   PORTS-1:0]             answer;
+  logic        [   PORTS-1:0]             answer_log_valid;
+  log_record_t [   PORTS-1:0]             answer_log;
+
+  pgo_l1_slots #(
+      .SLOTS   (SLOTS),
+      .PORTS   (PORTS),
+      .CHANNELS(CHANNELS),
+      .IS_DTLB (IS_DTLB)
+  ) u_slots (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .alloc_valid_i       (alloc_valid),
+      .alloc_req_i         (core_tlb_req_i),
+      .alloc_ctx_i         (lookup_ctx),
+      .alloc_force_walk_i  (alloc_force_walk),
+      .alloc_out_of_range_i(~lookup_in_range),
+      .port_accept_i       (accept),
+      .port_slot_free_o    (slot_free),
+      .port_answer_due_o   (answer_due),
+      .answer_valid_o      (answer_valid),
+      .answer_o            (answer),
+      .answer_log_valid_o  (answer_log_valid),
+      .answer_log_o        (answer_log),
+      .l2_req_valid_o      (tlb_l2_req_valid_o),
+      .l2_req_ready_i      (l2_tlb_req_ready_i),
+      .l2_req_o            (tlb_l2_req_o),
+      .l2_lookup_valid_i   (l2_tlb_lookup_valid_i),
+      .l2_lookup_resp_i    (l2_tlb_lookup_resp_i),
+      .l2_walk_valid_i     (l2_tlb_walk_valid_i),
+      .l2_walk_resp_i      (l2_tlb_walk_resp_i),
+      .l2_queue_freed_i    (l2_tlb_queue_freed_i),
+      .stale_i             (stale),
+      .sent_valid_o        (sent_valid),
+      .sent_slot_o         (sent_slot),
+      .walk_slots_o        (walk_slots),
+      .slot_vpn_o          (slot_vpn),
+      .slot_ctx_o          (slot_ctx)
+  );
+
+  // Fill ports
+  pgo_l1_fill #(
+      .ENTRIES (ENTRIES),
+      .SLOTS   (SLOTS),
+      .CHANNELS(CHANNELS),
+      .WRITES  (WRITES),
+      .IS_DTLB (IS_DTLB)
+  ) u_fill (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .l2_lookup_valid_i(l2_tlb_lookup_valid_i),
+      .l2_lookup_resp_i (l2_tlb_lookup_resp_i),
+      .l2_walk_valid_i  (l2_tlb_walk_valid_i),
+      .l2_walk_leaf_i   (l2_tlb_walk_resp_i.result.status == WALK_LEAF),
+      .l2_walk_entry_i  (l2_tlb_walk_resp_i.result.entry),
+      .sent_valid_i     (sent_valid),
+      .sent_slot_i      (sent_slot),
+      .walk_slots_i     (walk_slots),
+      .slot_vpn_i       (slot_vpn),
+      .slot_ctx_i       (slot_ctx),
+      .stale_i          (stale),
+      .probe_vpn_o      (probe_vpn),
+      .probe_ctx_o      (probe_ctx),
+      .probe_match_i    (probe_match),
+      .write_valid_o    (write_valid),
+      .write_entry_o    (write_entry),
+      .write_match_o    (write_match)
+  );
+
+  // Ready is held low in reset and in the first cycle after it
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      tlb_core_ready_o[p] = running_q && epoch_tlb_accept_i && slot_free[p] && !answer_due[p];
+    end
+  end
+
+  // Epoch capture and response register
+  xlate_resp_t [PORTS-1:0] resp_d;
+  logic        [PORTS-1:0] resp_valid_q;
+  xlate_resp_t [PORTS-1:0] resp_q;
+  logic        [PORTS-1:0] log_valid_q;
+  log_record_t [PORTS-1:0] log_q;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      tlb_epoch_capture_valid_o[p] = hit_accept[p] || answer_valid[p];
+      if (hit_accept[p]) begin
+        tlb_epoch_capture_enclave_o[p] = lookup_entry[p].owner;
+        resp_d[p]                      = '0;
+        resp_d[p].tag                  = core_tlb_req_i[p].tag;
+        resp_d[p].paddr                = entry_paddr(lookup_entry[p], core_tlb_req_i[p].vaddr);
+        resp_d[p].key                  = lookup_entry[p].key;
+        resp_d[p].pbmt                 = lookup_entry[p].pbmt;
+        resp_d[p].epoch_tag.enclave    = lookup_entry[p].owner;
+      end else begin
+        tlb_epoch_capture_enclave_o[p] = answer[p].epoch_tag.enclave;
+        resp_d[p]                      = answer[p];
+      end
+      resp_d[p].epoch_tag.epoch = epoch_tlb_capture_epoch_i[p];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_valid_q <= '0;
+      log_valid_q  <= '0;
+    end else begin
+      resp_valid_q <= tlb_epoch_capture_valid_o;
+      log_valid_q  <= answer_log_valid;
+    end
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_resp
+    always_ff @(posedge clk_i) begin
+      if (tlb_epoch_capture_valid_o[p]) begin
+        resp_q[p] <= resp_d[p];
+      end
+      if (answer_log_valid[p]) begin
+        log_q[p] <= answer_log[p];
+      end
+    end
+  end
+
+  assign tlb_core_resp_valid_o = resp_valid_q;
+  assign tlb_core_resp_o       = resp_q;
+  assign tlb_fault_log_valid_o = log_valid_q;
+  assign tlb_fault_log_o       = log_q;
+
+endmodule
