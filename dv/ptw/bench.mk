@@ -1,0 +1,4 @@
+BENCH_TOPLEVEL := pgo_ptw_tb
+BENCH_FILELIST := dv/ptw/ptw.f
+BENCH_MODULE := test_ptw
+BENCH_TIMEOUT := 900
