@@ -1,10 +1,11 @@
 // Fully associative first-level TLB array
 //
-// Every lookup port compares its page and context with all entries and keeps only the
-// lowest-index match, so overlapping entries left behind by a partial fence never mix. Fills
-// first clear every entry that already hits their page in their context, as the probe ports
-// found it, and then take the lowest such entry, or else the not-recently-used victim. Invalidations and bumps clear their
-// matching entries at the end of the cycle in which they are taken.
+// Every lookup port compares its page with all entries and keeps only the lowest-index match,
+// so overlapping entries left behind by a partial fence never mix. The context part of the
+// compare and the permission check of each entry are ready before the request arrives. Fills
+// first clear every entry that already hits their page in their context, as the probe
+// registers hold it, and then take the lowest such entry, or else the not-recently-used victim.
+// Invalidations and bumps clear their matching entries at the end of the cycle they are taken.
 
 module pgo_l1_array
   import pgo_pkg::*;
@@ -17,14 +18,22 @@ module pgo_l1_array
     input logic clk_i,
     input logic rst_ni,
 
+    // Context registers of the port
+    input csr_state_t csr_i,
+
     // Lookups
     input  logic       [LOOKUPS-1:0][VPN_W-1:0] lookup_vpn_i,
     input  xlate_ctx_t [LOOKUPS-1:0]            lookup_ctx_i,
+    input  access_e    [LOOKUPS-1:0]            lookup_access_i,
+    input  logic       [LOOKUPS-1:0]            lookup_hlvx_i,
     input  logic       [LOOKUPS-1:0]            lookup_touch_i,
     output logic       [LOOKUPS-1:0]            lookup_hit_o,
+    output logic       [LOOKUPS-1:0]            lookup_pass_o,
     output tlb_entry_t [LOOKUPS-1:0]            lookup_entry_o,
 
-    // Probes for the fill targets
+    // Probes for the fill targets, registered: the page given in one cycle is matched
+    // against the array as it stands in the next
+    input  logic       [PROBES-1:0]              probe_load_i,
     input  logic       [PROBES-1:0][  VPN_W-1:0] probe_vpn_i,
     input  xlate_ctx_t [PROBES-1:0]              probe_ctx_i,
     output logic       [PROBES-1:0][ENTRIES-1:0] probe_match_o,
@@ -59,18 +68,104 @@ module pgo_l1_array
     return request & ~below;
   endfunction
 
-  // Lookup compare and priority select
+  // Context fields that decide a match
+  typedef struct packed {
+    logic [ENCLAVE_W-1:0] enclave;
+    s1_mode_e             satp_mode;
+    logic [ASID_W-1:0]    satp_asid;
+    s1_mode_e             vsatp_mode;
+    logic [ASID_W-1:0]    vsatp_asid;
+    g_mode_e              hgatp_mode;
+    logic [VMID_W-1:0]    hgatp_vmid;
+  } match_key_t;
+
+  // These functions take whole structs and read only the fields a match needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic match_key_t key_of(csr_state_t csr);
+    match_key_t key;
+    key.enclave    = csr.enclave;
+    key.satp_mode  = csr.satp_mode;
+    key.satp_asid  = csr.satp_asid;
+    key.vsatp_mode = csr.vsatp_mode;
+    key.vsatp_asid = csr.vsatp_asid;
+    key.hgatp_mode = csr.hgatp_mode;
+    key.hgatp_vmid = csr.hgatp_vmid;
+    return key;
+  endfunction
+
+  // The two halves of entry_match: context fields, and page number under the entry's size
+  function automatic logic context_match(tlb_entry_t entry, xlate_ctx_t ctx);
+    return (entry.enclave == ctx.enclave)
+        && (entry.virt == ctx.virt)
+        && (entry.s1_bare == (ctx.s1_mode == S1_BARE))
+        && (entry.g_bare == (ctx.g_mode == G_BARE))
+        && (!ctx.virt || (entry.vmid == ctx.vmid))
+        && (entry.is_global || (entry.asid == ctx.asid));
+  endfunction
+
+  function automatic logic page_match(tlb_entry_t entry, logic [VPN_W-1:0] vpn);
+    logic [VPN_W-1:0] mask;
+    mask = size_mask(entry.size);
+    return (entry.vpn & ~mask) == (vpn & ~mask);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Per-entry context match for both values of virt, from this cycle's context registers and
+  // next cycle's entries. A lookup in the cycle after a context change finds no entry and
+  // misses, because these bits still follow the old context.
+  logic       [ENTRIES-1:0][1:0] context_q;
+  logic       [ENTRIES-1:0][1:0] context_d;
+  logic       [ WRITES-1:0][1:0] context_write;
+  match_key_t                    key_q;
+  logic                          context_stale;
+  logic       [ENTRIES-1:0]      entry_load;
+  logic       [ENTRIES-1:0][1:0] entry_context;
+
+  assign context_stale = key_of(csr_i) != key_q;
+
+  // The fill data is compared before its target is known, so the target only selects
+  always_comb begin
+    for (int w = 0; w < WRITES; w++) begin
+      for (int v = 0; v < 2; v++) begin
+        context_write[w][v] = context_match(write_entry_i[w], make_ctx(csr_i, v[0], PRIV_S));
+      end
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int v = 0; v < 2; v++) begin
+        context_d[i][v] = entry_load[i] ? entry_context[i][v] :
+            context_match(entry_q[i], make_ctx(csr_i, v[0], PRIV_S));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_q <= '0;
+    end else begin
+      key_q <= key_of(csr_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    context_q <= context_d;
+  end
+
+  // Lookup compare, priority select and permission of the selected entry
   logic [LOOKUPS-1:0][ENTRIES-1:0] lookup_match;
   logic [LOOKUPS-1:0][ENTRIES-1:0] lookup_select;
+  logic [LOOKUPS-1:0][ENTRIES-1:0] lookup_allowed;
 
   always_comb begin
     for (int p = 0; p < LOOKUPS; p++) begin
       for (int i = 0; i < ENTRIES; i++) begin
-        lookup_match[p][i] = valid_q[i] &&
-            entry_match(entry_q[i], lookup_vpn_i[p], lookup_ctx_i[p]);
+        lookup_match[p][i] = valid_q[i] && !context_stale
+            && context_q[i][lookup_ctx_i[p].virt] && page_match(entry_q[i], lookup_vpn_i[p]);
+        lookup_allowed[p][i] = entry_check(entry_q[i], lookup_access_i[p], lookup_hlvx_i[p],
+                                           lookup_ctx_i[p]) == WALK_LEAF;
       end
       lookup_select[p]  = lowest(lookup_match[p]);
       lookup_hit_o[p]   = |lookup_match[p];
+      lookup_pass_o[p]  = |(lookup_select[p] & lookup_allowed[p]);
       lookup_entry_o[p] = '0;
       for (int i = 0; i < ENTRIES; i++) begin
         lookup_entry_o[p] = lookup_entry_o[p] | (lookup_select[p][i] ? entry_q[i] : '0);
@@ -79,38 +174,57 @@ module pgo_l1_array
   end
 
   // Fill targets
+  logic [ PROBES-1:0][ENTRIES-1:0] probe_d;
   logic [ WRITES-1:0][ENTRIES-1:0] write_match;
   logic [ WRITES-1:0][ENTRIES-1:0] write_target;
   logic [ WRITES-1:0]              write_enable;
-  logic [ENTRIES-1:0]              victim_pool;
   logic [ENTRIES-1:0]              victim_rest;
   logic [ENTRIES-1:0]              victim_first;
   logic [ENTRIES-1:0]              victim_second;
 
-  always_comb begin
-    for (int r = 0; r < PROBES; r++) begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        probe_match_o[r][i] = valid_q[i] && entry_match(entry_q[i], probe_vpn_i[r], probe_ctx_i[r]);
-      end
-    end
-  end
+  logic [ PROBES-1:0][ENTRIES-1:0] probe_q;
+
+  assign probe_match_o = probe_q;
 
   // Two victims from registered state; entries used in the last cycle are not yet in the
-  // recency bits, so they are kept out here
+  // recency bits, so they are kept out here. The first and second choice of each of the three
+  // pools (free, not recent, not just used) are found side by side and selected afterwards.
   always_comb begin
-    victim_pool = ~valid_q;
-    if (&valid_q) begin
-      victim_pool = ~(recent_q | touched_q);
-      if (victim_pool == '0) begin
-        victim_pool = ~touched_q;
-      end
+    logic [ENTRIES-1:0] free_pool;
+    logic [ENTRIES-1:0] old_pool;
+    logic [ENTRIES-1:0] idle_pool;
+    logic [ENTRIES-1:0] free_first;
+    logic [ENTRIES-1:0] free_second;
+    logic [ENTRIES-1:0] old_first;
+    logic [ENTRIES-1:0] old_second;
+    logic [ENTRIES-1:0] idle_first;
+    logic [ENTRIES-1:0] idle_second;
+    free_pool   = ~valid_q;
+    old_pool    = ~(recent_q | touched_q);
+    idle_pool   = ~touched_q;
+    free_first  = lowest(free_pool);
+    free_second = lowest(free_pool & ~free_first);
+    old_first   = lowest(old_pool);
+    old_second  = lowest(old_pool & ~old_first);
+    idle_first  = lowest(idle_pool);
+    idle_second = lowest(idle_pool & ~idle_first);
+    if (|free_pool) begin
+      victim_first = free_first;
+      victim_rest  = free_second;
+    end else if (|old_pool) begin
+      victim_first = old_first;
+      victim_rest  = old_second;
+    end else begin
+      victim_first = idle_first;
+      victim_rest  = idle_second;
     end
-    victim_first = lowest(victim_pool);
-    victim_rest  = victim_pool & ~victim_first;
-    if (victim_rest == '0) begin
-      victim_rest = ~touched_q & ~victim_first;
+    if (victim_rest != '0) begin
+      victim_second = victim_rest;
+    end else if (|(idle_first & victim_first)) begin
+      victim_second = idle_second;
+    end else begin
+      victim_second = idle_first;
     end
-    victim_second = lowest(victim_rest);
   end
 
   // The second fill never takes the first fill's target
@@ -156,11 +270,28 @@ module pgo_l1_array
       end
     end
     touched_d = touched | written;
-    valid_d = (valid_q & ~clear) | written;
+    valid_d   = (valid_q & ~clear) | written;
+
+    // Probe registers follow this cycle's clears and fills
+    for (int r = 0; r < PROBES; r++) begin
+      logic [ENTRIES-1:0] base;
+      logic [ENTRIES-1:0] filled;
+      for (int i = 0; i < ENTRIES; i++) begin
+        base[i] = probe_load_i[r] ?
+            (valid_q[i] && entry_match(entry_q[i], probe_vpn_i[r], probe_ctx_i[r])) : probe_q[r][i];
+      end
+      filled = '0;
+      for (int w = 0; w < WRITES; w++) begin
+        if (write_enable[w] && entry_match(write_entry_i[w], probe_vpn_i[r], probe_ctx_i[r])) begin
+          filled = filled | write_target[w];
+        end
+      end
+      probe_d[r] = (base & ~clear & ~written) | filled;
+    end
 
     // Recency follows the hits and fills one cycle late to keep it off the fill path
     recent_set = recent_q | touched_q;
-    recent_d = (&recent_set) ? touched_q : recent_set;
+    recent_d   = (&recent_set) ? touched_q : recent_set;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -168,29 +299,32 @@ module pgo_l1_array
       valid_q   <= '0;
       recent_q  <= '0;
       touched_q <= '0;
+      probe_q   <= '0;
     end else begin
       valid_q   <= valid_d;
       recent_q  <= recent_d;
       touched_q <= touched_d;
+      probe_q   <= probe_d;
     end
   end
 
   // Entry payload, written only by fills
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
     tlb_entry_t entry_d;
-    logic       entry_load;
     always_comb begin
-      entry_d    = '0;
-      entry_load = 1'b0;
+      entry_d          = '0;
+      entry_load[i]    = 1'b0;
+      entry_context[i] = '0;
       for (int w = 0; w < WRITES; w++) begin
         if (write_enable[w] && write_target[w][i]) begin
-          entry_d    = write_entry_i[w];
-          entry_load = 1'b1;
+          entry_d          = write_entry_i[w];
+          entry_load[i]    = 1'b1;
+          entry_context[i] = context_write[w];
         end
       end
     end
     always_ff @(posedge clk_i) begin
-      if (entry_load) begin
+      if (entry_load[i]) begin
         entry_q[i] <= entry_d;
       end
     end

@@ -2,8 +2,8 @@
 //
 // The lookup lanes keep their own write ports (both share the itlb's single port, which sees at
 // most one of them in a cycle). A walk completion is written a cycle later from a holding
-// register through a port that no lane claims. Every fill target comes from a probe of the
-// array made with registered page and context, so only the final select waits for the L2.
+// register through a port that no lane claims. Every fill target comes from a probe register
+// that the array loads a cycle ahead, so only the final select waits for the L2.
 
 module pgo_l1_fill
   import pgo_pkg::*;
@@ -25,7 +25,10 @@ module pgo_l1_fill
     input logic                  l2_walk_leaf_i,
     input tlb_entry_t            l2_walk_entry_i,
 
-    // Slots sent to the L2 in the last cycle, and the slots a walk completes
+    // Requests shown to the L2 in this cycle, the slots sent in the last cycle, and the slots
+    // a walk completes
+    input logic       [CHANNELS-1:0][ VPN_W-1:0] request_vpn_i,
+    input xlate_ctx_t [CHANNELS-1:0]             request_ctx_i,
     input logic       [CHANNELS-1:0]             sent_valid_i,
     input logic       [CHANNELS-1:0][SLOT_W-1:0] sent_slot_i,
     input logic       [   SLOTS-1:0]             walk_slots_i,
@@ -34,6 +37,7 @@ module pgo_l1_fill
     input logic                                  stale_i,
 
     // Array probes
+    output logic       [PROBES-1:0]              probe_load_o,
     output logic       [PROBES-1:0][  VPN_W-1:0] probe_vpn_o,
     output xlate_ctx_t [PROBES-1:0]              probe_ctx_o,
     input  logic       [PROBES-1:0][ENTRIES-1:0] probe_match_i,
@@ -60,50 +64,66 @@ module pgo_l1_fill
   xlate_ctx_t             pending_ctx_q;
   tlb_entry_t             pending_entry_q;
 
-  // One probe per channel for the slot it sent, and one for the holding register
+  // One probe per channel for the request it shows, and one for the holding register
+  logic                   pending_load;
+
   always_comb begin
     for (int k = 0; k < CHANNELS; k++) begin
-      probe_vpn_o[k] = slot_vpn_i[sent_slot_i[k]];
-      probe_ctx_o[k] = slot_ctx_i[sent_slot_i[k]];
+      probe_load_o[k] = 1'b1;
+      probe_vpn_o[k]  = request_vpn_i[k];
+      probe_ctx_o[k]  = request_ctx_i[k];
     end
-    probe_vpn_o[CHANNELS] = pending_vpn_q;
-    probe_ctx_o[CHANNELS] = pending_ctx_q;
+    probe_load_o[CHANNELS] = pending_load;
+    if (pending_load) begin
+      probe_vpn_o[CHANNELS] = slot_vpn_i[first_index(walk_slots_i)];
+      probe_ctx_o[CHANNELS] = slot_ctx_i[first_index(walk_slots_i)];
+    end else begin
+      probe_vpn_o[CHANNELS] = pending_vpn_q;
+      probe_ctx_o[CHANNELS] = pending_ctx_q;
+    end
+  end
+
+  // Page followed by each probe register in this cycle
+  logic       [PROBES-1:0][VPN_W-1:0] held_vpn;
+  xlate_ctx_t [PROBES-1:0]            held_ctx;
+
+  always_comb begin
+    for (int k = 0; k < CHANNELS; k++) begin
+      held_vpn[k] = slot_vpn_i[sent_slot_i[k]];
+      held_ctx[k] = slot_ctx_i[sent_slot_i[k]];
+    end
+    held_vpn[CHANNELS] = pending_vpn_q;
+    held_ctx[CHANNELS] = pending_ctx_q;
   end
 
   // Lanes of this TLB and the probes of their slots
-  logic       [1:0]              lane_mine;
-  logic       [1:0]              lane_write;
-  logic       [1:0][ENTRIES-1:0] lane_match;
-  logic       [1:0][  VPN_W-1:0] lane_vpn;
-  xlate_ctx_t [1:0]              lane_ctx;
+  logic [1:0]              lane_mine;
+  logic [1:0]              lane_write;
+  logic [1:0][ PROBES-1:0] lane_probe;
+  logic [1:0][ENTRIES-1:0] lane_match;
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      logic lane_sent;
       lane_mine[l]  = l2_lookup_valid_i[l] && (l2_lookup_resp_i[l].dtlb == IS_DTLB);
-      lane_sent     = 1'b0;
+      lane_probe[l] = '0;
       lane_match[l] = '0;
-      lane_vpn[l]   = '0;
-      lane_ctx[l]   = '0;
       for (int k = 0; k < CHANNELS; k++) begin
         if (sent_valid_i[k] && (l2_lookup_resp_i[l].slot == L1_SLOT_W'(sent_slot_i[k]))) begin
-          lane_sent     = 1'b1;
-          lane_match[l] = probe_match_i[k];
-          lane_vpn[l]   = probe_vpn_o[k];
-          lane_ctx[l]   = probe_ctx_o[k];
+          lane_probe[l][k] = 1'b1;
+          lane_match[l]    = probe_match_i[k];
         end
       end
-      lane_write[l] = lane_mine[l] && lane_sent && (l2_lookup_resp_i[l].status == L2_HIT)
+      lane_write[l] = lane_mine[l] && (|lane_probe[l]) && (l2_lookup_resp_i[l].status == L2_HIT)
                    && !stale_i;
     end
   end
 
   // Port assignment
-  logic       [WRITES-1:0]            port_lane;
-  logic       [WRITES-1:0]            port_pending;
-  logic                               pending_placed;
-  logic       [WRITES-1:0][VPN_W-1:0] port_vpn;
-  xlate_ctx_t [WRITES-1:0]            port_ctx;
+  logic [WRITES-1:0]             port_lane;
+  logic [WRITES-1:0]             port_pending;
+  logic                          pending_placed;
+  logic [WRITES-1:0][PROBES-1:0] port_probe;
+  logic [WRITES-1:0]             port_valid;
 
   always_comb begin
     port_lane = '0;
@@ -128,37 +148,45 @@ module pgo_l1_fill
       int unsigned l;
       l = (WRITES == 1) ? (lane_mine[0] ? 0 : 1) : w;
       if (port_lane[w]) begin
-        write_valid_o[w] = lane_write[l];
+        port_valid[w]    = lane_write[l];
         write_entry_o[w] = l2_lookup_resp_i[l].entry;
         write_match_o[w] = lane_match[l];
-        port_vpn[w]      = lane_vpn[l];
-        port_ctx[w]      = lane_ctx[l];
+        port_probe[w]    = lane_probe[l];
       end else if (port_pending[w]) begin
-        write_valid_o[w] = !stale_i;
+        port_valid[w]    = !stale_i;
         write_entry_o[w] = pending_entry_q;
         write_match_o[w] = probe_match_i[CHANNELS];
-        port_vpn[w]      = pending_vpn_q;
-        port_ctx[w]      = pending_ctx_q;
+        port_probe[w]    = '0;
+        port_probe[w][CHANNELS] = 1'b1;
       end else begin
-        write_valid_o[w] = 1'b0;
+        port_valid[w]    = 1'b0;
         write_entry_o[w] = '0;
         write_match_o[w] = '0;
-        port_vpn[w]      = '0;
-        port_ctx[w]      = '0;
+        port_probe[w]    = '0;
       end
     end
+  end
 
-    // Two fills of one page in the same cycle keep only the first, so entries stay unique
+  // Two fills of one page in the same cycle keep only the first, so entries stay unique. The
+  // first port's possible entries are compared with every probe page before the lanes are
+  // sorted out, to keep the compare off the path from the L2 slot number.
+  always_comb begin
+    write_valid_o[0] = port_valid[0];
     for (int w = 1; w < WRITES; w++) begin
-      if (write_valid_o[w-1] && entry_match(write_entry_o[w-1], port_vpn[w], port_ctx[w])) begin
-        write_valid_o[w] = 1'b0;
+      logic [PROBES-1:0] lane_same;
+      logic [PROBES-1:0] pending_same;
+      for (int r = 0; r < PROBES; r++) begin
+        lane_same[r]    = entry_match(l2_lookup_resp_i[w-1].entry, held_vpn[r], held_ctx[r]);
+        pending_same[r] = entry_match(pending_entry_q, held_vpn[r], held_ctx[r]);
       end
+      write_valid_o[w] = port_valid[w] && !(port_valid[w-1]
+          && ((port_lane[w-1] && (|(lane_same & port_probe[w])))
+              || (port_pending[w-1] && (|(pending_same & port_probe[w])))));
     end
   end
 
   // A walk fill waits here for one cycle; one that finds the register still full is dropped
   logic walk_write;
-  logic pending_load;
 
   assign walk_write   = l2_walk_valid_i && (|walk_slots_i) && l2_walk_leaf_i && !stale_i;
   assign pending_load = walk_write && (!pending_q || pending_placed);
@@ -177,8 +205,8 @@ module pgo_l1_fill
 
   always_ff @(posedge clk_i) begin
     if (pending_load) begin
-      pending_vpn_q   <= slot_vpn_i[first_index(walk_slots_i)];
-      pending_ctx_q   <= slot_ctx_i[first_index(walk_slots_i)];
+      pending_vpn_q   <= probe_vpn_o[CHANNELS];
+      pending_ctx_q   <= probe_ctx_o[CHANNELS];
       pending_entry_q <= l2_walk_entry_i;
     end
   end

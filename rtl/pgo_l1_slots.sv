@@ -4,7 +4,8 @@
 // the L2 and turns the L2 answer or walk completion into the response for its own access. A
 // request whose page and context equal a waiting slot's follows that slot and takes its result.
 // Finished answers that cannot use the response register at once wait in the slot and leave
-// oldest first, one per port and cycle, in cycles in which the port has accepted nothing.
+// oldest first, one per port and cycle, in cycles in which the port has accepted nothing. A new
+// result is answered at once only by the one slot per port chosen from registered state.
 
 module pgo_l1_slots
   import pgo_pkg::*;
@@ -30,10 +31,11 @@ module pgo_l1_slots
     output logic       [PORTS-1:0] port_answer_due_o,
 
     // Answers of missed requests, without the epoch
-    output logic        [PORTS-1:0] answer_valid_o,
-    output xlate_resp_t [PORTS-1:0] answer_o,
-    output logic        [PORTS-1:0] answer_log_valid_o,
-    output log_record_t [PORTS-1:0] answer_log_o,
+    output logic        [PORTS-1:0]                answer_valid_o,
+    output xlate_resp_t [PORTS-1:0]                answer_o,
+    output logic        [PORTS-1:0][ENCLAVE_W-1:0] answer_enclave_o,
+    output logic        [PORTS-1:0]                answer_log_valid_o,
+    output log_record_t [PORTS-1:0]                answer_log_o,
 
     // L2 requests and answers
     output logic            [CHANNELS-1:0] l2_req_valid_o,
@@ -210,144 +212,271 @@ module pgo_l1_slots
     end
   end
 
-  // Results reaching each slot
-  walk_result_t [SLOTS-1:0] own_result;
-  logic         [SLOTS-1:0] own_from_hit;
-  logic         [SLOTS-1:0] own_final;
-  logic         [SLOTS-1:0] lane_here;
-  l2_status_e   [SLOTS-1:0] lane_status;
-  logic         [SLOTS-1:0] walk_here;
+  // Lookup answers and walk completions reaching each slot for its own state
+  logic       [SLOTS-1:0] lane_here;
+  l2_status_e [SLOTS-1:0] lane_status;
+  logic       [SLOTS-1:0] walk_here;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      lane_here[s]    = 1'b0;
-      lane_status[s]  = L2_QUEUED;
-      own_result[s]   = l2_walk_resp_i.result;
-      own_from_hit[s] = 1'b0;
+      lane_here[s]   = 1'b0;
+      lane_status[s] = L2_QUEUED;
       for (int k = 0; k < 2; k++) begin
         if (l2_lookup_valid_i[k] && (l2_lookup_resp_i[k].dtlb == IS_DTLB)
             && (l2_lookup_resp_i[k].slot == L1_SLOT_W'(s)) && (state_q[s] == SLOT_LOOKUP)) begin
-          lane_here[s]         = 1'b1;
-          lane_status[s]       = l2_lookup_resp_i[k].status;
-          own_result[s]        = '0;
-          own_result[s].status = WALK_LEAF;
-          own_result[s].entry  = l2_lookup_resp_i[k].entry;
-          own_from_hit[s]      = 1'b1;
+          lane_here[s]   = 1'b1;
+          lane_status[s] = l2_lookup_resp_i[k].status;
         end
       end
       walk_here[s] = l2_walk_valid_i && walk_mask[s] && slot_walk[s];
-      own_final[s] = !stale_i && ((lane_here[s] && (lane_status[s] == L2_HIT)) || walk_here[s]);
     end
   end
 
-  // Followers take their leader's result
+  // Result of each slot, a follower taking its leader's. The lanes are compared with the
+  // registered source slot, so that no slot multiplexer follows the L2 slot number.
   walk_result_t [SLOTS-1:0] result;
   logic         [SLOTS-1:0] result_from_hit;
   logic         [SLOTS-1:0] result_final;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      if (state_q[s] == SLOT_FOLLOW) begin
-        result[s]          = own_result[leader_q[s]];
-        result_from_hit[s] = own_from_hit[leader_q[s]];
-        result_final[s]    = own_final[leader_q[s]];
-      end else begin
-        result[s]          = own_result[s];
-        result_from_hit[s] = own_from_hit[s];
-        result_final[s]    = own_final[s];
+      logic [SLOT_W-1:0] source;
+      logic              source_lookup;
+      logic              source_walk;
+      logic              source_hit;
+      source             = (state_q[s] == SLOT_FOLLOW) ? leader_q[s] : SLOT_W'(s);
+      source_lookup      = state_q[source] == SLOT_LOOKUP;
+      source_walk        = state_q[source] == SLOT_WALK;
+      source_hit         = 1'b0;
+
+      result[s]          = l2_walk_resp_i.result;
+      result_from_hit[s] = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        if (l2_lookup_valid_i[k] && (l2_lookup_resp_i[k].dtlb == IS_DTLB)
+            && (l2_lookup_resp_i[k].slot == L1_SLOT_W'(source)) && source_lookup) begin
+          result[s]          = '0;
+          result[s].status   = WALK_LEAF;
+          result[s].entry    = l2_lookup_resp_i[k].entry;
+          result_from_hit[s] = 1'b1;
+          source_hit         = l2_lookup_resp_i[k].status == L2_HIT;
+        end
       end
+      result_final[s] = !stale_i
+          && (source_hit || (l2_walk_valid_i && walk_mask[source] && source_walk));
     end
   end
 
-  // Answer of each slot for its own access
-  answer_t [SLOTS-1:0] answer_d;
-  logic    [SLOTS-1:0] resend_d;
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_answer
+  // Answer of a slot to a result, for its own access. The L2 may hand an out-of-range address
+  // the walk of its in-range alias, so the slot raises the range fault itself whatever came
+  // back. A cached entry has no guest physical address, so a denial found on an L2 hit is
+  // walked again before it is reported (the caller resends).
+  function automatic answer_t answer_of(walk_result_t outcome, logic [VA_W-1:0] vaddr,
+                                        access_e access, logic hlvx, xlate_ctx_t ctx,
+                                        logic out_of_range);
+    answer_t      answer;
     walk_status_e check;
     walk_status_e range_status;
     logic         walk_fault;
     logic         implicit;
 
-    always_comb begin
-      check      = result_check(result[s], req_q[s].access, req_q[s].hlvx, ctx_q[s]);
-      walk_fault = (result[s].status != WALK_LEAF) && (check == result[s].status);
-      implicit   = walk_fault && result[s].implicit;
-      if (ctx_q[s].s1_mode != S1_BARE) begin
-        range_status = WALK_PAGE_FAULT;
-      end else if (ctx_q[s].g_mode != G_BARE) begin
-        range_status = WALK_GUEST_FAULT;
-      end else begin
-        range_status = WALK_ACCESS_FAULT;
-      end
+    check      = result_check(outcome, access, hlvx, ctx);
+    walk_fault = (outcome.status != WALK_LEAF) && (check == outcome.status);
+    implicit   = walk_fault && outcome.implicit;
+    if (ctx.s1_mode != S1_BARE) begin
+      range_status = WALK_PAGE_FAULT;
+    end else if (ctx.g_mode != G_BARE) begin
+      range_status = WALK_GUEST_FAULT;
+    end else begin
+      range_status = WALK_ACCESS_FAULT;
+    end
 
-      answer_d[s]           = '0;
-      answer_d[s].enclave   = ctx_q[s].enclave;
-      answer_d[s].owner     = result[s].entry.owner;
-      answer_d[s].owned     = result[s].entry.owned;
-      answer_d[s].own_state = result[s].entry.own_state;
-      resend_d[s]           = 1'b0;
+    answer           = '0;
+    answer.enclave   = ctx.enclave;
+    answer.owner     = outcome.entry.owner;
+    answer.owned     = outcome.entry.owned;
+    answer.own_state = outcome.entry.own_state;
 
-      // The L2 may hand an out-of-range address the walk of its in-range alias, so the
-      // slot raises the range fault itself whatever came back
-      if (out_of_range_q[s]) begin
-        answer_d[s].fault     = 1'b1;
-        answer_d[s].cause     = fault_cause(range_status, req_q[s].access);
-        answer_d[s].gpa_valid = range_status == WALK_GUEST_FAULT;
-        answer_d[s].gpa       = req_q[s].vaddr[GPA_W-1:0];
-      end else if (check == WALK_LEAF) begin
-        answer_d[s].paddr   = entry_paddr(result[s].entry, req_q[s].vaddr);
-        answer_d[s].key     = result[s].entry.key;
-        answer_d[s].pbmt    = result[s].entry.pbmt;
-        answer_d[s].enclave = result[s].entry.owner;
+    if (out_of_range) begin
+      answer.fault     = 1'b1;
+      answer.cause     = fault_cause(range_status, access);
+      answer.gpa_valid = range_status == WALK_GUEST_FAULT;
+      answer.gpa       = vaddr[GPA_W-1:0];
+    end else if (check == WALK_LEAF) begin
+      answer.paddr   = entry_paddr(outcome.entry, vaddr);
+      answer.key     = outcome.entry.key;
+      answer.pbmt    = outcome.entry.pbmt;
+      answer.enclave = outcome.entry.owner;
+    end else begin
+      answer.fault = 1'b1;
+      answer.cause = fault_cause(check, access);
+      answer.gpa_valid = check == WALK_GUEST_FAULT;
+      answer.implicit = implicit;
+      answer.gpa = implicit ? outcome.gpa : {outcome.gpa[GPA_W-1:OFFSET_W], vaddr[OFFSET_W-1:0]};
+      if (walk_fault) begin
+        answer.paddr      = {outcome.table_ppn, OFFSET_W'(0)};
+        answer.log_valid  = (check == WALK_ACCESS_FAULT) && outcome.own_denied;
+        answer.table_page = 1'b1;
+        answer.g_stage    = outcome.g_stage;
       end else begin
-        // A cached entry has no guest physical address, so a denial found on an L2 hit
-        // is walked again before it is reported
-        resend_d[s] = result_from_hit[s];
-        answer_d[s].fault = 1'b1;
-        answer_d[s].cause = fault_cause(check, req_q[s].access);
-        answer_d[s].gpa_valid = check == WALK_GUEST_FAULT;
-        answer_d[s].implicit = implicit;
-        answer_d[s].gpa       = implicit ? result[s].gpa
-                                         : {result[s].gpa[GPA_W-1:OFFSET_W], req_q[s].vaddr[OFFSET_W-1:0]};
-        if (walk_fault) begin
-          answer_d[s].paddr      = {result[s].table_ppn, OFFSET_W'(0)};
-          answer_d[s].log_valid  = (check == WALK_ACCESS_FAULT) && result[s].own_denied;
-          answer_d[s].table_page = 1'b1;
-          answer_d[s].g_stage    = result[s].g_stage;
-        end else begin
-          answer_d[s].paddr     = entry_paddr(result[s].entry, req_q[s].vaddr);
-          answer_d[s].log_valid = check == WALK_ACCESS_FAULT;
-        end
+        answer.paddr     = entry_paddr(outcome.entry, vaddr);
+        answer.log_valid = check == WALK_ACCESS_FAULT;
       end
+    end
+    return answer;
+  endfunction
+
+  // Answer of each slot, kept when it cannot leave at once
+  answer_t [SLOTS-1:0] answer_d;
+  logic    [SLOTS-1:0] resend_d;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      answer_d[s] = answer_of(result[s], req_q[s].vaddr, req_q[s].access, req_q[s].hlvx, ctx_q[s],
+                              out_of_range_q[s]);
+      resend_d[s] = result_from_hit[s] && !out_of_range_q[s] &&
+          (result_check(result[s], req_q[s].access, req_q[s].hlvx, ctx_q[s]) != WALK_LEAF);
     end
   end
 
-  logic [SLOTS-1:0] answer_new;
-
-  assign answer_new = result_final & ~resend_d;
-
-  // Response select, finished answers first and the oldest of a group first
+  // Response select, finished answers first and the oldest of a group first. Only the oldest
+  // slot that may finish in this cycle can answer a new result, preferring a lookup answer to a
+  // walk completion, so that the choice waits for no input. Any other slot that finishes
+  // waits in SLOT_DONE.
+  logic [SLOTS-1:0]            lookup_group;
+  logic [SLOTS-1:0]            walk_group;
+  logic [PORTS-1:0][SLOTS-1:0] done_select;
+  logic [PORTS-1:0][SLOTS-1:0] new_select;
   logic [PORTS-1:0][SLOTS-1:0] answer_select;
   logic [PORTS-1:0]            answer_from_done;
   logic [SLOTS-1:0]            answered;
 
   always_comb begin
-    answered = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      lookup_group[s] = (state_q[s] == SLOT_LOOKUP)
+                     || ((state_q[s] == SLOT_FOLLOW) && (state_q[leader_q[s]] == SLOT_LOOKUP));
+      walk_group[s]   = (state_q[s] == SLOT_WALK)
+                     || ((state_q[s] == SLOT_FOLLOW) && (state_q[leader_q[s]] == SLOT_WALK));
+    end
     for (int p = 0; p < PORTS; p++) begin
       logic [SLOTS-1:0] done_here;
+      logic [SLOTS-1:0] lookup_here;
+      logic [SLOTS-1:0] walk_here_port;
       logic [SLOTS-1:0] new_here;
-      logic [SLOTS-1:0] candidate;
       for (int s = 0; s < SLOTS; s++) begin
-        done_here[s] = slot_done[s] && (port_q[s] == PORT_W'(p));
-        new_here[s]  = answer_new[s] && (port_q[s] == PORT_W'(p));
+        done_here[s]      = slot_done[s] && (port_q[s] == PORT_W'(p));
+        lookup_here[s]    = lookup_group[s] && (port_q[s] == PORT_W'(p));
+        walk_here_port[s] = walk_group[s] && (port_q[s] == PORT_W'(p));
       end
       answer_from_done[p] = |done_here;
-      candidate = answer_from_done[p] ? done_here : new_here;
+      new_here = (|lookup_here) ? lookup_here : walk_here_port;
       for (int s = 0; s < SLOTS; s++) begin
-        answer_select[p][s] = candidate[s] && !(|(candidate & older_column(SLOT_W'(s))));
+        done_select[p][s] = done_here[s] && !(|(done_here & older_column(SLOT_W'(s))));
+        new_select[p][s]  = new_here[s] && !(|(new_here & older_column(SLOT_W'(s))));
       end
-      answer_valid_o[p] = !port_accept_i[p] && (|candidate);
+    end
+  end
+
+  // Capture path of the chosen slot: the permission check runs on each lane's entry and on
+  // the walk result directly, with the chosen slot's registered request, and the lanes are
+  // selected afterwards
+  logic         [PORTS-1:0]                new_valid;
+  logic         [PORTS-1:0][ENCLAVE_W-1:0] new_enclave;
+  walk_result_t [PORTS-1:0]                new_result;
+  xlate_req_t   [PORTS-1:0]                new_req;
+  xlate_ctx_t   [PORTS-1:0]                new_ctx;
+  logic         [PORTS-1:0]                new_out_of_range;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      logic         [SLOTS-1:0] source;
+      xlate_req_t               chosen_req;
+      xlate_ctx_t               chosen_ctx;
+      logic                     chosen_out_of_range;
+      logic                     chosen_lookup;
+      logic                     walk_chosen;
+      walk_status_e             walk_check;
+      logic         [      1:0] lane_chosen;
+      logic         [      1:0] lane_allowed;
+
+      source              = '0;
+      walk_chosen         = 1'b0;
+      walk_check          = WALK_LEAF;
+      chosen_req          = '0;
+      chosen_ctx          = '0;
+      chosen_out_of_range = 1'b0;
+      chosen_lookup       = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (new_select[p][s]) begin
+          source[(state_q[s]==SLOT_FOLLOW)?leader_q[s] : SLOT_W'(s)] = 1'b1;
+          chosen_req = chosen_req | req_q[s];
+          chosen_ctx = chosen_ctx | ctx_q[s];
+          chosen_out_of_range = chosen_out_of_range | out_of_range_q[s];
+          chosen_lookup = chosen_lookup | lookup_group[s];
+        end
+      end
+
+      new_req[p]          = chosen_req;
+      new_ctx[p]          = chosen_ctx;
+      new_out_of_range[p] = chosen_out_of_range;
+      new_result[p]       = l2_walk_resp_i.result;
+      new_valid[p]        = 1'b0;
+      new_enclave[p]      = chosen_ctx.enclave;
+      for (int k = 0; k < 2; k++) begin
+        lane_chosen[k] = 1'b0;
+        for (int s = 0; s < SLOTS; s++) begin
+          lane_chosen[k] = lane_chosen[k]
+                        || (source[s] && (l2_lookup_resp_i[k].slot == L1_SLOT_W'(s)));
+        end
+        lane_chosen[k]  = lane_chosen[k] && l2_lookup_valid_i[k]
+                       && (l2_lookup_resp_i[k].dtlb == IS_DTLB);
+        lane_allowed[k] = entry_check(l2_lookup_resp_i[k].entry, chosen_req.access, chosen_req.hlvx,
+                                      chosen_ctx) == WALK_LEAF;
+      end
+
+      if (chosen_lookup) begin
+        new_result[p]        = '0;
+        new_result[p].status = WALK_LEAF;
+        for (int k = 0; k < 2; k++) begin
+          if (lane_chosen[k] && (l2_lookup_resp_i[k].status == L2_HIT)
+              && (lane_allowed[k] || chosen_out_of_range)) begin
+            new_valid[p] = 1'b1;
+          end
+          if (lane_chosen[k] && lane_allowed[k] && !chosen_out_of_range) begin
+            new_enclave[p] = l2_lookup_resp_i[k].entry.owner;
+          end
+          if (lane_chosen[k]) begin
+            new_result[p].entry = l2_lookup_resp_i[k].entry;
+          end
+        end
+      end else begin
+        walk_chosen = l2_walk_valid_i && (|(walk_mask & slot_walk & source));
+        walk_check =
+            result_check(l2_walk_resp_i.result, chosen_req.access, chosen_req.hlvx, chosen_ctx);
+        new_valid[p] = walk_chosen;
+        if ((walk_check == WALK_LEAF) && !chosen_out_of_range) begin
+          new_enclave[p] = l2_walk_resp_i.result.entry.owner;
+        end
+      end
+      new_valid[p] = new_valid[p] && !stale_i;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      answer_enclave_o[p] = new_enclave[p];
+      for (int s = 0; s < SLOTS; s++) begin
+        if (answer_from_done[p] && done_select[p][s]) begin
+          answer_enclave_o[p] = answer_q[s].enclave;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    answered = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      answer_select[p]  = answer_from_done[p] ? done_select[p] : new_select[p];
+      answer_valid_o[p] = !port_accept_i[p] && (answer_from_done[p] || new_valid[p]);
       if (answer_valid_o[p]) begin
         answered = answered | answer_select[p];
       end
@@ -377,12 +506,25 @@ module pgo_l1_slots
       chosen     = '0;
       chosen_req = '0;
       chosen_ctx = '0;
-      for (int s = 0; s < SLOTS; s++) begin
-        if (answer_select[p][s]) begin
-          chosen     = chosen | (answer_from_done[p] ? answer_q[s] : answer_d[s]);
-          chosen_req = chosen_req | req_q[s];
-          chosen_ctx = chosen_ctx | ctx_q[s];
+      if (answer_from_done[p]) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          if (done_select[p][s]) begin
+            chosen     = chosen | answer_q[s];
+            chosen_req = chosen_req | req_q[s];
+            chosen_ctx = chosen_ctx | ctx_q[s];
+          end
         end
+      end else begin
+        chosen = answer_of(
+          new_result[p],
+          new_req[p].vaddr,
+          new_req[p].access,
+          new_req[p].hlvx,
+          new_ctx[p],
+          new_out_of_range[p]
+        );
+        chosen_req = new_req[p];
+        chosen_ctx = new_ctx[p];
       end
 
       answer_o[p]                   = '0;

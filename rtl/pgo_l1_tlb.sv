@@ -66,7 +66,10 @@ module pgo_l1_tlb
   xlate_ctx_t [PORTS-1:0]            lookup_ctx;
   logic       [PORTS-1:0]            lookup_in_range;
   logic       [PORTS-1:0]            lookup_hit;
+  logic       [PORTS-1:0]            lookup_allowed;
   tlb_entry_t [PORTS-1:0]            lookup_entry;
+  access_e    [PORTS-1:0]            lookup_access;
+  logic       [PORTS-1:0]            lookup_hlvx;
   logic       [PORTS-1:0]            lookup_pass;
   logic       [PORTS-1:0]            accept;
   logic       [PORTS-1:0]            hit_accept;
@@ -78,10 +81,10 @@ module pgo_l1_tlb
     for (int p = 0; p < PORTS; p++) begin
       lookup_ctx[p] = make_ctx(regs_tlb_csr_i, core_tlb_req_i[p].virt, core_tlb_req_i[p].priv);
       lookup_vpn[p] = vpn_of(core_tlb_req_i[p].vaddr);
+      lookup_access[p] = core_tlb_req_i[p].access;
+      lookup_hlvx[p] = core_tlb_req_i[p].hlvx;
       lookup_in_range[p] = vaddr_in_range(core_tlb_req_i[p].vaddr, lookup_ctx[p]);
-      lookup_pass[p] = lookup_in_range[p] && lookup_hit[p] &&
-          (entry_check(lookup_entry[p], core_tlb_req_i[p].access, core_tlb_req_i[p].hlvx,
-                       lookup_ctx[p]) == WALK_LEAF);
+      lookup_pass[p] = lookup_in_range[p] && lookup_allowed[p];
       accept[p] = core_tlb_valid_i[p] && tlb_core_ready_o[p];
       hit_accept[p] = accept[p] && lookup_pass[p];
       alloc_valid[p] = accept[p] && !lookup_pass[p];
@@ -96,6 +99,7 @@ module pgo_l1_tlb
   logic       [WRITES-1:0]              write_valid;
   tlb_entry_t [WRITES-1:0]              write_entry;
   logic       [WRITES-1:0][ENTRIES-1:0] write_match;
+  logic       [PROBES-1:0]              probe_load;
   logic       [PROBES-1:0][  VPN_W-1:0] probe_vpn;
   xlate_ctx_t [PROBES-1:0]              probe_ctx;
   logic       [PROBES-1:0][ENTRIES-1:0] probe_match;
@@ -106,39 +110,45 @@ module pgo_l1_tlb
       .WRITES (WRITES),
       .PROBES (PROBES)
   ) u_array (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .lookup_vpn_i  (lookup_vpn),
-      .lookup_ctx_i  (lookup_ctx),
-      .lookup_touch_i(lookup_touch),
-      .lookup_hit_o  (lookup_hit),
-      .lookup_entry_o(lookup_entry),
-      .probe_vpn_i   (probe_vpn),
-      .probe_ctx_i   (probe_ctx),
-      .probe_match_o (probe_match),
-      .write_valid_i (write_valid),
-      .write_entry_i (write_entry),
-      .write_match_i (write_match),
-      .inval_valid_i (inval_taken),
-      .inval_i       (sdn_inval_i),
-      .bump_valid_i  (epoch_bump_valid_i),
-      .bump_i        (epoch_bump_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .csr_i          (regs_tlb_csr_i),
+      .lookup_vpn_i   (lookup_vpn),
+      .lookup_ctx_i   (lookup_ctx),
+      .lookup_access_i(lookup_access),
+      .lookup_hlvx_i  (lookup_hlvx),
+      .lookup_touch_i (lookup_touch),
+      .lookup_hit_o   (lookup_hit),
+      .lookup_pass_o  (lookup_allowed),
+      .lookup_entry_o (lookup_entry),
+      .probe_load_i   (probe_load),
+      .probe_vpn_i    (probe_vpn),
+      .probe_ctx_i    (probe_ctx),
+      .probe_match_o  (probe_match),
+      .write_valid_i  (write_valid),
+      .write_entry_i  (write_entry),
+      .write_match_i  (write_match),
+      .inval_valid_i  (inval_taken),
+      .inval_i        (sdn_inval_i),
+      .bump_valid_i   (epoch_bump_valid_i),
+      .bump_i         (epoch_bump_i)
   );
 
   // Miss slots
   localparam int unsigned SLOT_W = $clog2(SLOTS);
 
-  logic        [CHANNELS-1:0]             sent_valid;
-  logic        [CHANNELS-1:0][SLOT_W-1:0] sent_slot;
-  logic        [   SLOTS-1:0]             walk_slots;
-  logic        [   SLOTS-1:0][ VPN_W-1:0] slot_vpn;
-  xlate_ctx_t  [   SLOTS-1:0]             slot_ctx;
-  logic        [   PORTS-1:0]             slot_free;
-  logic        [   PORTS-1:0]             answer_due;
-  logic        [   PORTS-1:0]             answer_valid;
-  xlate_resp_t [   PORTS-1:0]             answer;
-  logic        [   PORTS-1:0]             answer_log_valid;
-  log_record_t [   PORTS-1:0]             answer_log;
+  logic        [CHANNELS-1:0]                sent_valid;
+  logic        [CHANNELS-1:0][   SLOT_W-1:0] sent_slot;
+  logic        [   SLOTS-1:0]                walk_slots;
+  logic        [   SLOTS-1:0][    VPN_W-1:0] slot_vpn;
+  xlate_ctx_t  [   SLOTS-1:0]                slot_ctx;
+  logic        [   PORTS-1:0]                slot_free;
+  logic        [   PORTS-1:0]                answer_due;
+  logic        [   PORTS-1:0]                answer_valid;
+  xlate_resp_t [   PORTS-1:0]                answer;
+  logic        [   PORTS-1:0][ENCLAVE_W-1:0] answer_enclave;
+  logic        [   PORTS-1:0]                answer_log_valid;
+  log_record_t [   PORTS-1:0]                answer_log;
 
   pgo_l1_slots #(
       .SLOTS   (SLOTS),
@@ -158,6 +168,7 @@ module pgo_l1_tlb
       .port_answer_due_o   (answer_due),
       .answer_valid_o      (answer_valid),
       .answer_o            (answer),
+      .answer_enclave_o    (answer_enclave),
       .answer_log_valid_o  (answer_log_valid),
       .answer_log_o        (answer_log),
       .l2_req_valid_o      (tlb_l2_req_valid_o),
@@ -177,6 +188,16 @@ module pgo_l1_tlb
   );
 
   // Fill ports
+  logic       [CHANNELS-1:0][VPN_W-1:0] request_vpn;
+  xlate_ctx_t [CHANNELS-1:0]            request_ctx;
+
+  always_comb begin
+    for (int k = 0; k < CHANNELS; k++) begin
+      request_vpn[k] = tlb_l2_req_o[k].vpn;
+      request_ctx[k] = tlb_l2_req_o[k].ctx;
+    end
+  end
+
   pgo_l1_fill #(
       .ENTRIES (ENTRIES),
       .SLOTS   (SLOTS),
@@ -191,12 +212,15 @@ module pgo_l1_tlb
       .l2_walk_valid_i  (l2_tlb_walk_valid_i),
       .l2_walk_leaf_i   (l2_tlb_walk_resp_i.result.status == WALK_LEAF),
       .l2_walk_entry_i  (l2_tlb_walk_resp_i.result.entry),
+      .request_vpn_i    (request_vpn),
+      .request_ctx_i    (request_ctx),
       .sent_valid_i     (sent_valid),
       .sent_slot_i      (sent_slot),
       .walk_slots_i     (walk_slots),
       .slot_vpn_i       (slot_vpn),
       .slot_ctx_i       (slot_ctx),
       .stale_i          (stale),
+      .probe_load_o     (probe_load),
       .probe_vpn_o      (probe_vpn),
       .probe_ctx_o      (probe_ctx),
       .probe_match_i    (probe_match),
@@ -229,10 +253,12 @@ module pgo_l1_tlb
   logic        [PORTS-1:0] log_valid_q;
   log_record_t [PORTS-1:0] log_q;
 
+  // A port that accepted a request answers nothing else in this cycle, so accept rather than
+  // the later hit selects the source
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       tlb_epoch_capture_valid_o[p] = hit_accept[p] || answer_valid[p];
-      if (hit_accept[p]) begin
+      if (accept[p]) begin
         tlb_epoch_capture_enclave_o[p] = lookup_entry[p].owner;
         resp_d[p]                      = '0;
         resp_d[p].tag                  = core_tlb_req_i[p].tag;
@@ -241,7 +267,7 @@ module pgo_l1_tlb
         resp_d[p].pbmt                 = lookup_entry[p].pbmt;
         resp_d[p].epoch_tag.enclave    = lookup_entry[p].owner;
       end else begin
-        tlb_epoch_capture_enclave_o[p] = answer[p].epoch_tag.enclave;
+        tlb_epoch_capture_enclave_o[p] = answer_enclave[p];
         resp_d[p]                      = answer[p];
       end
       resp_d[p].epoch_tag.epoch = epoch_tlb_capture_epoch_i[p];

@@ -1,4 +1,5 @@
-// Invariants of a first-level TLB: unique entries, one answer per slot, stable L2 requests
+// Invariants of a first-level TLB: unique entries, one answer per slot, stable L2 requests,
+// and lookups and fill probes that agree with the package's match and permission rules
 
 module pgo_l1_checker
   import pgo_pkg::*;
@@ -8,17 +9,19 @@ module pgo_l1_checker
     parameter  int unsigned PORTS    = 1,
     parameter  int unsigned CHANNELS = 1,
     parameter  bit          IS_DTLB  = 1'b0,
-    localparam int unsigned PORT_W   = (PORTS > 1) ? $clog2(PORTS) : 1
+    localparam int unsigned PORT_W   = (PORTS > 1) ? $clog2(PORTS) : 1,
+    localparam int unsigned PROBES   = CHANNELS + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic        [PORTS-1:0] tlb_core_ready_o,
-    input logic        [PORTS-1:0] tlb_core_resp_valid_o,
-    input xlate_resp_t [PORTS-1:0] tlb_core_resp_o,
-    input logic        [PORTS-1:0] hit_accept,
-    input logic        [PORTS-1:0] tlb_epoch_capture_valid_o,
-    input logic        [PORTS-1:0] tlb_fault_log_valid_o,
+    input logic        [PORTS-1:0]                tlb_core_ready_o,
+    input logic        [PORTS-1:0]                tlb_core_resp_valid_o,
+    input xlate_resp_t [PORTS-1:0]                tlb_core_resp_o,
+    input logic        [PORTS-1:0]                hit_accept,
+    input logic        [PORTS-1:0]                tlb_epoch_capture_valid_o,
+    input logic        [PORTS-1:0][ENCLAVE_W-1:0] tlb_epoch_capture_enclave_o,
+    input logic        [PORTS-1:0]                tlb_fault_log_valid_o,
 
     input logic            [CHANNELS-1:0] tlb_l2_req_valid_o,
     input logic            [CHANNELS-1:0] l2_tlb_req_ready_i,
@@ -31,7 +34,28 @@ module pgo_l1_checker
     input tlb_entry_t [ENTRIES-1:0]             entry,
     input logic       [  SLOTS-1:0][       2:0] slot_state,
     input logic       [  SLOTS-1:0][PORT_W-1:0] slot_port,
-    input xlate_req_t [  SLOTS-1:0]             slot_req
+    input xlate_req_t [  SLOTS-1:0]             slot_req,
+
+    // Lookups and probes
+    input logic       [ PORTS-1:0][  VPN_W-1:0] lookup_vpn,
+    input xlate_ctx_t [ PORTS-1:0]              lookup_ctx,
+    input access_e    [ PORTS-1:0]              lookup_access,
+    input logic       [ PORTS-1:0]              lookup_hlvx,
+    input logic       [ PORTS-1:0]              lookup_hit,
+    input logic       [ PORTS-1:0]              lookup_allowed,
+    input tlb_entry_t [ PORTS-1:0]              lookup_entry,
+    input logic                                 context_stale,
+    input logic       [PROBES-1:0][  VPN_W-1:0] probe_vpn,
+    input xlate_ctx_t [PROBES-1:0]              probe_ctx,
+    input logic       [PROBES-1:0][ENTRIES-1:0] probe_match,
+    input logic                                 pending,
+
+    // Capture path of the slot chosen to answer a new result
+    input logic [PORTS-1:0]            answer_from_done,
+    input logic [PORTS-1:0][SLOTS-1:0] new_select,
+    input logic [PORTS-1:0]            new_valid,
+    input logic [SLOTS-1:0]            result_final,
+    input logic [SLOTS-1:0]            resend
 );
 
   localparam logic [2:0] STATE_FREE = 3'd0;
@@ -63,12 +87,57 @@ module pgo_l1_checker
   a_unique_entries :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !duplicate);
 
+  logic past_valid_q;
+
+  // Lookups against entry_match and entry_check on the whole array
+  for (genvar p = 0; p < PORTS; p++) begin : g_lookup
+    logic reference_hit;
+    always_comb begin
+      reference_hit = 1'b0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        reference_hit = reference_hit ||
+            (entry_valid[i] && entry_match(entry[i], lookup_vpn[p], lookup_ctx[p]));
+      end
+    end
+    a_lookup_hit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !context_stale |-> (lookup_hit[p] == reference_hit));
+    a_lookup_stale_miss :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) context_stale |-> !lookup_hit[p]);
+    a_lookup_allowed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_hit[p] |-> lookup_allowed[p] == (entry_check(
+        lookup_entry[p], lookup_access[p], lookup_hlvx[p], lookup_ctx[p]
+    ) == WALK_LEAF));
+  end
+
+  // Probe registers against a fresh compare with last cycle's probe page
+  logic       [PROBES-1:0][VPN_W-1:0] probe_vpn_past;
+  xlate_ctx_t [PROBES-1:0]            probe_ctx_past;
+
+  always_ff @(posedge clk_i) begin
+    probe_vpn_past <= probe_vpn;
+    probe_ctx_past <= probe_ctx;
+  end
+
+  for (genvar r = 0; r < PROBES; r++) begin : g_probe
+    logic [ENTRIES-1:0] reference_match;
+    always_comb begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        reference_match[i] = entry_valid[i] &&
+            entry_match(entry[i], probe_vpn_past[r], probe_ctx_past[r]);
+      end
+    end
+    a_probe_match :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      past_valid_q && ((r < CHANNELS) || pending) |-> (probe_match[r] == reference_match));
+  end
+
   // Slots freed in this cycle, by port
   logic [SLOTS-1:0][2:0] slot_state_past;
   logic [PORTS-1:0]      hit_past;
   logic [PORTS-1:0][1:0] freed_count;
   logic [PORTS-1:0]      freed_tag_ok;
-  logic                  past_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,6 +180,15 @@ module pgo_l1_checker
     a_capture_response :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       tlb_epoch_capture_valid_o[p] |=> tlb_core_resp_valid_o[p]);
+    a_capture_enclave :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tlb_epoch_capture_valid_o[p]
+      |=> (tlb_core_resp_o[p].epoch_tag.enclave == $past(
+        tlb_epoch_capture_enclave_o[p]
+    )));
+    a_new_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !answer_from_done[p] |-> (new_valid[p] == (|(new_select[p] & result_final & ~resend))));
     a_log_with_fault :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       tlb_fault_log_valid_o[p] |-> tlb_core_resp_valid_o[p] && tlb_core_resp_o[p].fault);
@@ -169,22 +247,40 @@ bind pgo_l1_tlb pgo_l1_checker #(
     .CHANNELS(CHANNELS),
     .IS_DTLB (IS_DTLB)
 ) u_l1_checker (
-    .clk_i                    (clk_i),
-    .rst_ni                   (rst_ni),
-    .tlb_core_ready_o         (tlb_core_ready_o),
-    .tlb_core_resp_valid_o    (tlb_core_resp_valid_o),
-    .tlb_core_resp_o          (tlb_core_resp_o),
-    .hit_accept               (hit_accept),
-    .tlb_epoch_capture_valid_o(tlb_epoch_capture_valid_o),
-    .tlb_fault_log_valid_o    (tlb_fault_log_valid_o),
-    .tlb_l2_req_valid_o       (tlb_l2_req_valid_o),
-    .l2_tlb_req_ready_i       (l2_tlb_req_ready_i),
-    .tlb_l2_req_o             (tlb_l2_req_o),
-    .l2_tlb_lookup_valid_i    (l2_tlb_lookup_valid_i),
-    .l2_tlb_lookup_resp_i     (l2_tlb_lookup_resp_i),
-    .entry_valid              (u_array.valid_q),
-    .entry                    (u_array.entry_q),
-    .slot_state               (u_slots.state_q),
-    .slot_port                (u_slots.port_q),
-    .slot_req                 (u_slots.req_q)
+    .clk_i                      (clk_i),
+    .rst_ni                     (rst_ni),
+    .tlb_core_ready_o           (tlb_core_ready_o),
+    .tlb_core_resp_valid_o      (tlb_core_resp_valid_o),
+    .tlb_core_resp_o            (tlb_core_resp_o),
+    .hit_accept                 (hit_accept),
+    .tlb_epoch_capture_valid_o  (tlb_epoch_capture_valid_o),
+    .tlb_epoch_capture_enclave_o(tlb_epoch_capture_enclave_o),
+    .tlb_fault_log_valid_o      (tlb_fault_log_valid_o),
+    .tlb_l2_req_valid_o         (tlb_l2_req_valid_o),
+    .l2_tlb_req_ready_i         (l2_tlb_req_ready_i),
+    .tlb_l2_req_o               (tlb_l2_req_o),
+    .l2_tlb_lookup_valid_i      (l2_tlb_lookup_valid_i),
+    .l2_tlb_lookup_resp_i       (l2_tlb_lookup_resp_i),
+    .entry_valid                (u_array.valid_q),
+    .entry                      (u_array.entry_q),
+    .slot_state                 (u_slots.state_q),
+    .slot_port                  (u_slots.port_q),
+    .slot_req                   (u_slots.req_q),
+    .lookup_vpn                 (lookup_vpn),
+    .lookup_ctx                 (lookup_ctx),
+    .lookup_access              (lookup_access),
+    .lookup_hlvx                (lookup_hlvx),
+    .lookup_hit                 (lookup_hit),
+    .lookup_allowed             (lookup_allowed),
+    .lookup_entry               (lookup_entry),
+    .context_stale              (u_array.context_stale),
+    .probe_vpn                  (probe_vpn),
+    .probe_ctx                  (probe_ctx),
+    .probe_match                (u_array.probe_q),
+    .pending                    (u_fill.pending_q),
+    .answer_from_done           (u_slots.answer_from_done),
+    .new_select                 (u_slots.new_select),
+    .new_valid                  (u_slots.new_valid),
+    .result_final               (u_slots.result_final),
+    .resend                     (u_slots.resend_d)
 );
