@@ -27,7 +27,7 @@ module pgo_l2_array
     input  logic       [   L2_SET_W-1:0]               query_set_i,
     output logic       [    L2_WAYS-1:0]               query_valid_o,
     output logic       [   L2_WAY_W-1:0]               query_victim_o,
-    // Replacement updates
+    // Replacement updates, applied in the next cycle
     input  logic       [   L2_LANES-1:0]               touch_valid_i,
     input  logic       [   L2_LANES-1:0][L2_SET_W-1:0] touch_set_i,
     input  logic       [   L2_LANES-1:0][L2_WAY_W-1:0] touch_way_i,
@@ -109,10 +109,13 @@ module pgo_l2_array
     end
   end
 
-  // 64 KiB markers
+  // 64 KiB markers, one bit a set kept from the next valid and size bits, so that
+  // the lookup issue reads a single bit
+  logic [L2_SETS-1:0] flag_q;
+
   always_comb begin
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-      flag_o[channel] = |(valid_q[flag_set_i[channel]] & large_q[flag_set_i[channel]]);
+      flag_o[channel] = flag_q[flag_set_i[channel]];
     end
   end
 
@@ -160,15 +163,30 @@ module pgo_l2_array
   end
 
   // Flop fields written with the entry
+  logic [L2_SETS-1:0][L2_WAYS-1:0] large_next;
+
+  always_comb begin
+    large_next = large_q;
+    for (int port = 0; port < L2_PORTS; port++) begin
+      if (port_enable_i[port] && port_write_i[port]) begin
+        large_next[port_set_i[port]][port_way_i[port]] = (port_entry_i[port].size == SIZE_64K);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       large_q   <= '0;
       enclave_q <= '0;
       owner_q   <= '0;
+      flag_q    <= '0;
     end else begin
+      large_q <= large_next;
+      for (int set = 0; set < L2_SETS; set++) begin
+        flag_q[set] <= |(valid_next[set] & large_next[set]);
+      end
       for (int port = 0; port < L2_PORTS; port++) begin
         if (port_enable_i[port] && port_write_i[port]) begin
-          large_q[port_set_i[port]][port_way_i[port]]   <= (port_entry_i[port].size == SIZE_64K);
           enclave_q[port_set_i[port]][port_way_i[port]] <= port_entry_i[port].enclave;
           owner_q[port_set_i[port]][port_way_i[port]]   <= port_entry_i[port].owner;
         end
@@ -176,19 +194,55 @@ module pgo_l2_array
     end
   end
 
-  // Pseudo-LRU, hits in lane order then the written ways
+  // Hits and writes are applied to the pseudo-LRU one cycle late. The hit way comes
+  // from the RAM read data and the write from the port grant, which leave no time in
+  // their own cycle for the 256-set update, and the replacement state is only a hint.
+  logic [L2_LANES-1:0]               touch_valid_q;
+  logic [L2_LANES-1:0][L2_SET_W-1:0] touch_set_q;
+  logic [L2_LANES-1:0][L2_WAY_W-1:0] touch_way_q;
+  logic [L2_PORTS-1:0]               written_q;
+  logic [L2_PORTS-1:0][L2_SET_W-1:0] written_set_q;
+  logic [L2_PORTS-1:0][L2_WAY_W-1:0] written_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_valid_q <= '0;
+      written_q     <= '0;
+    end else begin
+      touch_valid_q <= touch_valid_i;
+      written_q     <= port_enable_i & port_write_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < L2_LANES; lane++) begin
+      if (touch_valid_i[lane]) begin
+        touch_set_q[lane] <= touch_set_i[lane];
+        touch_way_q[lane] <= touch_way_i[lane];
+      end
+    end
+    for (int port = 0; port < L2_PORTS; port++) begin
+      if (port_enable_i[port] && port_write_i[port]) begin
+        written_set_q[port] <= port_set_i[port];
+        written_way_q[port] <= port_way_i[port];
+      end
+    end
+  end
+
+  // Pseudo-LRU, the previous cycle's hits in lane order, then its written ways
   logic [L2_SETS-1:0][2:0] plru_next;
 
   always_comb begin
     plru_next = plru_q;
     for (int lane = 0; lane < L2_LANES; lane++) begin
-      if (touch_valid_i[lane]) begin
-        plru_next[touch_set_i[lane]] = plru_touch(plru_next[touch_set_i[lane]], touch_way_i[lane]);
+      if (touch_valid_q[lane]) begin
+        plru_next[touch_set_q[lane]] = plru_touch(plru_next[touch_set_q[lane]], touch_way_q[lane]);
       end
     end
     for (int port = 0; port < L2_PORTS; port++) begin
-      if (port_enable_i[port] && port_write_i[port]) begin
-        plru_next[port_set_i[port]] = plru_touch(plru_next[port_set_i[port]], port_way_i[port]);
+      if (written_q[port]) begin
+        plru_next[written_set_q[port]] =
+            plru_touch(plru_next[written_set_q[port]], written_way_q[port]);
       end
     end
   end

@@ -27,6 +27,8 @@ module pgo_l2_sweep
     output logic       [L2_PORTS-1:0]               port_use_o,
     output logic       [L2_PORTS-1:0][L2_SET_W-1:0] port_set_o,
     output logic                                    pending_o,
+    output logic       [L2_PORTS-1:0]               near_valid_o,
+    output logic       [L2_PORTS-1:0][L2_SET_W-1:0] near_set_o,
     // Read results
     input  logic       [L2_PORTS-1:0][ L2_WAYS-1:0] port_valid_i,
     input  tlb_entry_t [L2_PORTS-1:0][ L2_WAYS-1:0] port_entry_i,
@@ -77,6 +79,14 @@ module pgo_l2_sweep
 
   assign total     = sweep_q ? SWEEP_SETS : PROBE_SETS;
   assign pending_o = active_q && (count_q != total);
+
+  // Sets that the reads of this cycle may take, whatever ports the lookups leave free
+  always_comb begin
+    for (int step = 0; step < L2_PORTS; step++) begin
+      near_valid_o[step] = active_q && ((count_q + STEP_W'(step)) < total);
+      near_set_o[step]   = step_set(sweep_q, count_q + STEP_W'(step), inval_q.vpn[L2_SET_W+3:0]);
+    end
+  end
 
   always_comb begin
     count_next = count_q;

@@ -1,9 +1,9 @@
 // Second-level TLB. Up to two lookups are issued a cycle from the three L1
 // channels: each takes a lane and one RAM port for the 4 KiB probe, plus a second
-// port when its 64 KiB probe set may hold a 64 KiB entry, while the superpage array
-// is searched. The next cycle compares the read ways, picks one entry by fixed
-// priority and answers; a miss joins or takes a miss-queue entry. Invalidation
-// sweeps and fills use only the ports that the lookups of a cycle leave free.
+// port when its 64 KiB probe set may hold a 64 KiB entry. The next cycle searches
+// the superpage array while the RAM reads, compares the read ways, picks one entry
+// by fixed priority and answers; a miss joins or takes a miss-queue entry.
+// Invalidation sweeps and fills use only the ports that the lookups of a cycle leave free.
 
 module pgo_l2tlb
   import pgo_pkg::*;
@@ -86,6 +86,8 @@ module pgo_l2tlb
   logic       [   L2_PORTS-1:0]               sweep_use;
   logic       [   L2_PORTS-1:0][L2_SET_W-1:0] sweep_set;
   logic                                       sweep_pending;
+  logic       [   L2_PORTS-1:0]               sweep_near_valid;
+  logic       [   L2_PORTS-1:0][L2_SET_W-1:0] sweep_near_set;
   logic                                       fragment_fill;
 
   // Issue: port needs of each channel
@@ -125,12 +127,36 @@ module pgo_l2tlb
 
   assign issue_hold = !running_q || (wait_q == WAIT_LIMIT);
 
+  // The channels are put in round-robin order first, so that the grant below is a
+  // small function of valid bits and port needs alone
+  logic [L2_CHANNELS-1:0]                order_valid;
+  logic [L2_CHANNELS-1:0][          1:0] order_needs;
+  logic [L2_CHANNELS-1:0][CHANNEL_W-1:0] order_channel;
+
+  always_comb begin
+    for (int offset = 0; offset < L2_CHANNELS; offset++) begin
+      order_channel[offset] = CHANNEL_W'(offset);
+      for (int start = 1; start < L2_CHANNELS; start++) begin
+        if (pointer_q == CHANNEL_W'(start)) begin
+          order_channel[offset] = CHANNEL_W'((start + offset) % L2_CHANNELS);
+        end
+      end
+      order_valid[offset] = 1'b0;
+      order_needs[offset] = '0;
+      for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+        if (order_channel[offset] == CHANNEL_W'(channel)) begin
+          order_valid[offset] = tlb_l2_req_valid_i[channel];
+          order_needs[offset] = needs_ports[channel];
+        end
+      end
+    end
+  end
+
   always_comb begin
     logic [          1:0] ports_used;
     logic [          1:0] lanes_used;
     logic                 stopped;
     logic [CHANNEL_W-1:0] channel;
-    logic [  CHANNEL_W:0] position;
     logic                 channel_valid;
     logic [          1:0] channel_needs;
     logic [ L2_SET_W+3:0] channel_vpn;
@@ -148,19 +174,13 @@ module pgo_l2tlb
     port_lane       = '0;
     pointer_next    = pointer_q;
     for (int offset = 0; offset < L2_CHANNELS; offset++) begin
-      position = {1'b0, pointer_q} + (CHANNEL_W + 1)'(offset);
-      if (position >= (CHANNEL_W + 1)'(L2_CHANNELS)) begin
-        position = position - (CHANNEL_W + 1)'(L2_CHANNELS);
-      end
-      channel       = position[CHANNEL_W-1:0];
-      channel_valid = 1'b0;
-      channel_needs = '0;
+      channel       = order_channel[offset];
+      channel_valid = order_valid[offset];
+      channel_needs = order_needs[offset];
       channel_vpn   = '0;
       for (int candidate = 0; candidate < L2_CHANNELS; candidate++) begin
         if (channel == CHANNEL_W'(candidate)) begin
-          channel_valid = tlb_l2_req_valid_i[candidate];
-          channel_needs = needs_ports[candidate];
-          channel_vpn   = tlb_l2_req_i[candidate].vpn[L2_SET_W+3:0];
+          channel_vpn = tlb_l2_req_i[candidate].vpn[L2_SET_W+3:0];
         end
       end
       if (!stopped && channel_valid) begin
@@ -194,15 +214,8 @@ module pgo_l2tlb
 
   assign l2_tlb_req_ready_o = grant;
 
-  // Issue: lane requests and superpage search
-  l2_req_t    [L2_LANES-1:0]            lane_req;
-  logic       [L2_LANES-1:0][VPN_W-1:0] search_vpn;
-  xlate_ctx_t [L2_LANES-1:0]            search_ctx;
-  logic       [L2_LANES-1:0]            search_skip;
-  logic       [L2_LANES-1:0]            super_hit;
-  tlb_entry_t [L2_LANES-1:0]            super_entry;
-  logic                                 super_fill_valid;
-  tlb_entry_t                           super_fill_entry;
+  // Issue: lane requests
+  l2_req_t [L2_LANES-1:0] lane_req;
 
   always_comb begin
     for (int lane = 0; lane < L2_LANES; lane++) begin
@@ -212,28 +225,8 @@ module pgo_l2tlb
           lane_req[lane] = tlb_l2_req_i[channel];
         end
       end
-      search_vpn[lane]  = lane_req[lane].vpn;
-      search_ctx[lane]  = lane_req[lane].ctx;
-      search_skip[lane] = lane_req[lane].force_walk;
     end
   end
-
-  pgo_l2_super u_super (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .search_valid_i(lane_use),
-      .search_skip_i (search_skip),
-      .search_vpn_i  (search_vpn),
-      .search_ctx_i  (search_ctx),
-      .search_hit_o  (super_hit),
-      .search_entry_o(super_entry),
-      .fill_valid_i  (super_fill_valid),
-      .fill_entry_i  (super_fill_entry),
-      .bump_valid_i  (epoch_bump_valid_i),
-      .bump_i        (epoch_bump_i),
-      .inval_valid_i (inval_taken),
-      .inval_i       (sdn_inval_i)
-  );
 
   // Compare stage registers
   logic       [L2_LANES-1:0]             lane_valid_q;
@@ -242,8 +235,6 @@ module pgo_l2tlb
   logic       [L2_LANES-1:0]             lane_large_q;
   logic       [L2_LANES-1:0][PORT_W-1:0] lane_port_small_q;
   logic       [L2_LANES-1:0][PORT_W-1:0] lane_port_large_q;
-  logic       [L2_LANES-1:0]             super_hit_q;
-  tlb_entry_t [L2_LANES-1:0]             super_entry_q;
   logic       [L2_PORTS-1:0]             port_lookup_q;
   logic       [L2_PORTS-1:0][ VPN_W-1:0] port_vpn_q;
   xlate_ctx_t [L2_PORTS-1:0]             port_ctx_q;
@@ -270,8 +261,6 @@ module pgo_l2tlb
         lane_large_q[lane]      <= lane_large[lane];
         lane_port_small_q[lane] <= lane_port_small[lane];
         lane_port_large_q[lane] <= lane_port_large[lane];
-        super_hit_q[lane]       <= super_hit[lane];
-        super_entry_q[lane]     <= super_entry[lane];
       end
     end
     for (int port = 0; port < L2_PORTS; port++) begin
@@ -281,6 +270,40 @@ module pgo_l2tlb
       end
     end
   end
+
+  // Compare: superpage search from the registered requests, done while the RAM reads
+  logic       [L2_LANES-1:0]            search_skip;
+  logic       [L2_LANES-1:0][VPN_W-1:0] search_vpn;
+  xlate_ctx_t [L2_LANES-1:0]            search_ctx;
+  logic       [L2_LANES-1:0]            super_hit;
+  tlb_entry_t [L2_LANES-1:0]            super_entry;
+  logic                                 super_fill_valid;
+  tlb_entry_t                           super_fill_entry;
+
+  always_comb begin
+    for (int lane = 0; lane < L2_LANES; lane++) begin
+      search_skip[lane] = lane_req_q[lane].force_walk;
+      search_vpn[lane]  = lane_req_q[lane].vpn;
+      search_ctx[lane]  = lane_req_q[lane].ctx;
+    end
+  end
+
+  pgo_l2_super u_super (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .search_valid_i(lane_valid_q),
+      .search_skip_i (search_skip),
+      .search_vpn_i  (search_vpn),
+      .search_ctx_i  (search_ctx),
+      .search_hit_o  (super_hit),
+      .search_entry_o(super_entry),
+      .fill_valid_i  (super_fill_valid),
+      .fill_entry_i  (super_fill_entry),
+      .bump_valid_i  (epoch_bump_valid_i),
+      .bump_i        (epoch_bump_i),
+      .inval_valid_i (inval_taken),
+      .inval_i       (sdn_inval_i)
+  );
 
   // Compare: tag match per way, with entries that a running sweep covers masked
   logic [L2_PORTS-1:0][L2_WAYS-1:0] port_hit;
@@ -301,39 +324,43 @@ module pgo_l2tlb
   logic       [L2_LANES-1:0] miss_valid;
   l2_status_e [L2_LANES-1:0] miss_status;
 
+  // The candidates are the 4 KiB probe's ways then the 64 KiB probe's ways. Each is
+  // chosen by a one-hot select and the entries are ORed, so that the RAM data passes
+  // one AND-OR after the compare instead of a chain of priority multiplexers.
+  localparam int unsigned CANDIDATES = 2 * L2_WAYS;
+
   always_comb begin
-    logic [L2_WAYS-1:0] small_hit;
-    logic [L2_WAYS-1:0] large_hit;
+    logic       [CANDIDATES-1:0] candidate_hit;
+    logic       [CANDIDATES-1:0] candidate_pick;
+    logic       [CANDIDATES-1:0] candidate_before;
+    tlb_entry_t [CANDIDATES-1:0] candidate_entry;
     for (int lane = 0; lane < L2_LANES; lane++) begin
-      small_hit         = port_hit[lane_port_small_q[lane]];
-      large_hit         = lane_large_q[lane] ? port_hit[lane_port_large_q[lane]] : '0;
-      lane_hit[lane]    = 1'b0;
-      lane_entry[lane]  = '0;
-      touch_valid[lane] = 1'b0;
-      touch_set[lane]   = '0;
-      touch_way[lane]   = '0;
-      if (super_hit_q[lane]) begin
-        lane_hit[lane]   = 1'b1;
-        lane_entry[lane] = super_entry_q[lane];
-      end else if (small_hit != '0) begin
-        lane_hit[lane]    = 1'b1;
-        touch_valid[lane] = 1'b1;
-        touch_set[lane]   = read_set[lane_port_small_q[lane]];
-        for (int way = L2_WAYS - 1; way >= 0; way--) begin
-          if (small_hit[way]) begin
-            lane_entry[lane] = read_entry[lane_port_small_q[lane]][way];
-            touch_way[lane]  = L2_WAY_W'(way);
-          end
-        end
-      end else if (large_hit != '0) begin
-        lane_hit[lane]    = 1'b1;
-        touch_valid[lane] = 1'b1;
-        touch_set[lane]   = read_set[lane_port_large_q[lane]];
-        for (int way = L2_WAYS - 1; way >= 0; way--) begin
-          if (large_hit[way]) begin
-            lane_entry[lane] = read_entry[lane_port_large_q[lane]][way];
-            touch_way[lane]  = L2_WAY_W'(way);
-          end
+      for (int way = 0; way < L2_WAYS; way++) begin
+        candidate_hit[way]           = port_hit[lane_port_small_q[lane]][way];
+        candidate_hit[L2_WAYS+way]   = lane_large_q[lane] && port_hit[lane_port_large_q[lane]][way];
+        candidate_entry[way]         = read_entry[lane_port_small_q[lane]][way];
+        candidate_entry[L2_WAYS+way] = read_entry[lane_port_large_q[lane]][way];
+      end
+      candidate_before = '0;
+      for (int candidate = 1; candidate < CANDIDATES; candidate++) begin
+        candidate_before[candidate] = candidate_before[candidate-1] || candidate_hit[candidate-1];
+      end
+      candidate_pick   = candidate_hit & ~candidate_before & {CANDIDATES{!super_hit[lane]}};
+
+      lane_hit[lane]   = super_hit[lane] || (candidate_hit != '0);
+      lane_entry[lane] = super_hit[lane] ? super_entry[lane] : '0;
+      for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+        lane_entry[lane] = lane_entry[lane] |
+            (candidate_entry[candidate] & {$bits(tlb_entry_t) {candidate_pick[candidate]}});
+      end
+
+      touch_valid[lane] = !super_hit[lane] && (candidate_hit != '0);
+      touch_set[lane]   = (candidate_hit[L2_WAYS-1:0] != '0) ? read_set[lane_port_small_q[lane]]
+                                                             : read_set[lane_port_large_q[lane]];
+      touch_way[lane] = '0;
+      for (int candidate = CANDIDATES - 1; candidate >= 0; candidate--) begin
+        if (candidate_hit[candidate]) begin
+          touch_way[lane] = L2_WAY_W'(candidate % L2_WAYS);
         end
       end
 
@@ -424,6 +451,8 @@ module pgo_l2tlb
   // SRAM fills: read the set, compare, then write the matching way or a victim
   fill_state_e                  fill_state_q;
   logic        [MQ_INDEX_W-1:0] fill_index_q;
+  logic        [  L2_SET_W-1:0] fill_set_q;
+  logic                         fill_clash;
   logic        [    PORT_W-1:0] fill_port_q;
   logic        [   L2_WAYS-1:0] fill_same_q;
   logic        [MQ_INDEX_W-1:0] fill_pick;
@@ -446,12 +475,33 @@ module pgo_l2tlb
   end
 
   assign fill_current = fill_entry[(fill_state_q==FILL_IDLE)?fill_pick : fill_index_q];
-  assign fill_set     = set_of(fill_current.vpn[L2_SET_W+3:0], fill_current.size);
-  assign query_set    = fill_set;
-  assign fill_free    = ~port_lookup & ~sweep_use;
-  assign sweep_free   = ~port_lookup;
+  assign fill_set = (fill_state_q == FILL_IDLE) ? set_of(
+      fill_current.vpn[L2_SET_W+3:0], fill_current.size
+  ) : fill_set_q;
+  assign query_set = fill_set;
+  assign fill_free = ~port_lookup & ~sweep_use;
+  assign sweep_free = ~port_lookup;
 
-  // A write must not meet a read of its set on the other port
+  // A write must not meet a read of its set on the other port. We test the write set
+  // against every probe set that a waiting request or the sweep could read in this
+  // cycle, not only the granted ones, to keep the port grant off this path. A held
+  // issue grants nothing, so the requests cannot block a write then.
+  always_comb begin
+    fill_clash = 1'b0;
+    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+      if (!issue_hold && tlb_l2_req_valid_i[channel] && !tlb_l2_req_i[channel].force_walk
+          && ((tlb_l2_req_i[channel].vpn[0+:L2_SET_W] == fill_set_q)
+              || (tlb_l2_req_i[channel].vpn[4+:L2_SET_W] == fill_set_q))) begin
+        fill_clash = 1'b1;
+      end
+    end
+    for (int step = 0; step < L2_PORTS; step++) begin
+      if (sweep_near_valid[step] && (sweep_near_set[step] == fill_set_q)) begin
+        fill_clash = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     fill_read  = 1'b0;
     fill_write = 1'b0;
@@ -462,9 +512,7 @@ module pgo_l2tlb
           if ((fill_state_q == FILL_IDLE) && (fill_sram != '0)) begin
             fill_read = 1'b1;
             fill_port = PORT_W'(port);
-          end else if ((fill_state_q == FILL_WRITE)
-                       && !(port_lookup[L2_PORTS-1-port] && (port_lookup_set[L2_PORTS-1-port] == fill_set))
-                       && !(sweep_use[L2_PORTS-1-port] && (sweep_set[L2_PORTS-1-port] == fill_set))) begin
+          end else if ((fill_state_q == FILL_WRITE) && !fill_clash) begin
             fill_write = 1'b1;
             fill_port  = PORT_W'(port);
           end
@@ -510,6 +558,7 @@ module pgo_l2tlb
     if (!rst_ni) begin
       fill_state_q <= FILL_IDLE;
       fill_index_q <= '0;
+      fill_set_q   <= '0;
       fill_port_q  <= '0;
       fill_same_q  <= '0;
     end else if (stale) begin
@@ -520,6 +569,7 @@ module pgo_l2tlb
           if (fill_read) begin
             fill_state_q <= FILL_COMPARE;
             fill_index_q <= fill_pick;
+            fill_set_q   <= fill_set;
             fill_port_q  <= fill_port;
           end
         end
@@ -612,6 +662,8 @@ module pgo_l2tlb
       .port_use_o          (sweep_use),
       .port_set_o          (sweep_set),
       .pending_o           (sweep_pending),
+      .near_valid_o        (sweep_near_valid),
+      .near_set_o          (sweep_near_set),
       .port_valid_i        (read_valid),
       .port_entry_i        (read_entry),
       .sweep_clear_o       (sweep_clear)

@@ -13,7 +13,8 @@ ENTRY_FIELDS = [("vpn", 38), ("size", 3), ("s1_size", 3), ("enclave", 6), ("virt
                 ("pbmt", 2), ("owner", 6), ("owned", 1), ("own_state", 2), ("rights", 3),
                 ("key", 6)]
 RESULT_FIELDS = [("status", 2), ("implicit", 1), ("own_denied", 1), ("g_stage", 1), ("level", 2),
-                 ("gpa", 50), ("table_ppn", 28), ("entry", ENTRY_FIELDS)]
+                 ("gpa", 50), ("table_ppn", 28), ("s1_leaf", 1), ("g_leaf", 1),
+                 ("entry", ENTRY_FIELDS)]
 REQ_FIELDS = [("dtlb", 1), ("slot", 4), ("vpn", 38), ("ctx", CTX_FIELDS), ("force_walk", 1)]
 LOOKUP_FIELDS = [("dtlb", 1), ("slot", 4), ("status", 2), ("entry", ENTRY_FIELDS)]
 WALK_RESP_FIELDS = [("itlb_slots", 4), ("dtlb_slots", 8), ("result", RESULT_FIELDS)]
@@ -140,9 +141,11 @@ class PageTables:
         }
         if fault:
             return {"status": WALK_PAGE_FAULT, "level": 2, "gpa": 0, "table_ppn": 0,
-                    "implicit": 0, "own_denied": 0, "g_stage": 0, "entry": entry}
+                    "implicit": 0, "own_denied": 0, "g_stage": 0, "s1_leaf": 0, "g_leaf": 0,
+                    "entry": entry}
         return {"status": WALK_LEAF, "level": 0, "gpa": vpn << 12 & ((1 << 50) - 1),
-                "table_ppn": 0, "implicit": 0, "own_denied": 0, "g_stage": 0, "entry": entry}
+                "table_ppn": 0, "implicit": 0, "own_denied": 0, "g_stage": 0, "s1_leaf": 1,
+                "g_leaf": 1, "entry": entry}
 
 
 class MissQueueModel:

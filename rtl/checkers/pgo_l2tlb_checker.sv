@@ -16,7 +16,7 @@ module pgo_l2tlb_checker
     // Lookups
     input logic            [        L2_LANES-1:0]               l2_tlb_lookup_valid_o,
     input l2_lookup_resp_t [        L2_LANES-1:0]               l2_tlb_lookup_resp_o,
-    input logic            [        L2_LANES-1:0]               super_hit_q,
+    input logic            [        L2_LANES-1:0]               super_hit,
     input logic            [        L2_LANES-1:0]               miss_valid,
     input logic                                                 stale,
     // Invalidations
@@ -96,7 +96,7 @@ module pgo_l2tlb_checker
     sweep_covered_no_hit :
     assert property (
       l2_tlb_lookup_valid_o[lane] && (l2_tlb_lookup_resp_o[lane].status == L2_HIT)
-      && block_valid && !super_hit_q[lane]
+      && block_valid && !super_hit[lane]
       |-> !inval_match(
         l2_tlb_lookup_resp_o[lane].entry, block_inval
     ));
@@ -180,7 +180,7 @@ bind pgo_l2tlb pgo_l2tlb_checker u_pgo_l2tlb_checker (
     .l2_tlb_walk_valid_o  (l2_tlb_walk_valid_o),
     .l2_tlb_lookup_valid_o(l2_tlb_lookup_valid_o),
     .l2_tlb_lookup_resp_o (l2_tlb_lookup_resp_o),
-    .super_hit_q          (super_hit_q),
+    .super_hit            (super_hit),
     .miss_valid           (miss_valid),
     .stale                (stale),
     .l2_sdn_inval_ready_o (l2_sdn_inval_ready_o),
