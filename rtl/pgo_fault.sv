@@ -99,12 +99,18 @@ module pgo_fault
   end
 
   // Ring position
+  // We keep head + 1 in its own register, so the full test is two compares against
+  // the configuration and no incrementer. It wraps at 16 bits like the head itself.
   logic [LOG_INDEX_W-1:0] head_q;
+  logic [LOG_INDEX_W-1:0] head_plus_q;
+  logic                   head_wrap;
   logic [LOG_INDEX_W-1:0] head_next;
   logic                   ring_full;
 
-  assign head_next = ((head_q + 1'b1) >= regs_fault_config_i.size) ? '0 : head_q + 1'b1;
-  assign ring_full = (head_next == regs_fault_config_i.tail);
+  assign head_wrap = (head_plus_q >= regs_fault_config_i.size);
+  assign head_next = head_wrap ? '0 : head_plus_q;
+  assign ring_full = head_wrap ? (regs_fault_config_i.tail == '0)
+                               : (head_plus_q == regs_fault_config_i.tail);
 
   // Burst issue, one at a time
   logic                         write_valid_q;
@@ -151,9 +157,53 @@ module pgo_fault
     end
   end
 
+  // Record address, as a carry select in three parts: each part's sum is formed from
+  // the base alone and the carry of the part below picks it or its increment, so
+  // that the base, which arrives late from the registers, meets no long carry chain.
+  localparam int unsigned ADDR_LOW_W = RECORD_SHIFT + LOG_INDEX_W;
+  localparam int unsigned ADDR_HIGH_W = PA_W - ADDR_LOW_W;
+  localparam int unsigned INDEX_HALF_W = LOG_INDEX_W / 2;
+
+  // The increment is written as bit flips below a run of ones, because an adder
+  // here is merged with the carry select by synthesis into one long ripple chain
+  function automatic logic [PA_W-1:0] plus_one(logic [PA_W-1:0] value);
+    logic [PA_W-1:0] result;
+    logic [PA_W-1:0] below;
+    for (int unsigned bit_index = 0; bit_index < PA_W; bit_index++) begin
+      below = (PA_W'(1) << bit_index) - PA_W'(1);
+      result[bit_index] = ((value & below) == below) ? !value[bit_index] : value[bit_index];
+    end
+    return result;
+  endfunction
+
+  logic [ INDEX_HALF_W:0] index_low;
+  logic [ INDEX_HALF_W:0] index_high;
+  logic [ INDEX_HALF_W:0] index_high_plus;
+  logic [ INDEX_HALF_W:0] index_high_sum;
+  logic [  LOG_INDEX_W:0] address_index;
+  logic [ADDR_HIGH_W-1:0] base_high;
+  logic [ADDR_HIGH_W-1:0] base_high_plus;
+  logic [ADDR_HIGH_W-1:0] address_high;
+  logic [       PA_W-1:0] record_address;
+
+  assign index_low = {1'b0, regs_fault_config_i.base[RECORD_SHIFT+:INDEX_HALF_W]}
+      + {1'b0, head_q[0+:INDEX_HALF_W]};
+  assign index_high = {1'b0, regs_fault_config_i.base[RECORD_SHIFT+INDEX_HALF_W+:INDEX_HALF_W]}
+      + {1'b0, head_q[INDEX_HALF_W+:INDEX_HALF_W]};
+  assign index_high_plus = (INDEX_HALF_W + 1)'(plus_one(PA_W'(index_high)));
+  assign index_high_sum = index_low[INDEX_HALF_W] ? index_high_plus : index_high;
+  assign address_index = {index_high_sum, index_low[INDEX_HALF_W-1:0]};
+  assign base_high = regs_fault_config_i.base[ADDR_LOW_W+:ADDR_HIGH_W];
+  assign base_high_plus = ADDR_HIGH_W'(plus_one(PA_W'(base_high)));
+
+  assign address_high = address_index[LOG_INDEX_W] ? base_high_plus : base_high;
+  assign record_address = {
+    address_high, address_index[LOG_INDEX_W-1:0], regs_fault_config_i.base[RECORD_SHIFT-1:0]
+  };
+
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      write_q.addr <= regs_fault_config_i.base + PA_W'({head_q, RECORD_SHIFT'(0)});
+      write_q.addr <= record_address;
       write_q.data <= {
         AXI_DATA_W'(record.paddr), AXI_DATA_W'(record.gpa), record.vaddr, record_word0
       };
@@ -164,27 +214,46 @@ module pgo_fault
   assign fault_axi_write_o       = write_q;
 
   // Head, overflow count and the write error event
-  logic [LOG_INDEX_W-1:0] overflow_q;
-  logic [LOG_INDEX_W-1:0] overflow_sum;
-  logic                   write_error_q;
+  localparam int unsigned DROPS_MAX = CHANNELS + 1;
+  localparam int unsigned DROPS_W = $clog2(DROPS_MAX + 1);
 
-  assign overflow_sum = overflow_q + LOG_INDEX_W'($countones(push_drop)) + LOG_INDEX_W'(ring_drop);
+  logic [LOG_INDEX_W-1:0]                  overflow_q;
+  logic [    DROPS_W-1:0]                  drops;
+  logic [    DROPS_MAX:0][LOG_INDEX_W-1:0] overflow_plus;
+  logic [LOG_INDEX_W-1:0]                  overflow_next;
+  logic                                    write_error_q;
 
-  // The count saturates so that software never sees it wrap to a small value
+  assign drops = DROPS_W'($countones(push_drop)) + DROPS_W'(ring_drop);
+
+  // The count saturates so that software never sees it wrap to a small value. Every
+  // possible sum is formed from the register alone and saturated on its carry, and
+  // the drop count, which depends on the ring state, only selects among them.
+  always_comb begin
+    for (int unsigned count = 0; count <= DROPS_MAX; count++) begin
+      logic [LOG_INDEX_W:0] sum;
+      sum = {1'b0, overflow_q} + (LOG_INDEX_W + 1)'(count);
+      overflow_plus[count] = sum[LOG_INDEX_W] ? '1 : sum[LOG_INDEX_W-1:0];
+    end
+    overflow_next = overflow_plus[0];
+    for (int unsigned count = 1; count <= DROPS_MAX; count++) begin
+      if (drops == DROPS_W'(count)) begin
+        overflow_next = overflow_plus[count];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q        <= '0;
+      head_plus_q   <= LOG_INDEX_W'(1);
       overflow_q    <= '0;
       write_error_q <= 1'b0;
     end else begin
       if (write_busy_q && axi_fault_write_done_i) begin
-        head_q <= head_next;
+        head_q      <= head_next;
+        head_plus_q <= head_next + LOG_INDEX_W'(1);
       end
-      if (overflow_sum < overflow_q) begin
-        overflow_q <= '1;
-      end else begin
-        overflow_q <= overflow_sum;
-      end
+      overflow_q    <= overflow_next;
       write_error_q <= write_busy_q && axi_fault_write_done_i && axi_fault_write_error_i;
     end
   end
