@@ -186,11 +186,20 @@ Epoch counting
 --------------
 
 ``pgo_epoch`` keeps an 8-bit epoch and two 8-bit counters for each of the 64
-enclaves in flops. Three capture channels (fetch, load, store) read an epoch
-and increment the counter that the resulting tag names in the same cycle, and
-three token channels decrement. A bump is taken from ``pgo_sdn`` and
-broadcast registered in the next cycle. The prev-zero vector tells
-``pgo_sdn`` which enclaves have drained.
+enclaves in flops. Three capture channels (fetch, load, store) carry the
+enclave of each response in the response cycle, straight from the L1's
+response register, and ``pgo_epoch`` returns the epoch for the response and
+increments the counter that the tag names in that cycle. Three token channels
+decrement.
+
+Capturing in the response cycle keeps the epoch read off the long path from
+the L2's SRAM through the compare into the L1. The tag must still describe
+the epoch at the time the entry was read, one cycle earlier. ``pgo_epoch``
+remembers the enclave it bumped in the previous cycle and returns that
+enclave's epoch minus one, which then names the previous counter. The
+prev-zero vector tells ``pgo_sdn`` which enclaves have drained, and it reads
+as not drained for an enclave that has a capture of an old epoch in the same
+cycle, so an access is never missed between its bump and its count.
 
 Ring node and fences
 --------------------

@@ -343,9 +343,14 @@ nothing and restarts, so a translation given out after the bump is always
 made from memory as it was after the bump. A bump that would wrap E's epoch
 from 255 to 0 waits until E's previous counter is zero.
 
-A translation is counted in the cycle in which its tag is formed, so a bump in
-that cycle moves it to the previous counter with the others. For a hit
-accepted in cycle t that is cycle t.
+A translation's tag is the owner's epoch as it stood when the entry was read
+(for a hit accepted in cycle t, cycle t), and the translation is counted in
+the cycle of its response. A bump of the owner in the cycle the entry is read
+therefore gives the response the old epoch and counts it in the previous
+counter, with the other accesses of the old epoch. Nothing that the block
+still has to count is left out of the previous counter when the bump's
+waiting starts, so a shootdown never completes while such an access is on
+its way to the core.
 
 Fences
 ------
