@@ -109,6 +109,38 @@ module pgo_l2_array
     end
   end
 
+  // Writes reach the flop fields one cycle after the RAM. The write enable comes
+  // from the port grant late in its cycle, which leaves no time to decode it into
+  // every set. A read of the written set can start in the next cycle at the
+  // earliest and sees the flops in its own next cycle, so only the 64 KiB marker
+  // needs a bypass.
+  logic [L2_PORTS-1:0]                written_q;
+  logic [L2_PORTS-1:0][ L2_SET_W-1:0] written_set_q;
+  logic [L2_PORTS-1:0][ L2_WAY_W-1:0] written_way_q;
+  logic [L2_PORTS-1:0]                written_large_q;
+  logic [L2_PORTS-1:0][ENCLAVE_W-1:0] written_enclave_q;
+  logic [L2_PORTS-1:0][ENCLAVE_W-1:0] written_owner_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else begin
+      written_q <= port_enable_i & port_write_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < L2_PORTS; port++) begin
+      if (port_enable_i[port] && port_write_i[port]) begin
+        written_set_q[port]     <= port_set_i[port];
+        written_way_q[port]     <= port_way_i[port];
+        written_large_q[port]   <= (port_entry_i[port].size == SIZE_64K);
+        written_enclave_q[port] <= port_entry_i[port].enclave;
+        written_owner_q[port]   <= port_entry_i[port].owner;
+      end
+    end
+  end
+
   // 64 KiB markers, one bit a set kept from the next valid and size bits, so that
   // the lookup issue reads a single bit
   logic [L2_SETS-1:0] flag_q;
@@ -116,6 +148,11 @@ module pgo_l2_array
   always_comb begin
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
       flag_o[channel] = flag_q[flag_set_i[channel]];
+      for (int port = 0; port < L2_PORTS; port++) begin
+        if (written_q[port] && written_large_q[port] && (written_set_q[port] == flag_set_i[channel])) begin
+          flag_o[channel] = 1'b1;
+        end
+      end
     end
   end
 
@@ -123,18 +160,42 @@ module pgo_l2_array
   assign query_valid_o  = valid_q[query_set_i];
   assign query_victim_o = plru_victim(plru_q[query_set_i]);
 
-  // Valid bits
+  // Flop fields of the previous cycle's writes
+  logic [L2_SETS-1:0][L2_WAYS-1:0]                large_next;
+  logic [L2_SETS-1:0][L2_WAYS-1:0][ENCLAVE_W-1:0] enclave_next;
+  logic [L2_SETS-1:0][L2_WAYS-1:0][ENCLAVE_W-1:0] owner_next;
+
+  always_comb begin
+    large_next   = large_q;
+    enclave_next = enclave_q;
+    owner_next   = owner_q;
+    for (int port = 0; port < L2_PORTS; port++) begin
+      if (written_q[port]) begin
+        large_next[written_set_q[port]][written_way_q[port]]   = written_large_q[port];
+        enclave_next[written_set_q[port]][written_way_q[port]] = written_enclave_q[port];
+        owner_next[written_set_q[port]][written_way_q[port]]   = written_owner_q[port];
+      end
+    end
+  end
+
+  // Valid bits; clears come after the late write, because the entry was written
+  // to the RAM before the clear
   logic [L2_SETS-1:0][L2_WAYS-1:0] valid_next;
 
   always_comb begin
     valid_next = valid_q;
+    for (int port = 0; port < L2_PORTS; port++) begin
+      if (written_q[port]) begin
+        valid_next[written_set_q[port]][written_way_q[port]] = 1'b1;
+      end
+    end
     for (int set = 0; set < L2_SETS; set++) begin
       for (int way = 0; way < L2_WAYS; way++) begin
         if (flush_i) begin
           valid_next[set][way] = 1'b0;
         end
-        if (bump_valid_i
-            && ((enclave_q[set][way] == bump_i.enclave) || (owner_q[set][way] == bump_i.enclave))) begin
+        if (bump_valid_i && ((enclave_next[set][way] == bump_i.enclave)
+                             || (owner_next[set][way] == bump_i.enclave))) begin
           valid_next[set][way] = 1'b0;
         end
       end
@@ -146,71 +207,38 @@ module pgo_l2_array
         end
       end
     end
-    // The caller never writes in a cycle with a bump or a flush
-    for (int port = 0; port < L2_PORTS; port++) begin
-      if (port_enable_i[port] && port_write_i[port]) begin
-        valid_next[port_set_i[port]][port_way_i[port]] = 1'b1;
-      end
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= valid_next;
-    end
-  end
-
-  // Flop fields written with the entry
-  logic [L2_SETS-1:0][L2_WAYS-1:0] large_next;
-
-  always_comb begin
-    large_next = large_q;
-    for (int port = 0; port < L2_PORTS; port++) begin
-      if (port_enable_i[port] && port_write_i[port]) begin
-        large_next[port_set_i[port]][port_way_i[port]] = (port_entry_i[port].size == SIZE_64K);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+      valid_q   <= '0;
       large_q   <= '0;
       enclave_q <= '0;
       owner_q   <= '0;
       flag_q    <= '0;
     end else begin
-      large_q <= large_next;
+      valid_q   <= valid_next;
+      large_q   <= large_next;
+      enclave_q <= enclave_next;
+      owner_q   <= owner_next;
       for (int set = 0; set < L2_SETS; set++) begin
         flag_q[set] <= |(valid_next[set] & large_next[set]);
-      end
-      for (int port = 0; port < L2_PORTS; port++) begin
-        if (port_enable_i[port] && port_write_i[port]) begin
-          enclave_q[port_set_i[port]][port_way_i[port]] <= port_entry_i[port].enclave;
-          owner_q[port_set_i[port]][port_way_i[port]]   <= port_entry_i[port].owner;
-        end
       end
     end
   end
 
-  // Hits and writes are applied to the pseudo-LRU one cycle late. The hit way comes
-  // from the RAM read data and the write from the port grant, which leave no time in
-  // their own cycle for the 256-set update, and the replacement state is only a hint.
+  // Hits are applied to the pseudo-LRU one cycle late, like the writes. The hit way
+  // comes from the RAM read data, which leaves no time in its own cycle for the
+  // 256-set update, and the replacement state is only a hint.
   logic [L2_LANES-1:0]               touch_valid_q;
   logic [L2_LANES-1:0][L2_SET_W-1:0] touch_set_q;
   logic [L2_LANES-1:0][L2_WAY_W-1:0] touch_way_q;
-  logic [L2_PORTS-1:0]               written_q;
-  logic [L2_PORTS-1:0][L2_SET_W-1:0] written_set_q;
-  logic [L2_PORTS-1:0][L2_WAY_W-1:0] written_way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       touch_valid_q <= '0;
-      written_q     <= '0;
     end else begin
       touch_valid_q <= touch_valid_i;
-      written_q     <= port_enable_i & port_write_i;
     end
   end
 
@@ -219,12 +247,6 @@ module pgo_l2_array
       if (touch_valid_i[lane]) begin
         touch_set_q[lane] <= touch_set_i[lane];
         touch_way_q[lane] <= touch_way_i[lane];
-      end
-    end
-    for (int port = 0; port < L2_PORTS; port++) begin
-      if (port_enable_i[port] && port_write_i[port]) begin
-        written_set_q[port] <= port_set_i[port];
-        written_way_q[port] <= port_way_i[port];
       end
     end
   end

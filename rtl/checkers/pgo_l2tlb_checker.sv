@@ -108,17 +108,24 @@ module pgo_l2tlb_checker
     !(array_enable[0] && array_enable[1] && (array_write[0] || array_write[1])
       && (array_set[0] == array_set[1])));
 
-  // Shadow of the SRAM entries for the duplicate check
+  // Shadow of the SRAM entries for the duplicate check. The array sets its valid
+  // bits one cycle after the RAM write, so the check runs two cycles after it.
   tlb_entry_t [ L2_SETS-1:0][L2_WAYS-1:0] shadow_q;
   logic                                   written_q;
   logic       [L2_SET_W-1:0]              written_set_q;
+  logic                                   settled_q;
+  logic       [L2_SET_W-1:0]              settled_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written_q     <= 1'b0;
       written_set_q <= '0;
+      settled_q     <= 1'b0;
+      settled_set_q <= '0;
     end else begin
-      written_q <= 1'b0;
+      written_q     <= 1'b0;
+      settled_q     <= written_q;
+      settled_set_q <= written_set_q;
       for (int port = 0; port < L2_PORTS; port++) begin
         if (array_enable[port] && array_write[port]) begin
           shadow_q[array_set[port]][array_way[port]] <= array_entry[port];
@@ -135,9 +142,9 @@ module pgo_l2tlb_checker
     set_duplicate = 1'b0;
     for (int first = 0; first < L2_WAYS; first++) begin
       for (int second = first + 1; second < L2_WAYS; second++) begin
-        if (array_valid[written_set_q][first] && array_valid[written_set_q][second]
+        if (array_valid[settled_set_q][first] && array_valid[settled_set_q][second]
             && same_page_context(
-                shadow_q[written_set_q][first], shadow_q[written_set_q][second]
+                shadow_q[settled_set_q][first], shadow_q[settled_set_q][second]
             )) begin
           set_duplicate = 1'b1;
         end
@@ -146,7 +153,7 @@ module pgo_l2tlb_checker
   end
 
   sram_no_duplicate :
-  assert property (written_q |-> !set_duplicate);
+  assert property (settled_q |-> !set_duplicate);
 
   // Superpage array: no two valid entries with one page and context
   logic super_duplicate;
