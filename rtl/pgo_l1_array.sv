@@ -33,15 +33,16 @@ module pgo_l1_array
 
     // Probes for the fill targets, registered: the page given in one cycle is matched
     // against the array as it stands in the next
-    input  logic       [PROBES-1:0]              probe_load_i,
-    input  logic       [PROBES-1:0][  VPN_W-1:0] probe_vpn_i,
-    input  xlate_ctx_t [PROBES-1:0]              probe_ctx_i,
-    output logic       [PROBES-1:0][ENTRIES-1:0] probe_match_o,
+    input logic       [PROBES-1:0]            probe_load_i,
+    input logic       [PROBES-1:0][VPN_W-1:0] probe_vpn_i,
+    input xlate_ctx_t [PROBES-1:0]            probe_ctx_i,
 
-    // Fills, each with the probe result of its page
-    input logic       [WRITES-1:0]              write_valid_i,
-    input tlb_entry_t [WRITES-1:0]              write_entry_i,
-    input logic       [WRITES-1:0][ENTRIES-1:0] write_match_i,
+    // Fills, each with the probe result of its page. A fill that loads its target but is not
+    // valid leaves that entry invalid.
+    input logic       [WRITES-1:0]             write_load_i,
+    input logic       [WRITES-1:0]             write_valid_i,
+    input tlb_entry_t [WRITES-1:0]             write_entry_i,
+    input logic       [WRITES-1:0][PROBES-1:0] write_source_i,
 
     // Clears
     input logic   inval_valid_i,
@@ -155,17 +156,19 @@ module pgo_l1_array
   logic [LOOKUPS-1:0][ENTRIES-1:0] lookup_select;
   logic [LOOKUPS-1:0][ENTRIES-1:0] lookup_allowed;
 
+  // A context change gates the hit and pass flags only, to keep the key compare off the
+  // per-entry fan-out. The select is then unused in that cycle.
   always_comb begin
     for (int p = 0; p < LOOKUPS; p++) begin
       for (int i = 0; i < ENTRIES; i++) begin
-        lookup_match[p][i] = valid_q[i] && !context_stale
-            && context_q[i][lookup_ctx_i[p].virt] && page_match(entry_q[i], lookup_vpn_i[p]);
+        lookup_match[p][i] = valid_q[i] && context_q[i][lookup_ctx_i[p].virt] &&
+            page_match(entry_q[i], lookup_vpn_i[p]);
         lookup_allowed[p][i] = entry_check(entry_q[i], lookup_access_i[p], lookup_hlvx_i[p],
                                            lookup_ctx_i[p]) == WALK_LEAF;
       end
       lookup_select[p]  = lowest(lookup_match[p]);
-      lookup_hit_o[p]   = |lookup_match[p];
-      lookup_pass_o[p]  = |(lookup_select[p] & lookup_allowed[p]);
+      lookup_hit_o[p]   = !context_stale && (|lookup_match[p]);
+      lookup_pass_o[p]  = !context_stale && (|(lookup_select[p] & lookup_allowed[p]));
       lookup_entry_o[p] = '0;
       for (int i = 0; i < ENTRIES; i++) begin
         lookup_entry_o[p] = lookup_entry_o[p] | (lookup_select[p][i] ? entry_q[i] : '0);
@@ -178,69 +181,147 @@ module pgo_l1_array
   logic [ WRITES-1:0][ENTRIES-1:0] write_match;
   logic [ WRITES-1:0][ENTRIES-1:0] write_target;
   logic [ WRITES-1:0]              write_enable;
-  logic [ENTRIES-1:0]              victim_rest;
   logic [ENTRIES-1:0]              victim_first;
   logic [ENTRIES-1:0]              victim_second;
 
   logic [ PROBES-1:0][ENTRIES-1:0] probe_q;
 
-  assign probe_match_o = probe_q;
 
-  // Two victims from registered state; entries used in the last cycle are not yet in the
-  // recency bits, so they are kept out here. The first and second choice of each of the three
-  // pools (free, not recent, not just used) are found side by side and selected afterwards.
+  // Two victims, chosen a cycle ahead from registered state and held in registers, so that
+  // the fill targets wait only for the probe results. Entries used in the last cycle are not
+  // yet in the recency bits, and the victims held now may be written in this cycle, so both
+  // are kept out of the next choice. The first and second choice of each of the three pools
+  // (free, not recent, not just used) are found side by side and selected afterwards.
+  logic [ENTRIES-1:0]              victim_first_q;
+  logic [ENTRIES-1:0]              victim_second_q;
+  logic [ENTRIES-1:0]              victim_first_d;
+  logic [ENTRIES-1:0]              victim_second_d;
+
+  // Lowest and second-lowest set bits, both from one log-depth prefix that counts the bits
+  // below each position up to two
+  function automatic logic [1:0][ENTRIES-1:0] lowest_two(logic [ENTRIES-1:0] request);
+    logic [ENTRIES-1:0] below_one;
+    logic [ENTRIES-1:0] below_two;
+    logic [1:0][ENTRIES-1:0] result;
+    below_one = request << 1;
+    below_two = '0;
+    for (int step = 1; step < ENTRIES; step = step * 2) begin
+      below_two = below_two | (below_two << step) | (below_one & (below_one << step));
+      below_one = below_one | (below_one << step);
+    end
+    result[0] = request & ~below_one;
+    result[1] = request & below_one & ~below_two;
+    return result;
+  endfunction
+
   always_comb begin
+    logic [ENTRIES-1:0] held;
     logic [ENTRIES-1:0] free_pool;
     logic [ENTRIES-1:0] old_pool;
     logic [ENTRIES-1:0] idle_pool;
-    logic [ENTRIES-1:0] free_first;
+    logic [1:0][ENTRIES-1:0] free_pick;
+    logic [1:0][ENTRIES-1:0] old_pick;
+    logic [1:0][ENTRIES-1:0] idle_pick;
     logic [ENTRIES-1:0] free_second;
-    logic [ENTRIES-1:0] old_first;
     logic [ENTRIES-1:0] old_second;
-    logic [ENTRIES-1:0] idle_first;
-    logic [ENTRIES-1:0] idle_second;
-    free_pool   = ~valid_q;
-    old_pool    = ~(recent_q | touched_q);
-    idle_pool   = ~touched_q;
-    free_first  = lowest(free_pool);
-    free_second = lowest(free_pool & ~free_first);
-    old_first   = lowest(old_pool);
-    old_second  = lowest(old_pool & ~old_first);
-    idle_first  = lowest(idle_pool);
-    idle_second = lowest(idle_pool & ~idle_first);
-    if (|free_pool) begin
-      victim_first = free_first;
-      victim_rest  = free_second;
-    end else if (|old_pool) begin
-      victim_first = old_first;
-      victim_rest  = old_second;
+    held      = victim_first_q | victim_second_q;
+    free_pool = ~valid_q & ~held;
+    old_pool  = ~(recent_q | touched_q | held);
+    idle_pool = ~(touched_q | held);
+    free_pick = lowest_two(free_pool);
+    old_pick  = lowest_two(old_pool);
+    idle_pick = lowest_two(idle_pool);
+
+    // A pool with a single entry takes its second victim from the idle pool
+    if (|free_pick[1]) begin
+      free_second = free_pick[1];
+    end else if (|(idle_pick[0] & free_pick[0])) begin
+      free_second = idle_pick[1];
     end else begin
-      victim_first = idle_first;
-      victim_rest  = idle_second;
+      free_second = idle_pick[0];
     end
-    if (victim_rest != '0) begin
-      victim_second = victim_rest;
-    end else if (|(idle_first & victim_first)) begin
-      victim_second = idle_second;
+    if (|old_pick[1]) begin
+      old_second = old_pick[1];
+    end else if (|(idle_pick[0] & old_pick[0])) begin
+      old_second = idle_pick[1];
     end else begin
-      victim_second = idle_first;
+      old_second = idle_pick[0];
+    end
+
+    if (|free_pool) begin
+      victim_first_d  = free_pick[0];
+      victim_second_d = free_second;
+    end else if (|old_pool) begin
+      victim_first_d  = old_pick[0];
+      victim_second_d = old_second;
+    end else begin
+      victim_first_d  = idle_pick[0];
+      victim_second_d = idle_pick[1];
     end
   end
 
-  // The second fill never takes the first fill's target
+  // Any two distinct entries serve after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_first_q  <= {{(ENTRIES - 1) {1'b0}}, 1'b1};
+      victim_second_q <= {{(ENTRIES - 2) {1'b0}}, 2'b10};
+    end else begin
+      victim_first_q  <= victim_first_d;
+      victim_second_q <= victim_second_d;
+    end
+  end
+
+  assign victim_first  = victim_first_q;
+  assign victim_second = victim_second_q;
+
+  // The targets of every choice of probe per fill are found from registered state, and the
+  // probe that each fill takes only selects among them. Choice PROBES stands for a fill
+  // without a probe. The second fill never takes the first fill's target.
+  localparam int unsigned CHOICES = PROBES + 1;
+
+  logic [CHOICES-1:0][ENTRIES-1:0] choice_match;
+  logic [CHOICES-1:0][ENTRIES-1:0] first_target;
+  logic [CHOICES-1:0][CHOICES-1:0][ENTRIES-1:0] later_target;
+
   always_comb begin
-    write_match     = write_match_i;
-    write_enable    = write_valid_i;
-    write_target[0] = (|write_match[0]) ? lowest(write_match[0]) : victim_first;
+    for (int r = 0; r < CHOICES; r++) begin
+      choice_match[r] = (r < PROBES) ? probe_q[r] : '0;
+      first_target[r] = (|choice_match[r]) ? lowest(choice_match[r]) : victim_first;
+    end
+    for (int r = 0; r < CHOICES; r++) begin
+      logic [1:0][ENTRIES-1:0] match_pick;
+      match_pick = lowest_two(choice_match[r]);
+      for (int f = 0; f < CHOICES; f++) begin
+        if (|(choice_match[r] & ~first_target[f])) begin
+          later_target[f][r] = (|(match_pick[0] & first_target[f])) ? match_pick[1] : match_pick[0];
+        end else begin
+          later_target[f][r] = (|(victim_first & first_target[f])) ? victim_second : victim_first;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [WRITES-1:0][CHOICES-1:0] choice;
+    write_enable = write_valid_i;
+    for (int w = 0; w < WRITES; w++) begin
+      choice[w]      = {~(|write_source_i[w]), write_source_i[w]};
+      write_match[w] = '0;
+      for (int r = 0; r < PROBES; r++) begin
+        write_match[w] = write_match[w] | (write_source_i[w][r] ? probe_q[r] : '0);
+      end
+    end
+    write_target[0] = '0;
+    for (int f = 0; f < CHOICES; f++) begin
+      write_target[0] = write_target[0] | (choice[0][f] ? first_target[f] : '0);
+    end
     for (int w = 1; w < WRITES; w++) begin
-      logic [ENTRIES-1:0] match_first;
-      logic [ENTRIES-1:0] match_second;
-      match_first  = lowest(write_match[w]);
-      match_second = lowest(write_match[w] & ~match_first);
-      if (|(write_match[w] & ~write_target[0])) begin
-        write_target[w] = (|(match_first & write_target[0])) ? match_second : match_first;
-      end else begin
-        write_target[w] = (|(victim_first & write_target[0])) ? victim_second : victim_first;
+      write_target[w] = '0;
+      for (int f = 0; f < CHOICES; f++) begin
+        for (int r = 0; r < CHOICES; r++) begin
+          write_target[w] = write_target[w]
+              | ((choice[0][f] && choice[w][r]) ? later_target[f][r] : '0);
+        end
       end
     end
   end
@@ -262,6 +343,8 @@ module pgo_l1_array
       if (write_enable[w]) begin
         clear   = clear | write_match[w];
         written = written | write_target[w];
+      end else if (write_load_i[w]) begin
+        clear = clear | write_target[w];
       end
     end
     for (int p = 0; p < LOOKUPS; p++) begin
@@ -316,7 +399,7 @@ module pgo_l1_array
       entry_load[i]    = 1'b0;
       entry_context[i] = '0;
       for (int w = 0; w < WRITES; w++) begin
-        if (write_enable[w] && write_target[w][i]) begin
+        if (write_load_i[w] && write_target[w][i]) begin
           entry_d          = write_entry_i[w];
           entry_load[i]    = 1'b1;
           entry_context[i] = context_write[w];

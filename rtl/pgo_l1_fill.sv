@@ -8,7 +8,6 @@
 module pgo_l1_fill
   import pgo_pkg::*;
 #(
-    parameter  int unsigned ENTRIES  = 32,
     parameter  int unsigned SLOTS    = 4,
     parameter  int unsigned CHANNELS = 1,
     parameter  int unsigned WRITES   = 1,
@@ -37,14 +36,14 @@ module pgo_l1_fill
     input logic                                  stale_i,
 
     // Array probes
-    output logic       [PROBES-1:0]              probe_load_o,
-    output logic       [PROBES-1:0][  VPN_W-1:0] probe_vpn_o,
-    output xlate_ctx_t [PROBES-1:0]              probe_ctx_o,
-    input  logic       [PROBES-1:0][ENTRIES-1:0] probe_match_i,
+    output logic       [PROBES-1:0]            probe_load_o,
+    output logic       [PROBES-1:0][VPN_W-1:0] probe_vpn_o,
+    output xlate_ctx_t [PROBES-1:0]            probe_ctx_o,
 
-    output logic       [WRITES-1:0]              write_valid_o,
-    output tlb_entry_t [WRITES-1:0]              write_entry_o,
-    output logic       [WRITES-1:0][ENTRIES-1:0] write_match_o
+    output logic       [WRITES-1:0]             write_load_o,
+    output logic       [WRITES-1:0]             write_valid_o,
+    output tlb_entry_t [WRITES-1:0]             write_entry_o,
+    output logic       [WRITES-1:0][PROBES-1:0] write_source_o
 );
 
   function automatic logic [SLOT_W-1:0] first_index(logic [SLOTS-1:0] request);
@@ -97,20 +96,17 @@ module pgo_l1_fill
   end
 
   // Lanes of this TLB and the probes of their slots
-  logic [1:0]              lane_mine;
-  logic [1:0]              lane_write;
-  logic [1:0][ PROBES-1:0] lane_probe;
-  logic [1:0][ENTRIES-1:0] lane_match;
+  logic [1:0]             lane_mine;
+  logic [1:0]             lane_write;
+  logic [1:0][PROBES-1:0] lane_probe;
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
       lane_mine[l]  = l2_lookup_valid_i[l] && (l2_lookup_resp_i[l].dtlb == IS_DTLB);
       lane_probe[l] = '0;
-      lane_match[l] = '0;
       for (int k = 0; k < CHANNELS; k++) begin
         if (sent_valid_i[k] && (l2_lookup_resp_i[l].slot == L1_SLOT_W'(sent_slot_i[k]))) begin
           lane_probe[l][k] = 1'b1;
-          lane_match[l]    = probe_match_i[k];
         end
       end
       lane_write[l] = lane_mine[l] && (|lane_probe[l]) && (l2_lookup_resp_i[l].status == L2_HIT)
@@ -150,18 +146,15 @@ module pgo_l1_fill
       if (port_lane[w]) begin
         port_valid[w]    = lane_write[l];
         write_entry_o[w] = l2_lookup_resp_i[l].entry;
-        write_match_o[w] = lane_match[l];
         port_probe[w]    = lane_probe[l];
       end else if (port_pending[w]) begin
         port_valid[w]    = !stale_i;
         write_entry_o[w] = pending_entry_q;
-        write_match_o[w] = probe_match_i[CHANNELS];
         port_probe[w]    = '0;
         port_probe[w][CHANNELS] = 1'b1;
       end else begin
         port_valid[w]    = 1'b0;
         write_entry_o[w] = '0;
-        write_match_o[w] = '0;
         port_probe[w]    = '0;
       end
     end
@@ -169,7 +162,12 @@ module pgo_l1_fill
 
   // Two fills of one page in the same cycle keep only the first, so entries stay unique. The
   // first port's possible entries are compared with every probe page before the lanes are
-  // sorted out, to keep the compare off the path from the L2 slot number.
+  // sorted out, to keep the compare off the path from the L2 slot number. The second fill
+  // still loads its target, which the array then leaves invalid, so that the compare of the
+  // L2 entry reaches only the valid bits and not the load enables of the payload.
+  assign write_load_o   = port_valid;
+  assign write_source_o = port_probe;
+
   always_comb begin
     write_valid_o[0] = port_valid[0];
     for (int w = 1; w < WRITES; w++) begin

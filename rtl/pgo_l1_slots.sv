@@ -68,25 +68,6 @@ module pgo_l1_slots
     SLOT_DONE   = 3'd6
   } slot_state_e;
 
-  // Finished answer of one slot
-  typedef struct packed {
-    logic                 fault;
-    logic [CAUSE_W-1:0]   cause;
-    logic [PA_W-1:0]      paddr;
-    logic [KEY_W-1:0]     key;
-    pbmt_e                pbmt;
-    logic                 gpa_valid;
-    logic [GPA_W-1:0]     gpa;
-    logic                 implicit;
-    logic [ENCLAVE_W-1:0] enclave;
-    logic                 log_valid;
-    logic [ENCLAVE_W-1:0] owner;
-    logic                 owned;
-    own_state_e           own_state;
-    logic                 table_page;
-    logic                 g_stage;
-  } answer_t;
-
   function automatic logic [SLOTS-1:0] lowest(logic [SLOTS-1:0] request);
     return request & (~request + SLOTS'(1'b1));
   endfunction
@@ -103,23 +84,23 @@ module pgo_l1_slots
   endfunction
 
   // Slot state
-  slot_state_e [SLOTS-1:0]             state_q;
-  slot_state_e [SLOTS-1:0]             state_d;
-  logic        [SLOTS-1:0][PORT_W-1:0] port_q;
-  xlate_req_t  [SLOTS-1:0]             req_q;
-  xlate_ctx_t  [SLOTS-1:0]             ctx_q;
-  logic        [SLOTS-1:0]             force_walk_q;
-  logic        [SLOTS-1:0]             force_walk_d;
-  logic        [SLOTS-1:0]             out_of_range_q;
-  logic        [SLOTS-1:0][SLOT_W-1:0] leader_q;
-  answer_t     [SLOTS-1:0]             answer_q;
-  logic        [SLOTS-1:0][ SLOTS-1:0] older_q;
-  logic                                turn_q;
+  slot_state_e  [SLOTS-1:0]             state_q;
+  slot_state_e  [SLOTS-1:0]             state_d;
+  logic         [SLOTS-1:0][PORT_W-1:0] port_q;
+  xlate_req_t   [SLOTS-1:0]             req_q;
+  xlate_ctx_t   [SLOTS-1:0]             ctx_q;
+  logic         [SLOTS-1:0]             force_walk_q;
+  logic         [SLOTS-1:0]             force_walk_d;
+  logic         [SLOTS-1:0]             out_of_range_q;
+  logic         [SLOTS-1:0][SLOT_W-1:0] leader_q;
+  walk_result_t [SLOTS-1:0]             result_q;
+  logic         [SLOTS-1:0][ SLOTS-1:0] older_q;
+  logic                                 turn_q;
 
-  logic        [SLOTS-1:0]             slot_free;
-  logic        [SLOTS-1:0]             slot_send;
-  logic        [SLOTS-1:0]             slot_done;
-  logic        [SLOTS-1:0]             slot_walk;
+  logic         [SLOTS-1:0]             slot_free;
+  logic         [SLOTS-1:0]             slot_send;
+  logic         [SLOTS-1:0]             slot_done;
+  logic         [SLOTS-1:0]             slot_walk;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -266,220 +247,78 @@ module pgo_l1_slots
     end
   end
 
-  // Answer of a slot to a result, for its own access. The L2 may hand an out-of-range address
-  // the walk of its in-range alias, so the slot raises the range fault itself whatever came
-  // back. A cached entry has no guest physical address, so a denial found on an L2 hit is
-  // walked again before it is reported (the caller resends).
-  function automatic answer_t answer_of(walk_result_t outcome, logic [VA_W-1:0] vaddr,
-                                        access_e access, logic hlvx, xlate_ctx_t ctx,
-                                        logic out_of_range);
-    answer_t      answer;
-    walk_status_e check;
-    walk_status_e range_status;
-    logic         walk_fault;
-    logic         implicit;
-
-    check      = result_check(outcome, access, hlvx, ctx);
-    walk_fault = (outcome.status != WALK_LEAF) && (check == outcome.status);
-    implicit   = walk_fault && outcome.implicit;
-    if (ctx.s1_mode != S1_BARE) begin
-      range_status = WALK_PAGE_FAULT;
-    end else if (ctx.g_mode != G_BARE) begin
-      range_status = WALK_GUEST_FAULT;
-    end else begin
-      range_status = WALK_ACCESS_FAULT;
-    end
-
-    answer           = '0;
-    answer.enclave   = ctx.enclave;
-    answer.owner     = outcome.entry.owner;
-    answer.owned     = outcome.entry.owned;
-    answer.own_state = outcome.entry.own_state;
-
-    if (out_of_range) begin
-      answer.fault     = 1'b1;
-      answer.cause     = fault_cause(range_status, access);
-      answer.gpa_valid = range_status == WALK_GUEST_FAULT;
-      answer.gpa       = vaddr[GPA_W-1:0];
-    end else if (check == WALK_LEAF) begin
-      answer.paddr   = entry_paddr(outcome.entry, vaddr);
-      answer.key     = outcome.entry.key;
-      answer.pbmt    = outcome.entry.pbmt;
-      answer.enclave = outcome.entry.owner;
-    end else begin
-      answer.fault = 1'b1;
-      answer.cause = fault_cause(check, access);
-      answer.gpa_valid = check == WALK_GUEST_FAULT;
-      answer.implicit = implicit;
-      answer.gpa = implicit ? outcome.gpa : {outcome.gpa[GPA_W-1:OFFSET_W], vaddr[OFFSET_W-1:0]};
-      if (walk_fault) begin
-        answer.paddr      = {outcome.table_ppn, OFFSET_W'(0)};
-        answer.log_valid  = (check == WALK_ACCESS_FAULT) && outcome.own_denied;
-        answer.table_page = 1'b1;
-        answer.g_stage    = outcome.g_stage;
-      end else begin
-        answer.paddr     = entry_paddr(outcome.entry, vaddr);
-        answer.log_valid = check == WALK_ACCESS_FAULT;
-      end
-    end
-    return answer;
-  endfunction
-
-  // Answer of each slot, kept when it cannot leave at once
-  answer_t [SLOTS-1:0] answer_d;
-  logic    [SLOTS-1:0] resend_d;
+  // A cached entry has no guest physical address, so a denial found on an L2 hit is walked
+  // again before it is reported. Each lane's entry is checked against every slot's request
+  // while the lane's slot number is still being compared.
+  logic [SLOTS-1:0] resend_d;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      answer_d[s] = answer_of(result[s], req_q[s].vaddr, req_q[s].access, req_q[s].hlvx, ctx_q[s],
-                              out_of_range_q[s]);
-      resend_d[s] = result_from_hit[s] && !out_of_range_q[s] &&
-          (result_check(result[s], req_q[s].access, req_q[s].hlvx, ctx_q[s]) != WALK_LEAF);
-    end
-  end
-
-  // Response select, finished answers first and the oldest of a group first. Only the oldest
-  // slot that may finish in this cycle can answer a new result, preferring a lookup answer to a
-  // walk completion, so that the choice waits for no input. Any other slot that finishes
-  // waits in SLOT_DONE.
-  logic [SLOTS-1:0]            lookup_group;
-  logic [SLOTS-1:0]            walk_group;
-  logic [PORTS-1:0][SLOTS-1:0] done_select;
-  logic [PORTS-1:0][SLOTS-1:0] new_select;
-  logic [PORTS-1:0][SLOTS-1:0] answer_select;
-  logic [PORTS-1:0]            answer_from_done;
-  logic [SLOTS-1:0]            answered;
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      lookup_group[s] = (state_q[s] == SLOT_LOOKUP)
-                     || ((state_q[s] == SLOT_FOLLOW) && (state_q[leader_q[s]] == SLOT_LOOKUP));
-      walk_group[s]   = (state_q[s] == SLOT_WALK)
-                     || ((state_q[s] == SLOT_FOLLOW) && (state_q[leader_q[s]] == SLOT_WALK));
-    end
-    for (int p = 0; p < PORTS; p++) begin
-      logic [SLOTS-1:0] done_here;
-      logic [SLOTS-1:0] lookup_here;
-      logic [SLOTS-1:0] walk_here_port;
-      logic [SLOTS-1:0] new_here;
-      for (int s = 0; s < SLOTS; s++) begin
-        done_here[s]      = slot_done[s] && (port_q[s] == PORT_W'(p));
-        lookup_here[s]    = lookup_group[s] && (port_q[s] == PORT_W'(p));
-        walk_here_port[s] = walk_group[s] && (port_q[s] == PORT_W'(p));
-      end
-      answer_from_done[p] = |done_here;
-      new_here = (|lookup_here) ? lookup_here : walk_here_port;
-      for (int s = 0; s < SLOTS; s++) begin
-        done_select[p][s] = done_here[s] && !(|(done_here & older_column(SLOT_W'(s))));
-        new_select[p][s]  = new_here[s] && !(|(new_here & older_column(SLOT_W'(s))));
-      end
-    end
-  end
-
-  // Capture path of the chosen slot: the permission check runs on each lane's entry and on
-  // the walk result directly, with the chosen slot's registered request, and the lanes are
-  // selected afterwards
-  logic         [PORTS-1:0]                new_valid;
-  logic         [PORTS-1:0][ENCLAVE_W-1:0] new_enclave;
-  walk_result_t [PORTS-1:0]                new_result;
-  xlate_req_t   [PORTS-1:0]                new_req;
-  xlate_ctx_t   [PORTS-1:0]                new_ctx;
-  logic         [PORTS-1:0]                new_out_of_range;
-
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      logic         [SLOTS-1:0] source;
-      xlate_req_t               chosen_req;
-      xlate_ctx_t               chosen_ctx;
-      logic                     chosen_out_of_range;
-      logic                     chosen_lookup;
-      logic                     walk_chosen;
-      walk_status_e             walk_check;
-      logic         [      1:0] lane_chosen;
-      logic         [      1:0] lane_allowed;
-
-      source              = '0;
-      walk_chosen         = 1'b0;
-      walk_check          = WALK_LEAF;
-      chosen_req          = '0;
-      chosen_ctx          = '0;
-      chosen_out_of_range = 1'b0;
-      chosen_lookup       = 1'b0;
-      for (int s = 0; s < SLOTS; s++) begin
-        if (new_select[p][s]) begin
-          source[(state_q[s]==SLOT_FOLLOW)?leader_q[s] : SLOT_W'(s)] = 1'b1;
-          chosen_req = chosen_req | req_q[s];
-          chosen_ctx = chosen_ctx | ctx_q[s];
-          chosen_out_of_range = chosen_out_of_range | out_of_range_q[s];
-          chosen_lookup = chosen_lookup | lookup_group[s];
-        end
-      end
-
-      new_req[p]          = chosen_req;
-      new_ctx[p]          = chosen_ctx;
-      new_out_of_range[p] = chosen_out_of_range;
-      new_result[p]       = l2_walk_resp_i.result;
-      new_valid[p]        = 1'b0;
-      new_enclave[p]      = chosen_ctx.enclave;
+      logic [SLOT_W-1:0] source;
+      logic              denied;
+      source = (state_q[s] == SLOT_FOLLOW) ? leader_q[s] : SLOT_W'(s);
+      denied = 1'b0;
       for (int k = 0; k < 2; k++) begin
-        lane_chosen[k] = 1'b0;
-        for (int s = 0; s < SLOTS; s++) begin
-          lane_chosen[k] = lane_chosen[k]
-                        || (source[s] && (l2_lookup_resp_i[k].slot == L1_SLOT_W'(s)));
-        end
-        lane_chosen[k]  = lane_chosen[k] && l2_lookup_valid_i[k]
-                       && (l2_lookup_resp_i[k].dtlb == IS_DTLB);
-        lane_allowed[k] = entry_check(l2_lookup_resp_i[k].entry, chosen_req.access, chosen_req.hlvx,
-                                      chosen_ctx) == WALK_LEAF;
-      end
-
-      if (chosen_lookup) begin
-        new_result[p]        = '0;
-        new_result[p].status = WALK_LEAF;
-        for (int k = 0; k < 2; k++) begin
-          if (lane_chosen[k] && (l2_lookup_resp_i[k].status == L2_HIT)
-              && (lane_allowed[k] || chosen_out_of_range)) begin
-            new_valid[p] = 1'b1;
-          end
-          if (lane_chosen[k] && lane_allowed[k] && !chosen_out_of_range) begin
-            new_enclave[p] = l2_lookup_resp_i[k].entry.owner;
-          end
-          if (lane_chosen[k]) begin
-            new_result[p].entry = l2_lookup_resp_i[k].entry;
-          end
-        end
-      end else begin
-        walk_chosen = l2_walk_valid_i && (|(walk_mask & slot_walk & source));
-        walk_check =
-            result_check(l2_walk_resp_i.result, chosen_req.access, chosen_req.hlvx, chosen_ctx);
-        new_valid[p] = walk_chosen;
-        if ((walk_check == WALK_LEAF) && !chosen_out_of_range) begin
-          new_enclave[p] = l2_walk_resp_i.result.entry.owner;
+        if (l2_lookup_valid_i[k] && (l2_lookup_resp_i[k].dtlb == IS_DTLB)
+            && (l2_lookup_resp_i[k].slot == L1_SLOT_W'(source))) begin
+          denied = entry_check(l2_lookup_resp_i[k].entry, req_q[s].access, req_q[s].hlvx,
+                               ctx_q[s]) != WALK_LEAF;
         end
       end
-      new_valid[p] = new_valid[p] && !stale_i;
+      resend_d[s] = result_from_hit[s] && !out_of_range_q[s] && denied;
     end
   end
 
+  // Answers
+  logic [SLOTS-1:0] slot_follow;
+  logic [SLOTS-1:0] lookup_group;
+  logic [SLOTS-1:0] walk_group;
+  logic [SLOTS-1:0] answered;
+
   always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      answer_enclave_o[p] = new_enclave[p];
-      for (int s = 0; s < SLOTS; s++) begin
-        if (answer_from_done[p] && done_select[p][s]) begin
-          answer_enclave_o[p] = answer_q[s].enclave;
-        end
-      end
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_follow[s] = state_q[s] == SLOT_FOLLOW;
+      lookup_group[s] = (state_q[s] == SLOT_LOOKUP)
+                     || (slot_follow[s] && (state_q[leader_q[s]] == SLOT_LOOKUP));
+      walk_group[s]   = (state_q[s] == SLOT_WALK)
+                     || (slot_follow[s] && (state_q[leader_q[s]] == SLOT_WALK));
     end
   end
 
+  pgo_l1_answer #(
+      .SLOTS  (SLOTS),
+      .PORTS  (PORTS),
+      .IS_DTLB(IS_DTLB)
+  ) u_answer (
+      .slot_done_i       (slot_done),
+      .slot_walk_i       (slot_walk),
+      .slot_follow_i     (slot_follow),
+      .lookup_group_i    (lookup_group),
+      .walk_group_i      (walk_group),
+      .leader_i          (leader_q),
+      .port_i            (port_q),
+      .older_i           (older_q),
+      .req_i             (req_q),
+      .ctx_i             (ctx_q),
+      .out_of_range_i    (out_of_range_q),
+      .done_result_i     (result_q),
+      .l2_lookup_valid_i (l2_lookup_valid_i),
+      .l2_lookup_resp_i  (l2_lookup_resp_i),
+      .l2_walk_valid_i   (l2_walk_valid_i),
+      .l2_walk_result_i  (l2_walk_resp_i.result),
+      .walk_mask_i       (walk_mask),
+      .stale_i           (stale_i),
+      .port_accept_i     (port_accept_i),
+      .answered_o        (answered),
+      .answer_valid_o    (answer_valid_o),
+      .answer_o          (answer_o),
+      .answer_enclave_o  (answer_enclave_o),
+      .answer_log_valid_o(answer_log_valid_o),
+      .answer_log_o      (answer_log_o)
+  );
+
   always_comb begin
-    answered = '0;
     for (int p = 0; p < PORTS; p++) begin
-      answer_select[p]  = answer_from_done[p] ? done_select[p] : new_select[p];
-      answer_valid_o[p] = !port_accept_i[p] && (answer_from_done[p] || new_valid[p]);
-      if (answer_valid_o[p]) begin
-        answered = answered | answer_select[p];
-      end
       port_answer_due_o[p] = 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
         if ((port_q[s] == PORT_W'(p)) && ((state_q[s] == SLOT_DONE) || (state_q[s] == SLOT_LOOKUP))) begin
@@ -489,70 +328,6 @@ module pgo_l1_slots
     end
   end
 
-  function automatic logic [SLOTS-1:0] older_column(logic [SLOT_W-1:0] slot);
-    logic [SLOTS-1:0] column;
-    for (int j = 0; j < SLOTS; j++) begin
-      column[j] = older_q[j][slot];
-    end
-    return column;
-  endfunction
-
-  // Answer payload
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      answer_t    chosen;
-      xlate_req_t chosen_req;
-      xlate_ctx_t chosen_ctx;
-      chosen     = '0;
-      chosen_req = '0;
-      chosen_ctx = '0;
-      if (answer_from_done[p]) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          if (done_select[p][s]) begin
-            chosen     = chosen | answer_q[s];
-            chosen_req = chosen_req | req_q[s];
-            chosen_ctx = chosen_ctx | ctx_q[s];
-          end
-        end
-      end else begin
-        chosen = answer_of(
-          new_result[p],
-          new_req[p].vaddr,
-          new_req[p].access,
-          new_req[p].hlvx,
-          new_ctx[p],
-          new_out_of_range[p]
-        );
-        chosen_req = new_req[p];
-        chosen_ctx = new_ctx[p];
-      end
-
-      answer_o[p]                   = '0;
-      answer_o[p].tag               = chosen_req.tag;
-      answer_o[p].fault             = chosen.fault;
-      answer_o[p].paddr             = chosen.fault ? '0 : chosen.paddr;
-      answer_o[p].key               = chosen.key;
-      answer_o[p].pbmt              = chosen.pbmt;
-      answer_o[p].epoch_tag.enclave = chosen.enclave;
-      answer_o[p].cause             = chosen.cause;
-      answer_o[p].tval              = chosen.fault ? chosen_req.vaddr : '0;
-      answer_o[p].gpa_valid         = chosen.gpa_valid;
-      answer_o[p].gpa               = chosen.gpa_valid ? chosen.gpa : '0;
-      answer_o[p].implicit          = chosen.implicit;
-
-      answer_log_valid_o[p]         = answer_valid_o[p] && chosen.log_valid;
-      answer_log_o[p].requester     = chosen_ctx.enclave;
-      answer_log_o[p].owner         = chosen.owner;
-      answer_log_o[p].owned         = chosen.owned;
-      answer_log_o[p].state         = chosen.own_state;
-      answer_log_o[p].access        = chosen_req.access;
-      answer_log_o[p].table_page    = chosen.table_page;
-      answer_log_o[p].g_stage       = chosen.g_stage;
-      answer_log_o[p].vaddr         = chosen_req.vaddr;
-      answer_log_o[p].gpa           = chosen.gpa;
-      answer_log_o[p].paddr         = chosen.paddr;
-    end
-  end
 
   // L2 request channels; a request once shown stays until it is taken
   logic [CHANNELS-1:0]             hold_q;
@@ -745,7 +520,7 @@ module pgo_l1_slots
         ctx_q[s] <= load_ctx;
       end
       if (result_final[s] && !resend_d[s] && !answered[s]) begin
-        answer_q[s] <= answer_d[s];
+        result_q[s] <= result[s];
       end
     end
   end

@@ -96,13 +96,13 @@ module pgo_l1_tlb
   // Entry array
   localparam int unsigned PROBES = CHANNELS + 1;
 
-  logic       [WRITES-1:0]              write_valid;
-  tlb_entry_t [WRITES-1:0]              write_entry;
-  logic       [WRITES-1:0][ENTRIES-1:0] write_match;
-  logic       [PROBES-1:0]              probe_load;
-  logic       [PROBES-1:0][  VPN_W-1:0] probe_vpn;
-  xlate_ctx_t [PROBES-1:0]              probe_ctx;
-  logic       [PROBES-1:0][ENTRIES-1:0] probe_match;
+  logic       [WRITES-1:0]             write_load;
+  logic       [WRITES-1:0]             write_valid;
+  tlb_entry_t [WRITES-1:0]             write_entry;
+  logic       [WRITES-1:0][PROBES-1:0] write_source;
+  logic       [PROBES-1:0]             probe_load;
+  logic       [PROBES-1:0][ VPN_W-1:0] probe_vpn;
+  xlate_ctx_t [PROBES-1:0]             probe_ctx;
 
   pgo_l1_array #(
       .ENTRIES(ENTRIES),
@@ -124,10 +124,10 @@ module pgo_l1_tlb
       .probe_load_i   (probe_load),
       .probe_vpn_i    (probe_vpn),
       .probe_ctx_i    (probe_ctx),
-      .probe_match_o  (probe_match),
+      .write_load_i   (write_load),
       .write_valid_i  (write_valid),
       .write_entry_i  (write_entry),
-      .write_match_i  (write_match),
+      .write_source_i (write_source),
       .inval_valid_i  (inval_taken),
       .inval_i        (sdn_inval_i),
       .bump_valid_i   (epoch_bump_valid_i),
@@ -199,7 +199,6 @@ module pgo_l1_tlb
   end
 
   pgo_l1_fill #(
-      .ENTRIES (ENTRIES),
       .SLOTS   (SLOTS),
       .CHANNELS(CHANNELS),
       .WRITES  (WRITES),
@@ -223,10 +222,10 @@ module pgo_l1_tlb
       .probe_load_o     (probe_load),
       .probe_vpn_o      (probe_vpn),
       .probe_ctx_o      (probe_ctx),
-      .probe_match_i    (probe_match),
+      .write_load_o     (write_load),
       .write_valid_o    (write_valid),
       .write_entry_o    (write_entry),
-      .write_match_o    (write_match)
+      .write_source_o   (write_source)
   );
 
   // Ready is held low in reset and in the first cycle after it

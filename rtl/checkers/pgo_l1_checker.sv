@@ -278,9 +278,9 @@ bind pgo_l1_tlb pgo_l1_checker #(
     .probe_ctx                  (probe_ctx),
     .probe_match                (u_array.probe_q),
     .pending                    (u_fill.pending_q),
-    .answer_from_done           (u_slots.answer_from_done),
-    .new_select                 (u_slots.new_select),
-    .new_valid                  (u_slots.new_valid),
+    .answer_from_done           (u_slots.u_answer.answer_from_done),
+    .new_select                 (u_slots.u_answer.new_select),
+    .new_valid                  (u_slots.u_answer.new_valid),
     .result_final               (u_slots.result_final),
     .resend                     (u_slots.resend_d)
 );
