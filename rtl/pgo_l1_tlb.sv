@@ -1,8 +1,8 @@
 // First-level TLB with one or two lookup ports
 //
 // A request accepted in cycle t is compared with every entry in t and a hit that passes its
-// permission check is answered from the response register in t+1, with the epoch captured in
-// t. Everything else takes a miss slot. A port drops ready while one of its slots may answer in
+// permission check is answered from the response register in t+1, where the epoch is read.
+// Everything else takes a miss slot. A port drops ready while one of its slots may answer in
 // the next cycle, so a missed request always finds the response register free.
 
 module pgo_l1_tlb
@@ -245,7 +245,8 @@ module pgo_l1_tlb
     end
   end
 
-  // Epoch capture and response register
+  // Response register and epoch capture
+  logic        [PORTS-1:0] resp_load;
   xlate_resp_t [PORTS-1:0] resp_d;
   logic        [PORTS-1:0] resp_valid_q;
   xlate_resp_t [PORTS-1:0] resp_q;
@@ -256,20 +257,19 @@ module pgo_l1_tlb
   // the later hit selects the source
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      tlb_epoch_capture_valid_o[p] = hit_accept[p] || answer_valid[p];
+      resp_load[p] = hit_accept[p] || answer_valid[p];
       if (accept[p]) begin
-        tlb_epoch_capture_enclave_o[p] = lookup_entry[p].owner;
-        resp_d[p]                      = '0;
-        resp_d[p].tag                  = core_tlb_req_i[p].tag;
-        resp_d[p].paddr                = entry_paddr(lookup_entry[p], core_tlb_req_i[p].vaddr);
-        resp_d[p].key                  = lookup_entry[p].key;
-        resp_d[p].pbmt                 = lookup_entry[p].pbmt;
-        resp_d[p].epoch_tag.enclave    = lookup_entry[p].owner;
+        resp_d[p]                   = '0;
+        resp_d[p].tag               = core_tlb_req_i[p].tag;
+        resp_d[p].paddr             = entry_paddr(lookup_entry[p], core_tlb_req_i[p].vaddr);
+        resp_d[p].key               = lookup_entry[p].key;
+        resp_d[p].pbmt              = lookup_entry[p].pbmt;
+        resp_d[p].epoch_tag.enclave = lookup_entry[p].owner;
       end else begin
-        tlb_epoch_capture_enclave_o[p] = answer_enclave[p];
-        resp_d[p]                      = answer[p];
+        resp_d[p]                   = answer[p];
+        resp_d[p].epoch_tag.enclave = answer_enclave[p];
       end
-      resp_d[p].epoch_tag.epoch = epoch_tlb_capture_epoch_i[p];
+      resp_d[p].epoch_tag.epoch = '0;
     end
   end
 
@@ -278,14 +278,14 @@ module pgo_l1_tlb
       resp_valid_q <= '0;
       log_valid_q  <= '0;
     end else begin
-      resp_valid_q <= tlb_epoch_capture_valid_o;
+      resp_valid_q <= resp_load;
       log_valid_q  <= answer_log_valid;
     end
   end
 
   for (genvar p = 0; p < PORTS; p++) begin : g_resp
     always_ff @(posedge clk_i) begin
-      if (tlb_epoch_capture_valid_o[p]) begin
+      if (resp_load[p]) begin
         resp_q[p] <= resp_d[p];
       end
       if (answer_log_valid[p]) begin
@@ -294,8 +294,19 @@ module pgo_l1_tlb
     end
   end
 
+  // The epoch is read in the response cycle from the registered enclave. The epoch unit
+  // returns the epoch as it stood when the entry was read, a cycle earlier, so a bump in
+  // that cycle still names the previous counter.
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      tlb_epoch_capture_valid_o[p]       = resp_valid_q[p];
+      tlb_epoch_capture_enclave_o[p]     = resp_q[p].epoch_tag.enclave;
+      tlb_core_resp_o[p]                 = resp_q[p];
+      tlb_core_resp_o[p].epoch_tag.epoch = epoch_tlb_capture_epoch_i[p];
+    end
+  end
+
   assign tlb_core_resp_valid_o = resp_valid_q;
-  assign tlb_core_resp_o       = resp_q;
   assign tlb_fault_log_valid_o = log_valid_q;
   assign tlb_fault_log_o       = log_q;
 

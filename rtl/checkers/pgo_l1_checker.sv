@@ -179,13 +179,11 @@ module pgo_l1_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni) freed_tag_ok[p]);
     a_capture_response :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tlb_epoch_capture_valid_o[p] |=> tlb_core_resp_valid_o[p]);
+      tlb_epoch_capture_valid_o[p] == tlb_core_resp_valid_o[p]);
     a_capture_enclave :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       tlb_epoch_capture_valid_o[p]
-      |=> (tlb_core_resp_o[p].epoch_tag.enclave == $past(
-        tlb_epoch_capture_enclave_o[p]
-    )));
+      |-> (tlb_core_resp_o[p].epoch_tag.enclave == tlb_epoch_capture_enclave_o[p]));
     a_new_valid :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !answer_from_done[p] |-> (new_valid[p] == (|(new_select[p] & result_final & ~resend))));
