@@ -121,17 +121,6 @@ module pgo_regs
     logic error;
   } write_select_t;
 
-  // Reset release
-  logic active_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
-
   // Context CSRs
   csr_state_t            csr_q;
   logic       [     3:0] csr_mode;
@@ -218,7 +207,8 @@ module pgo_regs
   write_select_t                      write_select;
   logic          [         IRQ_W-1:0] irq_status_read;
 
-  assign setup = active_q && apb_psel_i && !apb_penable_i;
+  // A setup phase in the first cycle after reset is taken like any other
+  assign setup = apb_psel_i && !apb_penable_i;
 
   always_comb begin
     irq_status_read                    = irq_status_q;
