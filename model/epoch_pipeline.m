@@ -1,0 +1,520 @@
+-- Epoch pipeline of one node, one rule per clock edge.
+--
+-- One enclave E with a 2-bit epoch, its current and previous counters, the
+-- registered bump broadcast, two L1 ports (port 0 with one miss slot, port 1
+-- hits only), one TLB entry of E, one L2 request or walk, up to five
+-- accesses outstanding at the core with three token channels, and the bump
+-- requester of the ring node with one shootdown at a time. Left out: a second
+-- enclave (its flops are separate, and a bump of another enclave only adds
+-- to the running total), fault responses, invalidations, merged slots, the
+-- L2 queue-full path, the ring itself (in the ring-and-epoch model), and
+-- epochs and counters wider than the sizes below.
+
+const
+  EPOCHS: 4;          -- epoch modulus, 256 in the design
+  LIMIT: 2;           -- total at which the ports stop, 239 in the design
+  -- Below the limit at most four more can be counted: two responses being
+  -- counted and two requests taken (one may wait in the slot).
+  ACCESSES: LIMIT + 3;
+  MASKS: 32;          -- 2 ^ ACCESSES
+  HALF_WRAP: true;    -- false: only a bump into epoch 0 waits
+  FORCE_PREV_ZERO: true;  -- prev-zero reads 0 in a broadcast cycle and with
+                          -- a capture into the previous counter
+
+type
+  epoch_t: 0..EPOCHS-1;
+  count_t: 0..ACCESSES;
+  access_id_t: 0..ACCESSES-1;
+  mask_t: 0..MASKS-1;
+  port_t: 0..1;
+
+  -- ghost fields: fresh (made under the current epoch, no bump since) and
+  -- doomed (made before the running shootdown's bump)
+  response_t: record
+    valid: boolean;
+    read_epoch: epoch_t;
+    fresh: boolean;
+    doomed: boolean;
+  end;
+
+  access_t: record
+    valid: boolean;
+    tag: epoch_t;
+    fresh: boolean;
+    doomed: boolean;
+  end;
+
+  entry_t: record
+    valid: boolean;
+    doomed: boolean;
+  end;
+
+  slot_state_t: enum { SLOT_FREE, SLOT_SEND, SLOT_WALK, SLOT_DONE };
+
+  slot_t: record
+    state: slot_state_t;
+    stale: boolean;       -- SLOT_WALK: a bump met the walk
+    fresh: boolean;       -- SLOT_DONE
+    doomed: boolean;      -- SLOT_WALK, SLOT_DONE
+  end;
+
+  request_t: enum { NO_BUMP, PLAIN_BUMP, SHOOTDOWN_BUMP };
+  shootdown_t: enum { SD_IDLE, SD_REQUEST, SD_WAIT };
+
+var
+  -- epoch unit
+  epoch: epoch_t;
+  current: count_t;
+  previous: count_t;
+  bump_q: boolean;          -- broadcast in this cycle
+  bump_shootdown_q: boolean;
+  bumped_q: boolean;        -- broadcast in the previous cycle
+
+  -- L1, L2 and walker
+  entry: entry_t;
+  response: array [port_t] of response_t;
+  slot: slot_t;
+
+  -- core
+  access: array [access_id_t] of access_t;
+
+  -- ring node
+  bump_request: request_t;
+  shootdown: shootdown_t;
+
+function next_epoch(e: epoch_t): epoch_t;
+begin
+  return (e + 1) % EPOCHS;
+end;
+
+function prior_epoch(e: epoch_t): epoch_t;
+begin
+  return (e + EPOCHS - 1) % EPOCHS;
+end;
+
+-- A bump into epoch 0 waits for an empty previous counter, and with
+-- HALF_WRAP a bump into the upper half does too.
+function bump_needs_empty(e: epoch_t): boolean;
+begin
+  if HALF_WRAP then
+    return next_epoch(e) = 0 | next_epoch(e) = EPOCHS / 2;
+  else
+    return next_epoch(e) = 0;
+  end;
+end;
+
+procedure clear_response(var r: response_t);
+begin
+  undefine r;
+  r.valid := false;
+end;
+
+procedure clear_access(var a: access_t);
+begin
+  undefine a;
+  a.valid := false;
+end;
+
+procedure clear_entry(var e: entry_t);
+begin
+  undefine e;
+  e.valid := false;
+end;
+
+procedure set_slot(var s: slot_t; state: slot_state_t);
+begin
+  undefine s;
+  s.state := state;
+end;
+
+function retired(mask: mask_t; i: access_id_t): boolean;
+var m: mask_t;
+begin
+  m := mask;
+  for j: access_id_t do
+    if j < i then
+      m := m / 2;
+    end;
+  end;
+  return m % 2 = 1;
+end;
+
+function retire_count(mask: mask_t): 0..ACCESSES;
+var n: 0..ACCESSES;
+begin
+  n := 0;
+  for i: access_id_t do
+    if retired(mask, i) then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- Accesses are interchangeable, so they are kept sorted to fold states that
+-- differ only in their order.
+function access_key(a: access_t): 0..4 * EPOCHS;
+begin
+  if !a.valid then
+    return 4 * EPOCHS;
+  end;
+  return a.tag * 4 + (a.fresh ? 2 : 0) + (a.doomed ? 1 : 0);
+end;
+
+procedure sort_accesses();
+var swap: access_t;
+begin
+  for pass: access_id_t do
+    for i: access_id_t do
+      if i + 1 < ACCESSES then
+        if access_key(access[i]) > access_key(access[i + 1]) then
+          swap := access[i];
+          access[i] := access[i + 1];
+          access[i + 1] := swap;
+        end;
+      end;
+    end;
+  end;
+end;
+
+function fresh_count(): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for i: access_id_t do
+    if access[i].valid & access[i].fresh then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function outstanding(): count_t;
+var n: count_t;
+begin
+  n := 0;
+  for i: access_id_t do
+    if access[i].valid then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function anything_doomed(): boolean;
+begin
+  if entry.valid & entry.doomed then
+    return true;
+  end;
+  for p: port_t do
+    if response[p].valid & response[p].doomed then
+      return true;
+    end;
+  end;
+  if slot.state = SLOT_DONE & slot.doomed then
+    return true;
+  end;
+  for i: access_id_t do
+    if access[i].valid & access[i].doomed then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+startstate
+begin
+  epoch := 0;
+  current := 0;
+  previous := 0;
+  bump_q := false;
+  bump_shootdown_q := false;
+  bumped_q := false;
+  clear_entry(entry);
+  for p: port_t do
+    clear_response(response[p]);
+  end;
+  set_slot(slot, SLOT_FREE);
+  for i: access_id_t do
+    clear_access(access[i]);
+  end;
+  bump_request := NO_BUMP;
+  shootdown := SD_IDLE;
+end;
+
+-- One clock cycle. The parameters are this cycle's free choices: requests
+-- on the two ports, a new bump request, whether the L2 answer or walk
+-- result arrives, whether a held answer leaves, and which accesses retire.
+ruleset request0: boolean; request1: boolean; new_bump: request_t;
+        arrive: boolean; answer: boolean; retire_mask: mask_t do
+rule "clock"
+  (new_bump = NO_BUMP | bump_request = NO_BUMP)
+  & (new_bump != SHOOTDOWN_BUMP | shootdown = SD_IDLE)
+  & (!request0 | (current + previous < LIMIT & slot.state = SLOT_FREE))
+  & (!request1 | (current + previous < LIMIT & entry.valid))
+  & (!arrive | slot.state = SLOT_WALK)
+  & (!answer | slot.state = SLOT_DONE | (slot.state = SLOT_WALK & arrive))
+  & (forall i: access_id_t do !retired(retire_mask, i) | access[i].valid end)
+  & retire_count(retire_mask) <= 3
+==>
+var
+  new_epoch_value: epoch_t;
+  retire: array [access_id_t] of boolean;
+  ready: boolean;
+  taken: boolean;
+  prev_zero: boolean;
+  tag: epoch_t;
+  tokens: 0..ACCESSES;
+  cap_current: 0..2;
+  cap_previous: 0..2;
+  tok_current: 0..ACCESSES;
+  tok_previous: 0..ACCESSES;
+  base_current: 0..2 * ACCESSES;
+  base_previous: 0..2 * ACCESSES;
+  next_response: array [port_t] of response_t;
+  next_access: array [access_id_t] of access_t;
+  placed: boolean;
+  done: boolean;
+begin
+  -- epoch unit, combinational
+  if bump_q then
+    new_epoch_value := next_epoch(epoch);
+  else
+    new_epoch_value := epoch;
+  end;
+  for i: access_id_t do
+    retire[i] := retired(retire_mask, i);
+  end;
+
+  -- captures: the epoch as it stood when the entry was read
+  cap_current := 0;
+  cap_previous := 0;
+  for p: port_t do
+    if response[p].valid then
+      if bumped_q then
+        tag := prior_epoch(epoch);
+      else
+        tag := epoch;
+      end;
+      assert tag = response[p].read_epoch "response tag is not the epoch at the read";
+      if tag = new_epoch_value then
+        cap_current := cap_current + 1;
+      else
+        cap_previous := cap_previous + 1;
+      end;
+    end;
+  end;
+
+  -- tokens, after the bump's counter move
+  tokens := 0;
+  tok_current := 0;
+  tok_previous := 0;
+  for i: access_id_t do
+    if retire[i] then
+      tokens := tokens + 1;
+      if access[i].tag = new_epoch_value then
+        tok_current := tok_current + 1;
+      else
+        tok_previous := tok_previous + 1;
+      end;
+    end;
+  end;
+
+  prev_zero := previous = 0;
+  if FORCE_PREV_ZERO & (bump_q | cap_previous > 0) then
+    prev_zero := false;
+  end;
+  ready := !bump_q & !(bump_needs_empty(epoch) & previous != 0);
+  taken := bump_request != NO_BUMP & ready;
+  done := shootdown = SD_WAIT & prev_zero;
+
+  -- counters
+  if bump_q then
+    base_current := 0;
+    base_previous := previous + current;
+  else
+    base_current := current;
+    base_previous := previous;
+  end;
+  assert tok_current <= base_current "token underflows the current counter";
+  assert tok_previous <= base_previous "token underflows the previous counter";
+  current := base_current - tok_current + cap_current;
+  previous := base_previous - tok_previous + cap_previous;
+
+  -- core: retire, then take this cycle's responses
+  for i: access_id_t do
+    next_access[i] := access[i];
+    if retire[i] then
+      clear_access(next_access[i]);
+    end;
+  end;
+  for p: port_t do
+    if response[p].valid then
+      placed := false;
+      for i: access_id_t do
+        if !placed & !next_access[i].valid then
+          next_access[i].valid := true;
+          next_access[i].tag := response[p].read_epoch;
+          next_access[i].fresh := response[p].fresh;
+          next_access[i].doomed := response[p].doomed;
+          placed := true;
+        end;
+      end;
+      assert placed "core holds more accesses than the limit allows";
+    end;
+  end;
+
+  -- L1 ports: a request reads the entry in this cycle
+  for p: port_t do
+    clear_response(next_response[p]);
+  end;
+  if request0 & entry.valid then
+    next_response[0].valid := true;
+    next_response[0].read_epoch := epoch;
+    next_response[0].fresh := true;
+    next_response[0].doomed := entry.doomed;
+  end;
+  if request1 then
+    next_response[1].valid := true;
+    next_response[1].read_epoch := epoch;
+    next_response[1].fresh := true;
+    next_response[1].doomed := entry.doomed;
+  end;
+
+  -- miss slot of port 0
+  switch slot.state
+  case SLOT_FREE:
+    if request0 & !entry.valid then
+      set_slot(slot, SLOT_SEND);
+    end;
+  case SLOT_SEND:
+    set_slot(slot, SLOT_WALK);
+    slot.stale := false;
+    slot.doomed := false;
+  case SLOT_WALK:
+    if arrive then
+      if bump_q then
+        -- an answer in a bump cycle is dropped and looked up again
+        set_slot(slot, SLOT_SEND);
+      elsif slot.stale then
+        -- a stale walk restarts from the root and answers nothing
+        slot.stale := false;
+        slot.doomed := false;
+      else
+        assert !slot.doomed "a walk from before the bump installs";
+        entry.valid := true;
+        entry.doomed := false;
+        if answer then
+          next_response[0].valid := true;
+          next_response[0].read_epoch := epoch;
+          next_response[0].fresh := true;
+          next_response[0].doomed := false;
+          set_slot(slot, SLOT_FREE);
+        else
+          set_slot(slot, SLOT_DONE);
+          slot.fresh := true;
+          slot.doomed := false;
+        end;
+      end;
+    end;
+  case SLOT_DONE:
+    if answer then
+      next_response[0].valid := true;
+      next_response[0].read_epoch := epoch;
+      next_response[0].fresh := slot.fresh;
+      next_response[0].doomed := slot.doomed;
+      set_slot(slot, SLOT_FREE);
+    elsif bump_q then
+      -- a finished answer that has not left by a bump is fetched again
+      set_slot(slot, SLOT_SEND);
+    end;
+  end;
+
+  -- bump broadcast: arrays clear at the end of the cycle, everything in
+  -- flight becomes old, a walk in flight becomes stale
+  if bump_q then
+    clear_entry(entry);
+    if slot.state = SLOT_WALK then
+      slot.stale := true;
+    end;
+    for p: port_t do
+      if next_response[p].valid then
+        next_response[p].fresh := false;
+      end;
+    end;
+    for i: access_id_t do
+      if next_access[i].valid then
+        next_access[i].fresh := false;
+      end;
+    end;
+    if slot.state = SLOT_DONE then
+      slot.fresh := false;
+    end;
+    if bump_shootdown_q then
+      if slot.state = SLOT_WALK | slot.state = SLOT_DONE then
+        slot.doomed := true;
+      end;
+      for p: port_t do
+        if next_response[p].valid then
+          next_response[p].doomed := true;
+        end;
+      end;
+      for i: access_id_t do
+        if next_access[i].valid then
+          next_access[i].doomed := true;
+        end;
+      end;
+    end;
+  end;
+
+  -- ring node: the shootdown's own part ends when prev-zero is seen, and
+  -- from then on nothing made before its bump may exist
+  if done then
+    shootdown := SD_IDLE;
+  end;
+  if taken & bump_request = SHOOTDOWN_BUMP then
+    shootdown := SD_WAIT;
+  end;
+
+  -- epoch unit, registered
+  epoch := new_epoch_value;
+  bumped_q := bump_q;
+  bump_q := taken;
+  bump_shootdown_q := taken & bump_request = SHOOTDOWN_BUMP;
+  if taken then
+    bump_request := NO_BUMP;
+  end;
+  if new_bump != NO_BUMP then
+    bump_request := new_bump;
+    if new_bump = SHOOTDOWN_BUMP then
+      shootdown := SD_REQUEST;
+    end;
+  end;
+
+  response := next_response;
+  access := next_access;
+  sort_accesses();
+  if done then
+    assert !anything_doomed() "old-epoch translation or access at shootdown done";
+  end;
+end;
+end;
+
+-- Every access at the core is held by the counter that its tag names, and a
+-- tag names the current epoch exactly when no bump has passed since its read.
+invariant "tag names the current epoch exactly for fresh accesses"
+  forall i: access_id_t do
+    access[i].valid -> ((access[i].tag = epoch) = access[i].fresh)
+  end;
+
+invariant "current counter holds the fresh accesses"
+  current = fresh_count();
+
+invariant "previous counter holds the older accesses"
+  current + previous = outstanding();
+
+invariant "no old-epoch entry"
+  entry.valid -> !entry.doomed;
+
+liveness "shootdowns complete"
+  shootdown = SD_IDLE;
