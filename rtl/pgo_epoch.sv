@@ -1,0 +1,332 @@
+// Epochs of the 64 enclaves and their counters of accesses outstanding under the current
+// and the previous epoch. A bump is taken in one cycle and broadcast from a register in the
+// next, and the epoch and both counters of the enclave change at the end of the broadcast
+// cycle, when the arrays clear its entries. Captures come in the response cycle and name
+// the epoch as it stood a cycle earlier, when the entry was read.
+
+module pgo_epoch
+  import pgo_pkg::*;
+#(
+    localparam int unsigned CHANNELS = 3
+) (
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    // Bump requests and drain state for the ring node
+    input  logic                                           sdn_epoch_bump_valid_i,
+    input  logic            [ENCLAVE_W-1:0]                sdn_epoch_bump_enclave_i,
+    output logic                                           epoch_sdn_bump_ready_o,
+    output logic            [ ENCLAVES-1:0]                epoch_sdn_prev_zero_o,
+    // Bump broadcast to the arrays
+    output logic                                           epoch_bump_valid_o,
+    output bump_t                                          epoch_bump_o,
+    // Captures of the fetch, load and store responses
+    input  logic            [ CHANNELS-1:0]                tlb_epoch_capture_valid_i,
+    input  logic            [ CHANNELS-1:0][ENCLAVE_W-1:0] tlb_epoch_capture_enclave_i,
+    output logic            [ CHANNELS-1:0][  EPOCH_W-1:0] epoch_tlb_capture_epoch_o,
+    output logic                                           epoch_tlb_accept_o,
+    // Retire tokens
+    input  logic            [ CHANNELS-1:0]                core_retire_valid_i,
+    input  epoch_tag_t      [ CHANNELS-1:0]                core_retire_tag_i,
+    // Register read-back
+    input  logic            [ENCLAVE_W-1:0]                regs_epoch_enclave_i,
+    output epoch_readback_t                                epoch_regs_readback_o,
+    output logic                                           epoch_regs_underflow_o
+);
+
+  localparam int unsigned TOTAL_W = COUNT_W + 1;
+  localparam logic [TOTAL_W-1:0] TOTAL_LIMIT = TOTAL_W'(OUTSTANDING_LIMIT);
+  localparam int unsigned TALLY_W = $clog2(CHANNELS + 1);
+
+  function automatic logic [TALLY_W-1:0] tally(logic [CHANNELS-1:0] bits);
+    logic [TALLY_W-1:0] count;
+    count = '0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      count = count + TALLY_W'(bits[c]);
+    end
+    return count;
+  endfunction
+
+  // Tokens of one counter are applied in channel order, and each one that would take the
+  // counter below zero is dropped.
+  function automatic logic [CHANNELS-1:0] token_drops(logic [COUNT_W-1:0] base,
+                                                      logic [CHANNELS-1:0] tokens);
+    logic [CHANNELS-1:0] drops;
+    logic [ COUNT_W-1:0] rank;
+    rank = '0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      rank = rank + COUNT_W'(tokens[c]);
+      drops[c] = tokens[c] && (rank > base);
+    end
+    return drops;
+  endfunction
+
+  logic                                     running_q;
+  logic       [ ENCLAVES-1:0][ EPOCH_W-1:0] epoch_q;
+  logic       [ ENCLAVES-1:0][ COUNT_W-1:0] current_q;
+  logic       [ ENCLAVES-1:0][ COUNT_W-1:0] previous_q;
+  logic       [  TOTAL_W-1:0]               total_q;
+  logic                                     accept_q;
+  logic                                     underflow_q;
+
+  // Tokens of the previous cycle
+  logic       [ CHANNELS-1:0]               retire_valid_q;
+  epoch_tag_t [ CHANNELS-1:0]               retire_tag_q;
+
+  // Bump in its broadcast cycle, and the one broadcast in the previous cycle
+  logic                                     bump_valid_q;
+  logic       [ENCLAVE_W-1:0]               bump_enclave_q;
+  logic       [  EPOCH_W-1:0]               bump_epoch_q;
+  logic       [  EPOCH_W-1:0]               bump_next_epoch_q;
+  logic                                     bumped_valid_q;
+  logic       [ENCLAVE_W-1:0]               bumped_enclave_q;
+  logic       [ ENCLAVES-1:0]               bump_select_q;
+  logic       [ ENCLAVES-1:0]               bumped_select_q;
+  logic       [  EPOCH_W-1:0]               bumped_epoch_q;
+
+  logic       [ ENCLAVES-1:0]               wrap_wait;
+  logic                                     bump_taken;
+  logic       [  COUNT_W-1:0]               bump_previous;
+  logic       [  COUNT_W-1:0]               bump_current;
+  logic       [  COUNT_W-1:0]               bump_moved;
+  logic       [ ENCLAVES-1:0]               bump_decode;
+  logic       [ CHANNELS-1:0]               token_next_epoch;
+  logic       [ ENCLAVES-1:0]               counter_load;
+  logic       [ ENCLAVES-1:0][ COUNT_W-1:0] current_d;
+  logic       [ ENCLAVES-1:0][ COUNT_W-1:0] previous_d;
+  logic       [ ENCLAVES-1:0][CHANNELS-1:0] enclave_drops;
+  logic       [ CHANNELS-1:0]               token_dropped;
+  logic       [  TALLY_W-1:0]               capture_count;
+  logic       [  TALLY_W-1:0]               applied_count;
+  logic       [  TOTAL_W-1:0]               total_d;
+
+  // Bump handshake
+  // A bump into epoch 0 or 128 waits for an empty previous counter, so that every tag held
+  // there stays less than 128 epochs behind and never aliases the current epoch.
+  always_comb begin
+    for (int e = 0; e < ENCLAVES; e++) begin
+      wrap_wait[e] = (epoch_q[e][EPOCH_W-2:0] == '1) && (previous_q[e] != '0);
+    end
+  end
+
+  assign epoch_sdn_bump_ready_o = running_q && !bump_valid_q
+                                  && !wrap_wait[sdn_epoch_bump_enclave_i];
+  assign bump_taken = sdn_epoch_bump_valid_i && epoch_sdn_bump_ready_o;
+
+  // The counters that a bump adds are chosen by a one-hot select, decoded when the bump is
+  // taken, to keep the decode off the path into the counters.
+  always_comb begin
+    bump_previous = '0;
+    bump_current  = '0;
+    for (int e = 0; e < ENCLAVES; e++) begin
+      bump_previous = bump_previous | (bump_select_q[e] ? previous_q[e] : '0);
+      bump_current  = bump_current | (bump_select_q[e] ? current_q[e] : '0);
+    end
+  end
+
+  assign bump_moved = bump_previous + bump_current;
+
+  assign epoch_bump_valid_o = bump_valid_q;
+  assign epoch_bump_o.enclave = bump_enclave_q;
+
+  always_comb begin
+    for (int e = 0; e < ENCLAVES; e++) begin
+      bump_decode[e] = bump_taken && (sdn_epoch_bump_enclave_i == ENCLAVE_W'(e));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q         <= 1'b0;
+      bump_select_q     <= '0;
+      bumped_select_q   <= '0;
+      bump_valid_q      <= 1'b0;
+      bump_enclave_q    <= '0;
+      bump_epoch_q      <= '0;
+      bump_next_epoch_q <= '0;
+      bumped_valid_q    <= 1'b0;
+      bumped_enclave_q  <= '0;
+      bumped_epoch_q    <= '0;
+    end else begin
+      running_q       <= 1'b1;
+      bump_valid_q    <= bump_taken;
+      bumped_valid_q  <= bump_valid_q;
+      bump_select_q   <= bump_decode;
+      bumped_select_q <= bump_select_q;
+      if (bump_taken) begin
+        bump_enclave_q <= sdn_epoch_bump_enclave_i;
+        bump_epoch_q <= epoch_q[sdn_epoch_bump_enclave_i];
+        bump_next_epoch_q <= epoch_q[sdn_epoch_bump_enclave_i] + EPOCH_W'(1);
+      end
+      if (bump_valid_q) begin
+        bumped_enclave_q <= bump_enclave_q;
+        bumped_epoch_q   <= bump_epoch_q;
+      end
+    end
+  end
+
+  // Capture epochs
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (bumped_valid_q && (tlb_epoch_capture_enclave_i[c] == bumped_enclave_q)) begin
+        epoch_tlb_capture_epoch_o[c] = bumped_epoch_q;
+      end else begin
+        epoch_tlb_capture_epoch_o[c] = epoch_q[tlb_epoch_capture_enclave_i[c]];
+      end
+    end
+  end
+
+  // Retire tokens
+  // Tokens are registered where they enter, so the compare and drop logic behind them
+  // starts from flops. Each token is applied in the cycle after it arrives.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_valid_q <= '0;
+      retire_tag_q   <= '0;
+    end else begin
+      retire_valid_q <= core_retire_valid_i;
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (core_retire_valid_i[c]) begin
+          retire_tag_q[c] <= core_retire_tag_i[c];
+        end
+      end
+    end
+  end
+
+  // Token epochs against the bumped enclave's next epoch
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      token_next_epoch[c] = retire_tag_q[c].epoch == bump_next_epoch_q;
+    end
+  end
+
+  // Counters of each enclave
+  // In a bump cycle the counter move comes first, then the tokens, each to the counter
+  // that its tag names after the bump, then the captures. Bumps are two cycles apart, so a
+  // capture names the current epoch unless its enclave is bumped in this cycle or was in
+  // the previous one.
+  for (genvar e = 0; e < ENCLAVES; e++) begin : g_enclave
+    localparam logic [ENCLAVE_W-1:0] ID = ENCLAVE_W'(e);
+
+    logic                bump_here;
+    logic                bumped_here;
+    logic [CHANNELS-1:0] capture_here;
+    logic [CHANNELS-1:0] token_here;
+    logic [CHANNELS-1:0] token_current;
+    logic [CHANNELS-1:0] token_previous;
+    logic [CHANNELS-1:0] capture_current;
+    logic [CHANNELS-1:0] capture_previous;
+    logic [ COUNT_W-1:0] current_base;
+    logic [ COUNT_W-1:0] previous_base;
+    logic [CHANNELS-1:0] current_drops;
+    logic [CHANNELS-1:0] previous_drops;
+    logic [ TALLY_W-1:0] current_added;
+    logic [ TALLY_W-1:0] current_removed;
+    logic [ TALLY_W-1:0] previous_added;
+    logic [ TALLY_W-1:0] previous_removed;
+    logic [ COUNT_W-1:0] current_delta;
+    logic [ COUNT_W-1:0] previous_delta;
+
+    assign bump_here   = bump_select_q[e];
+    assign bumped_here = bumped_select_q[e];
+
+    always_comb begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        capture_here[c] = tlb_epoch_capture_valid_i[c] && (tlb_epoch_capture_enclave_i[c] == ID);
+        token_here[c]   = retire_valid_q[c] && (retire_tag_q[c].enclave == ID);
+        if (bump_here) begin
+          token_current[c] = token_here[c] && token_next_epoch[c];
+        end else begin
+          token_current[c] = token_here[c] && (retire_tag_q[c].epoch == epoch_q[e]);
+        end
+        token_previous[c] = token_here[c] && !token_current[c];
+      end
+    end
+
+    assign capture_previous = (bump_here || bumped_here) ? capture_here : '0;
+    assign capture_current = capture_here & ~capture_previous;
+
+    assign current_base = bump_here ? '0 : current_q[e];
+    assign previous_base = bump_here ? bump_moved : previous_q[e];
+    assign current_drops = token_drops(current_base, token_current);
+    assign previous_drops = token_drops(previous_base, token_previous);
+    assign enclave_drops[e] = current_drops | previous_drops;
+
+    // The change is formed from the decodes alone and added in one step. A counter that the
+    // tokens would take below zero keeps only this cycle's captures.
+    assign current_added = tally(capture_current);
+    assign current_removed = tally(token_current);
+    assign previous_added = tally(capture_previous);
+    assign previous_removed = tally(token_previous);
+    assign current_delta = COUNT_W'(current_added) - COUNT_W'(current_removed);
+    assign previous_delta = COUNT_W'(previous_added) - COUNT_W'(previous_removed);
+
+    always_comb begin
+      if (COUNT_W'(current_removed) > current_base) begin
+        current_d[e] = COUNT_W'(current_added);
+      end else begin
+        current_d[e] = current_base + current_delta;
+      end
+      if (COUNT_W'(previous_removed) > previous_base) begin
+        previous_d[e] = COUNT_W'(previous_added);
+      end else begin
+        previous_d[e] = previous_base + previous_delta;
+      end
+    end
+
+    assign counter_load[e] = bump_here || (|capture_here) || (|token_here);
+
+    // Drained, unless the counter move or an old-epoch capture lands in this cycle
+    assign epoch_sdn_prev_zero_o[e] = (previous_q[e] == '0) && !bump_here && !(|capture_previous);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        epoch_q[e]    <= '0;
+        current_q[e]  <= '0;
+        previous_q[e] <= '0;
+      end else begin
+        if (bump_here) begin
+          epoch_q[e] <= bump_next_epoch_q;
+        end
+        if (counter_load[e]) begin
+          current_q[e]  <= current_d[e];
+          previous_q[e] <= previous_d[e];
+        end
+      end
+    end
+  end
+
+  // Running total and the outstanding limit
+  always_comb begin
+    token_dropped = '0;
+    for (int e = 0; e < ENCLAVES; e++) begin
+      token_dropped = token_dropped | enclave_drops[e];
+    end
+  end
+
+  assign capture_count = tally(tlb_epoch_capture_valid_i);
+  assign applied_count = tally(retire_valid_q & ~token_dropped);
+  assign total_d = total_q + TOTAL_W'(capture_count) - TOTAL_W'(applied_count);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_q     <= '0;
+      accept_q    <= 1'b0;
+      underflow_q <= 1'b0;
+    end else begin
+      if ((|tlb_epoch_capture_valid_i) || (|retire_valid_q)) begin
+        total_q <= total_d;
+      end
+      accept_q    <= total_d < TOTAL_LIMIT;
+      underflow_q <= |token_dropped;
+    end
+  end
+
+  assign epoch_tlb_accept_o             = accept_q;
+  assign epoch_regs_underflow_o         = underflow_q;
+
+  // Read-back
+  assign epoch_regs_readback_o.epoch    = epoch_q[regs_epoch_enclave_i];
+  assign epoch_regs_readback_o.current  = current_q[regs_epoch_enclave_i];
+  assign epoch_regs_readback_o.previous = previous_q[regs_epoch_enclave_i];
+
+endmodule
