@@ -201,6 +201,15 @@ prev-zero vector tells ``pgo_sdn`` which enclaves have drained, and it reads
 as not drained for an enclave that has a capture of an old epoch in the same
 cycle, so an access is never missed between its bump and its count.
 
+A bump is taken in cycle c and broadcast from a register in c+1, when the
+epoch, the counters and every array change together. Bump ready is low during
+a broadcast, so bumps are at least two cycles apart, and captures of the
+enclave bumped in this cycle or the last one go to the previous counter
+without an epoch compare. Within a bump cycle the counter move comes first,
+then the tokens, then the captures. Tokens are registered on entry, which
+costs one cycle of the shootdown budget after the last token but keeps the
+counter update inside the clock period.
+
 Ring node and fences
 --------------------
 

@@ -43,8 +43,9 @@ in the design and the test or run that covers it.
      - A second bump of an enclave overwrites the previous counter, so DONE is
        reported with accesses outstanding and later tokens underflow.
      - critical
-     - A bump adds the current counter into the previous one, a wrap waits for
-       the previous counter to drain, the ports stop before 255 outstanding,
+     - A bump adds the current counter into the previous one, a bump into
+       epoch 0 or 128 waits for the previous counter to drain (the epoch
+       pipeline model showed that waiting at the wrap alone lets a tag alias), the ports stop before 255 outstanding,
        and an underflowing token is dropped and flagged.
      - ring-and-epoch model (make model); top-level test not yet written
    * - DR-5

@@ -340,8 +340,13 @@ TLB entry whose owner or requester is E at every level, flushes both walk
 caches and the ownership cache, and makes every walk, refill and ownership
 read in flight stale. A stale walk finishes its outstanding read, installs
 nothing and restarts, so a translation given out after the bump is always
-made from memory as it was after the bump. A bump that would wrap E's epoch
-from 255 to 0 waits until E's previous counter is zero.
+made from memory as it was after the bump. A bump into epoch 0 or epoch 128
+waits until E's previous counter is zero. Waiting only at the wrap is not
+enough: after a wrap the previous counter can still hold accesses of epoch
+255, and 255 quick bumps later a token of that epoch would be taken for the
+current one. Waiting at both half-way points keeps every outstanding tag
+within 128 bumps of the current epoch. Retire tokens are registered on entry
+and applied one cycle after they arrive.
 
 A translation's tag is the owner's epoch as it stood when the entry was read
 (for a hit accepted in cycle t, cycle t), and the translation is counted in
@@ -439,7 +444,8 @@ The APB4 completer has 32-bit registers at word offsets. ``pstrb`` and
 ``pprot`` are ignored and every write writes the whole register. Every access
 completes in its access phase without wait states, except a write to
 EPOCH_BUMP, which holds ``apb_pready_o`` low until the bump is taken (at most
-until the enclave's previous counter is zero, when the bump wraps). An access
+until the enclave's previous counter is zero, when the bump is into epoch 0
+or 128). An access
 to an unmapped offset, a write to a read-only register and a refused
 SHOOTDOWN answer PSLVERR and change nothing.
 
