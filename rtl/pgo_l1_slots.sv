@@ -343,7 +343,6 @@ module pgo_l1_slots
         available[hold_slot_q[k]] = 1'b0;
       end
     end
-    sent = '0;
     for (int k = 0; k < CHANNELS; k++) begin
       if (hold_q[k]) begin
         channel_pick[k] = '0;
@@ -353,9 +352,6 @@ module pgo_l1_slots
         available       = available & ~channel_pick[k];
       end
       l2_req_valid_o[k] = |channel_pick[k];
-      if (l2_req_valid_o[k] && l2_req_ready_i[k]) begin
-        sent = sent | channel_pick[k];
-      end
 
       l2_req_o[k] = '0;
       for (int s = 0; s < SLOTS; s++) begin
@@ -367,6 +363,16 @@ module pgo_l1_slots
       end
       l2_req_o[k].dtlb = IS_DTLB;
       l2_req_o[k].slot = L1_SLOT_W'(index_of(channel_pick[k]));
+    end
+  end
+
+  // Kept apart from the pick so that no valid depends on a ready
+  always_comb begin
+    sent = '0;
+    for (int k = 0; k < CHANNELS; k++) begin
+      if (l2_req_valid_o[k] && l2_req_ready_i[k]) begin
+        sent = sent | channel_pick[k];
+      end
     end
   end
 
