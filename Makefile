@@ -1,0 +1,85 @@
+# Poggio-MMU build and checks
+
+include tools/tools.mk
+include tools/synth.mk
+include formal/formal.mk
+
+TOP := pgo_top
+DESIGN_FILES := rtl/pgo.f
+CHECKER_FILES := rtl/pgo_checkers.f
+
+.PHONY: lint elab test bench model mutants iss
+
+# Lint
+lint_builds := design checkers
+design_filelists := $(DESIGN_FILES)
+design_waivers := rtl/lint_waivers.vlt
+checkers_filelists := $(DESIGN_FILES) $(CHECKER_FILES)
+checkers_waivers := rtl/lint_waivers.vlt rtl/lint_waivers_checkers.vlt
+
+lint: $(addprefix lint-verilator-,$(lint_builds)) $(addprefix lint-slang-,$(lint_builds))
+
+lint-verilator-%:
+	verilator --lint-only -Wall --top-module $(TOP) $($*_waivers) $(addprefix -f ,$($*_filelists))
+
+lint-slang-%:
+	slang --quiet -Wextra -Werror --top $(TOP) -f rtl/lint_waivers.f $(addprefix -f ,$($*_filelists))
+
+# Synthesis lint
+ELAB_TOP := $(TOP)
+ELAB_FILELIST := $(DESIGN_FILES)
+ELAB_BLACKBOX :=
+
+elab:
+	$(elab_recipe)
+
+# cocotb benches
+benches := $(patsubst dv/%/bench.mk,%,$(wildcard dv/*/bench.mk))
+BENCH ?= $(benches)
+bench_names := $(patsubst dv/%,%,$(patsubst %/,%,$(BENCH)))
+
+test: $(addprefix test-,$(bench_names))
+	@$(PYTHON) dv/scripts/regress.py report --known dv/known_issues.txt $(bench_names)
+
+# A bench that fails to start is reported by the summary, so its error is ignored here.
+test-%:
+	@rm -f build/test/$*/outcome.json
+	-@$(MAKE) --no-print-directory bench BENCH_NAME=$*
+
+ifdef BENCH_NAME
+include dv/$(BENCH_NAME)/bench.mk
+endif
+bench_seed = $(or $(SEED),$(BENCH_SEED),1)
+
+bench:
+	@mkdir -p build/test/$(BENCH_NAME)
+	@$(PYTHON) dv/scripts/regress.py run --bench dv/$(BENCH_NAME) --module $(BENCH_MODULE) \
+		--toplevel $(BENCH_TOPLEVEL) --seed $(bench_seed) --known dv/known_issues.txt \
+		--timeout $(or $(BENCH_TIMEOUT),600) $(if $(TESTCASE),--testcase $(TESTCASE)) \
+		--build build/test/$(BENCH_NAME) --command '$(sim_cocotb)'
+
+# Murphi models, outside CI
+models := $(basename $(notdir $(wildcard model/*.m)))
+model_seconds := 300
+
+model: $(addprefix model-,$(models))
+	@test -n "$(models)" || { echo "model: no Murphi model in model/"; exit 1; }
+
+model-%:
+	@mkdir -p build/model
+	rumur --output build/model/$*.c model/$*.m
+	cc -O2 -mcx16 -o build/model/$* build/model/$*.c -lpthread
+	@timeout $(model_seconds) build/model/$* > build/model/$*.log 2>&1; status=$$?; tail -n 12 build/model/$*.log; \
+	if [ $$status -eq 124 ]; then echo "model $*: ran past $(model_seconds) s"; exit 1; fi; \
+	if [ $$status -ne 0 ] || ! grep -q 'No error found' build/model/$*.log; then \
+		echo "model $*: failed (exit status $$status)"; exit 1; fi
+
+# RTL mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py $(UNITS)
+
+# Cross-check of the reference model against the instruction-set simulator, outside CI
+iss:
+	@if [ ! -f dv/iss/Makefile ]; then \
+		echo "iss: the instruction-set simulator cross-check is not present (no dv/iss/Makefile)"; exit 1; fi
+	$(MAKE) -C dv/iss

@@ -1,0 +1,211 @@
+#!/usr/bin/env python3
+"""Run one cocotb bench on the simulator, or sum up the outcome of several."""
+
+import argparse
+import ast
+import json
+import os
+import re
+import signal
+import subprocess
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+BUILD = Path("build/test")
+
+
+def read_known(path):
+    known = {}
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(None, 2)
+        if len(fields) < 3:
+            sys.exit(f"{path}:{number}: expected 'bench test reason', got '{line}'")
+        known[(fields[0], fields[1])] = fields[2]
+    return known
+
+
+def is_test_decorator(node):
+    if isinstance(node, ast.Call):
+        node = node.func
+    return ast.unparse(node) in ("cocotb.test", "test")
+
+
+def test_functions(module_file):
+    tree = ast.parse(module_file.read_text(), str(module_file))
+    return [node.name for node in tree.body
+            if isinstance(node, ast.AsyncFunctionDef)
+            and any(is_test_decorator(decorator) for decorator in node.decorator_list)]
+
+
+def name_filter(names):
+    return r"\.(" + "|".join(re.escape(name) for name in names) + r")(/|$)"
+
+
+def simulate(args, run, tests, test_filter):
+    build = Path(args.build)
+    results = build.resolve() / f"{run}.xml"
+    log = build / f"{run}.log"
+    results.unlink(missing_ok=True)
+
+    python_path = [str(Path(args.bench).resolve()), str(Path("dv").resolve()), os.environ.get("PYTHONPATH", "")]
+    env = dict(os.environ,
+               COCOTB_TEST_MODULES=args.module,
+               COCOTB_TOPLEVEL=args.toplevel,
+               COCOTB_RANDOM_SEED=str(args.seed),
+               COCOTB_RESULTS_FILE=str(results),
+               PYTHONPATH=os.pathsep.join(part for part in python_path if part))
+    env.pop("COCOTB_TESTCASE", None)
+    env.pop("COCOTB_TEST_FILTER", None)
+    if test_filter:
+        env["COCOTB_TEST_FILTER"] = test_filter
+
+    with log.open("w") as output:
+        process = subprocess.Popen(args.command, shell=True, env=env, stdin=subprocess.DEVNULL,
+                                   stdout=output, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            status = process.wait(timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            status = None
+
+    return status, results.exists(), evaluate(tests, results, status, log, args.timeout)
+
+
+def evaluate(tests, results, status, log, timeout):
+    """Map each test to (state, detail); every way of not finishing is a failure."""
+    ended = f"timed out after {timeout:g} s" if status is None else f"simulator exit status {status}"
+    try:
+        cases = list(ElementTree.parse(results).getroot().iter("testcase"))
+    except (OSError, ElementTree.ParseError):
+        return {test: ("fail", f"no results, {ended}, see {log}") for test in tests}
+
+    outcome = {}
+    for case in cases:
+        problem = case.find("failure")
+        if problem is None:
+            problem = case.find("error")
+        if problem is not None and problem.get("type") == "SimFailure":
+            outcome[case.get("name")] = ("fail", f"the simulation ended in or before this test, see {log}")
+        elif problem is not None:
+            message = (problem.get("message") or problem.get("type") or "failed").strip()
+            outcome[case.get("name")] = ("fail", message.splitlines()[0][:200] if message else "failed")
+        elif case.find("skipped") is not None:
+            outcome[case.get("name")] = ("skip", "")
+        else:
+            outcome[case.get("name")] = ("pass", "")
+
+    reported = {name.split("/")[0] for name in outcome}
+    for test in tests:
+        if test not in reported:
+            outcome[test] = ("fail", f"absent from the results, the simulation ended early, see {log}")
+
+    clean = status == 0 or any(state == "fail" for state, _ in outcome.values())
+    if not clean:
+        outcome[f"({log.stem} run)"] = ("fail", f"{ended} although no test failed, see {log}")
+    return outcome
+
+
+def run(args):
+    bench = Path(args.bench).name
+    build = Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+    module_file = Path(args.bench) / f"{args.module}.py"
+    try:
+        expected = test_functions(module_file)
+        missing = f"no cocotb test found in {module_file}"
+    except (OSError, SyntaxError) as error:
+        expected, missing = [], f"cannot read {module_file}: {error}"
+    known = [test for (name, test) in read_known(args.known) if name == bench and test in expected]
+
+    # Known-issue tests run alone, so that one that stops the simulation takes no other test with it.
+    if args.testcase:
+        runs = [("results", [args.testcase], name_filter([args.testcase]))]
+    else:
+        main = [test for test in expected if test not in known]
+        runs = [("results", main, f"^(?!.*{name_filter(known)})" if known else None)] if main else []
+        runs += [(f"known-{test}", [test], name_filter([test])) for test in known]
+
+    outcome = {}
+    endings = {}
+    for run_name, tests, test_filter in runs:
+        status, has_results, result = simulate(args, run_name, tests, test_filter)
+        endings[run_name] = {"status": status, "results": has_results}
+        outcome.update(result)
+        failed = sum(state == "fail" for state, _ in result.values())
+        print(f"{bench}: {len(result) - failed} of {len(result)} passed, log {build / run_name}.log")
+    if not expected:
+        outcome["(module)"] = ("fail", missing)
+
+    (build / "outcome.json").write_text(json.dumps({"expected": expected, "runs": endings, "tests": outcome}, indent=1))
+
+
+def report(args):
+    known = read_known(args.known)
+    passed = failed = skipped = known_failed = 0
+
+    for bench in args.benches:
+        path = BUILD / bench / "outcome.json"
+        if not path.exists():
+            print(f"FAIL {bench}: the bench did not run")
+            failed += 1
+            continue
+        outcome = json.loads(path.read_text())
+        failures = {}
+        for test, (state, detail) in sorted(outcome["tests"].items()):
+            reason = known.get((bench, test)) or known.get((bench, test.split("/")[0]))
+            if state == "pass":
+                passed += 1
+                if reason:
+                    print(f"known issue now passes: {bench} {test} ({reason})")
+            elif state == "skip":
+                skipped += 1
+            elif reason:
+                known_failed += 1
+                print(f"known issue: {bench} {test}: {reason}")
+            else:
+                failed += 1
+                failures.setdefault(detail, []).append(test)
+
+        # Tests that failed alike, as every test of a run that did not build, share one line.
+        for detail, tests in failures.items():
+            names = ", ".join(tests[:3]) + (f" and {len(tests) - 3} more" if len(tests) > 3 else "")
+            print(f"FAIL {bench} {names}: {detail}")
+        for (name, test), reason in known.items():
+            if name == bench and test not in outcome["expected"]:
+                print(f"known issue names no test of the bench: {bench} {test}")
+
+    if passed + failed + known_failed == 0:
+        print("no test ran")
+        failed += 1
+    print(f"known issues: {known_failed}")
+    print(f"{passed} passed, {failed} failed" + (f", {skipped} skipped" if skipped else ""))
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="action", required=True)
+    bench = commands.add_parser("run")
+    bench.add_argument("--bench", required=True)
+    bench.add_argument("--module", required=True)
+    bench.add_argument("--toplevel", required=True)
+    bench.add_argument("--seed", type=int, required=True)
+    bench.add_argument("--known", required=True)
+    bench.add_argument("--timeout", type=float, required=True)
+    bench.add_argument("--testcase")
+    bench.add_argument("--build", required=True)
+    bench.add_argument("--command", required=True)
+    summary = commands.add_parser("report")
+    summary.add_argument("--known", required=True)
+    summary.add_argument("benches", nargs="*")
+    args = parser.parse_args()
+    return run(args) if args.action == "run" else report(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
