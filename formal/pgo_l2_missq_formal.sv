@@ -1,0 +1,195 @@
+// Proof harness for the L2 miss queue: every queued miss is answered exactly once
+//
+// Each L1 slot with a miss in the queue is tracked with its page. A forwarded completion
+// must name only such slots, and must name every one of them that asked for the page of
+// the completed walk. Contexts are held constant and pages are drawn from four values, so
+// merges happen often.
+
+module pgo_l2_missq_formal
+  import pgo_pkg::*;
+  import pgo_l2_pkg::*;
+(
+    input logic                                clk_i,
+    input logic       [        L2_LANES-1:0]   miss_valid_i,
+    input l2_req_t    [        L2_LANES-1:0]   miss_req_i,
+    input logic                                ptw_l2_walk_ready_i,
+    input logic                                ptw_l2_walk_valid_i,
+    input walk_resp_t                          ptw_l2_walk_resp_i,
+    input logic                                stale_i,
+    input logic       [MISS_QUEUE_DEPTH-1:0]   fill_release_i
+);
+
+  localparam int unsigned PAGE_W = 2;
+  localparam int unsigned ITLB_SLOT_W = $clog2(ITLB_SLOTS);
+  localparam int unsigned DTLB_SLOT_W = $clog2(DTLB_SLOTS);
+
+  // Reset in the first cycle only
+  logic rst_ni;
+  // The proof starts from this value, so reset is held in the first cycle only.
+  // verilator lint_off PROCASSINIT
+  // verilator lint_off SYNCASYNCNET
+  logic started_q = 1'b0;
+  // verilator lint_on SYNCASYNCNET
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_ni = started_q;
+
+  // Design
+  l2_status_e    [        L2_LANES-1:0] miss_status_o;
+  logic                                 l2_ptw_walk_valid_o;
+  walk_req_t                            l2_ptw_walk_req_o;
+  logic                                 l2_tlb_walk_valid_o;
+  l2_walk_resp_t                        l2_tlb_walk_resp_o;
+  logic                                 l2_tlb_queue_freed_o;
+  logic          [MISS_QUEUE_DEPTH-1:0] fill_sram_o;
+  logic          [MISS_QUEUE_DEPTH-1:0] fill_super_o;
+  tlb_entry_t    [MISS_QUEUE_DEPTH-1:0] fill_entry_o;
+
+  pgo_l2_missq u_dut (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .miss_valid_i        (miss_valid_i),
+      .miss_req_i          (miss_req_i),
+      .miss_status_o       (miss_status_o),
+      .l2_ptw_walk_valid_o (l2_ptw_walk_valid_o),
+      .ptw_l2_walk_ready_i (ptw_l2_walk_ready_i),
+      .l2_ptw_walk_req_o   (l2_ptw_walk_req_o),
+      .ptw_l2_walk_valid_i (ptw_l2_walk_valid_i),
+      .ptw_l2_walk_resp_i  (ptw_l2_walk_resp_i),
+      .l2_tlb_walk_valid_o (l2_tlb_walk_valid_o),
+      .l2_tlb_walk_resp_o  (l2_tlb_walk_resp_o),
+      .l2_tlb_queue_freed_o(l2_tlb_queue_freed_o),
+      .stale_i             (stale_i),
+      .fill_sram_o         (fill_sram_o),
+      .fill_super_o        (fill_super_o),
+      .fill_entry_o        (fill_entry_o),
+      .fill_release_i      (fill_release_i)
+  );
+
+  // Misses accepted into the queue, by L1 slot
+  logic [L2_LANES-1:0] accepted;
+  logic [L2_LANES-1:0][DTLB_SLOT_W-1:0] lane_slot;
+
+  always_comb begin
+    for (int lane = 0; lane < L2_LANES; lane++) begin
+      accepted[lane] = miss_valid_i[lane] && (miss_status_o[lane] == L2_QUEUED);
+      lane_slot[lane] = miss_req_i[lane].dtlb ? miss_req_i[lane].slot[DTLB_SLOT_W-1:0]
+                                              : DTLB_SLOT_W'(miss_req_i[lane].slot[ITLB_SLOT_W-1:0]);
+    end
+  end
+
+  logic [ITLB_SLOTS-1:0]             itlb_open_q;
+  logic [DTLB_SLOTS-1:0]             dtlb_open_q;
+  logic [ITLB_SLOTS-1:0][PAGE_W-1:0] itlb_page_q;
+  logic [DTLB_SLOTS-1:0][PAGE_W-1:0] dtlb_page_q;
+
+  // Walks handed out and not completed, with their pages
+  logic                 walk_take;
+  logic [MISS_QUEUE_DEPTH-1:0] walking_q;
+  logic [MISS_QUEUE_DEPTH-1:0][PAGE_W-1:0] walk_page_q;
+  logic                 forward_pending_q;
+  logic [PAGE_W-1:0]    forward_page_q;
+
+  assign walk_take = l2_ptw_walk_valid_o && ptw_l2_walk_ready_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      itlb_open_q       <= '0;
+      dtlb_open_q       <= '0;
+      walking_q         <= '0;
+      forward_pending_q <= 1'b0;
+    end else begin
+      // Answers first, then new misses, which may reuse a slot in the same cycle
+      if (l2_tlb_walk_valid_o) begin
+        itlb_open_q <= itlb_open_q & ~l2_tlb_walk_resp_o.itlb_slots;
+        dtlb_open_q <= dtlb_open_q & ~l2_tlb_walk_resp_o.dtlb_slots;
+      end
+      for (int lane = 0; lane < L2_LANES; lane++) begin
+        if (accepted[lane] && miss_req_i[lane].dtlb) begin
+          dtlb_open_q[lane_slot[lane]] <= 1'b1;
+          dtlb_page_q[lane_slot[lane]] <= miss_req_i[lane].vpn[PAGE_W-1:0];
+        end
+        if (accepted[lane] && !miss_req_i[lane].dtlb) begin
+          itlb_open_q[lane_slot[lane][ITLB_SLOT_W-1:0]] <= 1'b1;
+          itlb_page_q[lane_slot[lane][ITLB_SLOT_W-1:0]] <= miss_req_i[lane].vpn[PAGE_W-1:0];
+        end
+      end
+
+      for (int index = 0; index < MISS_QUEUE_DEPTH; index++) begin
+        if (walk_take && (l2_ptw_walk_req_o.index == MQ_INDEX_W'(index))) begin
+          walking_q[index]   <= 1'b1;
+          walk_page_q[index] <= l2_ptw_walk_req_o.vpn[PAGE_W-1:0];
+        end else if (ptw_l2_walk_valid_i && (ptw_l2_walk_resp_i.index == MQ_INDEX_W'(index))) begin
+          walking_q[index] <= 1'b0;
+        end
+      end
+
+      forward_pending_q <= ptw_l2_walk_valid_i;
+      forward_page_q    <= walk_page_q[ptw_l2_walk_resp_i.index];
+    end
+  end
+
+  // Environment: one context, four pages, a slot asks again only after its answer
+  always_comb begin
+    if (rst_ni) begin
+      for (int lane = 0; lane < L2_LANES; lane++) begin
+        assume (miss_req_i[lane].ctx == '0);
+        assume (miss_req_i[lane].vpn[VPN_W-1:PAGE_W] == '0);
+        assume (miss_req_i[lane].dtlb || (miss_req_i[lane].slot < L1_SLOT_W'(ITLB_SLOTS)));
+        assume (miss_req_i[lane].slot < L1_SLOT_W'(DTLB_SLOTS));
+        if (miss_valid_i[lane]) begin
+          if (miss_req_i[lane].dtlb) begin
+            assume (!dtlb_open_q[lane_slot[lane]]);
+          end else begin
+            assume (!itlb_open_q[lane_slot[lane][ITLB_SLOT_W-1:0]]);
+          end
+        end
+      end
+      assume (!(miss_valid_i[0] && miss_valid_i[1] && (miss_req_i[0].dtlb == miss_req_i[1].dtlb)
+                && (lane_slot[0] == lane_slot[1])));
+      assume (!ptw_l2_walk_valid_i || walking_q[ptw_l2_walk_resp_i.index]);
+    end
+  end
+
+  // A walk is handed out once per entry
+  always_comb begin
+    if (rst_ni && walk_take) begin
+      walk_once : assert (!walking_q[l2_ptw_walk_req_o.index]);
+    end
+  end
+
+  // A completion is forwarded in the next cycle, to open slots only, and to every open
+  // slot that asked for its page
+  logic [ITLB_SLOTS-1:0] itlb_due;
+  logic [DTLB_SLOTS-1:0] dtlb_due;
+
+  always_comb begin
+    for (int slot = 0; slot < ITLB_SLOTS; slot++) begin
+      itlb_due[slot] = itlb_open_q[slot] && (itlb_page_q[slot] == forward_page_q);
+    end
+    for (int slot = 0; slot < DTLB_SLOTS; slot++) begin
+      dtlb_due[slot] = dtlb_open_q[slot] && (dtlb_page_q[slot] == forward_page_q);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      forward_next : assert (l2_tlb_walk_valid_o == forward_pending_q);
+      if (l2_tlb_walk_valid_o) begin
+        answer_open_itlb : assert ((l2_tlb_walk_resp_o.itlb_slots & ~itlb_open_q) == '0);
+        answer_open_dtlb : assert ((l2_tlb_walk_resp_o.dtlb_slots & ~dtlb_open_q) == '0);
+        answer_all_itlb : assert ((itlb_due & ~l2_tlb_walk_resp_o.itlb_slots) == '0);
+        answer_all_dtlb : assert ((dtlb_due & ~l2_tlb_walk_resp_o.dtlb_slots) == '0);
+      end
+    end
+  end
+
+  logic unused_outputs;
+  assign unused_outputs = ^{l2_ptw_walk_req_o, l2_tlb_walk_resp_o.result, l2_tlb_queue_freed_o,
+                            fill_sram_o, fill_super_o, fill_entry_o};
+
+endmodule

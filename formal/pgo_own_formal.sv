@@ -1,0 +1,197 @@
+// Proof harness for the ownership checker: stale data and reads in flight
+//
+// The memory model writes a marker into the key of every entry that it returns: the number
+// of flushes seen before the read was issued. A page-entry read copies the marker from the
+// descriptor that gave its address, since the table pointer covers the key bits. An answer
+// taken from data read before the latest flush therefore carries an old marker.
+
+module pgo_own_formal
+  import pgo_pkg::*;
+(
+    input logic clk_i,
+
+    // Free inputs from the walkers, the memory and the registers
+    input logic                  ptw_own_req_valid_i,
+    input own_req_t              ptw_own_req_i,
+    input logic                  axi_own_read_ready_i,
+    input logic                  axi_own_resp_valid_i,
+    input logic [READ_TAG_W-1:0] axi_own_resp_tag_i,
+    input logic [AXI_DATA_W-1:0] axi_own_resp_data_i,
+    input logic                  axi_own_resp_error_i,
+    input own_config_t           regs_own_config_i,
+    input logic                  regs_own_flush_i,
+    input logic                  epoch_bump_valid_i
+);
+
+  localparam int unsigned TAGS = 1 << READ_TAG_W;
+  localparam int unsigned ENTRY_W = $bits(own_page_entry_t);
+  localparam int unsigned LANES = AXI_DATA_W / ENTRY_W;
+  localparam int unsigned MARK_LSB = 16;
+  localparam int unsigned TABLE_FLAG = PA_W - 1;
+  localparam int unsigned OWNED_BIT = ENTRY_W - 1;
+
+  // Reset in the first cycle only
+  logic rst_ni;
+  // The proof starts from this value, so reset is held in the first cycle only.
+  // verilator lint_off PROCASSINIT
+  // verilator lint_off SYNCASYNCNET
+  logic started_q = 1'b0;
+  // verilator lint_on SYNCASYNCNET
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_ni = started_q;
+
+  // Design
+  logic       own_ptw_req_ready_o;
+  logic       own_ptw_resp_valid_o;
+  own_resp_t  own_ptw_resp_o;
+  logic       own_axi_read_valid_o;
+  read_req_t  own_axi_read_o;
+  read_resp_t axi_own_resp;
+
+  pgo_own u_dut (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .ptw_own_req_valid_i (ptw_own_req_valid_i),
+      .own_ptw_req_ready_o (own_ptw_req_ready_o),
+      .ptw_own_req_i       (ptw_own_req_i),
+      .own_ptw_resp_valid_o(own_ptw_resp_valid_o),
+      .own_ptw_resp_o      (own_ptw_resp_o),
+      .own_axi_read_valid_o(own_axi_read_valid_o),
+      .axi_own_read_ready_i(axi_own_read_ready_i),
+      .own_axi_read_o      (own_axi_read_o),
+      .axi_own_resp_valid_i(axi_own_resp_valid_i),
+      .axi_own_resp_i      (axi_own_resp),
+      .regs_own_config_i   (regs_own_config_i),
+      .regs_own_flush_i    (regs_own_flush_i),
+      .epoch_bump_valid_i  (epoch_bump_valid_i)
+  );
+
+  // Flush count, the marker of the current data
+  logic                  flush;
+  logic [     KEY_W-1:0] generation_q;
+
+  assign flush = regs_own_flush_i || epoch_bump_valid_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      generation_q <= '0;
+    end else if (flush) begin
+      generation_q <= generation_q + 1'b1;
+    end
+  end
+
+  // Checks and reads open at the ports
+  logic                  req_fire;
+  logic                  read_fire;
+  logic [      TAGS-1:0] check_open_q;
+  logic [      TAGS-1:0] read_open_q;
+  logic [TAGS-1:0][PA_W-1:0] read_addr_q;
+  logic [TAGS-1:0][KEY_W-1:0] read_mark_q;
+
+  assign req_fire  = ptw_own_req_valid_i && own_ptw_req_ready_o;
+  assign read_fire = own_axi_read_valid_o && axi_own_read_ready_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      check_open_q <= '0;
+      read_open_q  <= '0;
+    end else begin
+      for (int unsigned t = 0; t < TAGS; t++) begin
+        if (req_fire && (ptw_own_req_i.tag == READ_TAG_W'(t))) begin
+          check_open_q[t] <= 1'b1;
+        end else if (own_ptw_resp_valid_o && (own_ptw_resp_o.tag == READ_TAG_W'(t))) begin
+          check_open_q[t] <= 1'b0;
+        end
+        if (read_fire && (own_axi_read_o.tag == READ_TAG_W'(t))) begin
+          read_open_q[t] <= 1'b1;
+          read_addr_q[t] <= own_axi_read_o.addr;
+          read_mark_q[t] <= generation_q;
+        end else if (axi_own_resp_valid_i && (axi_own_resp_tag_i == READ_TAG_W'(t))) begin
+          read_open_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Memory data: descriptors are uniform or point to a table, and every key holds a marker
+  logic [     PA_W-1:0] resp_addr;
+  logic [    KEY_W-1:0] resp_mark;
+  logic [AXI_DATA_W-1:0] resp_data;
+
+  assign resp_addr = read_addr_q[axi_own_resp_tag_i];
+
+  always_comb begin
+    resp_data = axi_own_resp_data_i;
+    if (resp_addr[TABLE_FLAG]) begin
+      resp_mark = resp_addr[MARK_LSB+:KEY_W];
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        resp_data[lane*ENTRY_W+:KEY_W] = resp_mark;
+        resp_data[lane*ENTRY_W+OWNED_BIT] = 1'b1;
+      end
+    end else begin
+      resp_mark = read_mark_q[axi_own_resp_tag_i];
+      resp_data[MARK_LSB+:KEY_W] = resp_mark;
+      resp_data[MARK_LSB+OWNED_BIT] = 1'b1;
+      resp_data[TABLE_FLAG] = 1'b1;
+    end
+  end
+
+  assign axi_own_resp.tag   = axi_own_resp_tag_i;
+  assign axi_own_resp.data  = resp_data;
+  assign axi_own_resp.error = axi_own_resp_error_i;
+
+  // Environment
+  own_config_t config_q;
+
+  always_ff @(posedge clk_i) begin
+    config_q <= regs_own_config_i;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (regs_own_config_i == config_q);
+      assume (regs_own_config_i.enable);
+      assume (regs_own_config_i.base[PA_W-1:PA_W-2] == 2'b00);
+      assume (!req_fire || !check_open_q[ptw_own_req_i.tag]);
+      assume (!axi_own_resp_valid_i || read_open_q[axi_own_resp_tag_i]);
+      if (axi_own_resp_valid_i && !resp_addr[TABLE_FLAG]) begin
+        assume ((axi_own_resp_data_i[1:0] == REGION_UNIFORM)
+                || (axi_own_resp_data_i[1:0] == REGION_TABLE));
+      end
+    end
+  end
+
+  // No answer comes from data read before the latest flush
+  always_comb begin
+    if (rst_ni && own_ptw_resp_valid_o && !own_ptw_resp_o.error && own_ptw_resp_o.entry.owned) begin
+      answer_current : assert (own_ptw_resp_o.entry.key == generation_q);
+    end
+  end
+
+  // Every answer closes an open check
+  always_comb begin
+    if (rst_ni && own_ptw_resp_valid_o) begin
+      answer_open : assert (check_open_q[own_ptw_resp_o.tag]);
+    end
+  end
+
+  // At most four table reads in flight, each tag used by one read at a time
+  always_comb begin
+    if (rst_ni) begin
+      reads_bounded : assert ($countones(read_open_q) <= OWN_READS);
+      if (read_fire) begin
+        read_tag_free : assert (!read_open_q[own_axi_read_o.tag]);
+        read_key_zero : assert (own_axi_read_o.key == '0);
+      end
+    end
+  end
+
+  logic unused_outputs;
+  assign unused_outputs = ^{own_ptw_resp_o.granule};
+
+endmodule
