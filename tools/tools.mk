@@ -24,6 +24,6 @@ define elab_recipe
 	$(addprefix --blackbox ,$(ELAB_BLACKBOX)) -f $(ELAB_FILELIST) \
 	> build/elab/lint.log 2>&1; status=$$?; cat build/elab/lint.log; \
 	if [ $$status -ne 0 ] || grep -q '^Warning:' build/elab/lint.log; then \
-		echo "elab: synthesis lint failed or refused the design (exit status $$status)"; exit 1; fi; \
+		echo "elab: synthesis lint failed, refused the design or warned (exit status $$status)"; exit 1; fi; \
 	echo "elab: $(ELAB_TOP) passed synthesis lint"
 endef
