@@ -186,9 +186,13 @@ A port is ready when all of these hold:
 
 * a miss slot is free (four for the fetch port, eight shared by load and
   store),
-* the total of accesses outstanding is below 239, so that no outstanding
-  counter can pass 255,
+* fewer than 235 responses are counted as outstanding,
 * the port will not answer a missed request in the next cycle.
+
+Requests accepted before the count reached 235 are still answered, which
+can take the count up to 255 (twelve miss slots, three response registers,
+three requests accepted in the last cycle and one cycle in which a response
+is not yet counted) but never past it.
 
 The last rule keeps a hit and a miss answer from meeting in one response
 cycle. The core must accept that ``ready`` drops for one cycle before each

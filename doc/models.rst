@@ -46,7 +46,7 @@ shootdown's broadcast cycle is doomed. The model checks the following:
      - 256
    * - outstanding limit
      - 2
-     - 239
+     - 235
    * - accesses the core can hold
      - 5
      - 255

@@ -56,8 +56,10 @@ package pgo_pkg;
   localparam int unsigned OWN_READS = 4;
   localparam int unsigned AXI_READS = 8;
 
-  // Total outstanding accesses at which the ports stop taking requests
-  localparam int unsigned OUTSTANDING_LIMIT = 255 - 16;
+  // Counted accesses at which the ports stop taking requests. Up to 20 more can still be
+  // counted after that: the twelve miss slots, three response registers, three requests
+  // accepted in the same cycle, and one cycle of capture lag.
+  localparam int unsigned OUTSTANDING_LIMIT = 255 - 20;
 
   // Request kinds and modes
   typedef enum logic [1:0] {

@@ -2,7 +2,7 @@
 
 from .constants import COUNT_MAX, ENCLAVES, EPOCH_MODULUS
 
-OUTSTANDING_LIMIT = 255 - 16
+OUTSTANDING_LIMIT = 255 - 20
 
 
 class EpochCounters:

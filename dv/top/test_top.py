@@ -1,0 +1,1667 @@
+"""Top-level tests of four Poggio-MMU instances on one ring."""
+
+import cocotb
+
+from model import (FREE, Access, FaultKind, FenceKind, GMode, OwnState, PageSize, Priv, S1Mode,
+                   make_pte, owned_by, translate)
+from model import Request as ModelRequest
+
+import tb_regs as regs
+from tb_bench import AXI_DECERR, AXI_SLVERR
+from tb_env import SIZE_BYTES, Env
+from tb_types import NODES, RING_EMPTY, RING_MSG
+
+FETCH, LOAD, STORE = 0, 1, 2
+KB4 = 1 << 12
+MB2 = 1 << 21
+GB1 = 1 << 30
+
+S1_SIZES = {
+    S1Mode.BARE: [None],
+    S1Mode.SV39: [PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M, PageSize.SIZE_1G],
+    S1Mode.SV48: [PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M, PageSize.SIZE_1G,
+                  PageSize.SIZE_512G],
+}
+G_SIZES = {
+    GMode.BARE: [None],
+    GMode.SV39X4: [PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M, PageSize.SIZE_1G],
+    GMode.SV48X4: [PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M, PageSize.SIZE_1G,
+                   PageSize.SIZE_512G],
+}
+
+
+async def begin(dut, seed, watchdog=40000, own=True):
+    env = Env(dut, seed=seed)
+    await env.start(watchdog, own=own)
+    return env
+
+
+def expected(env, node, va, access, virt=False, priv=Priv.S, hlvx=False):
+    """Outcome the model gives now for a request, to confirm that a scenario tests what it means to."""
+    ctx = env.model.context(node, virt, priv)
+    return translate(env.memory, ctx, ModelRequest(va, Access(access), hlvx),
+                     env.model.own_config(node))
+
+
+def require(env, condition, message):
+    if not condition:
+        env.bench.fail(message)
+
+
+async def access(env, node, port, va, space=None, priv=Priv.S, access=None, hlvx=0, limit=3000):
+    virt = int(space.virt) if space is not None else 0
+    return await env.access(node, port, va, limit=limit, priv=int(priv), virt=virt,
+                            access=access, hlvx=hlvx)
+
+
+async def translated(env, node, port, va, space=None, **kwargs):
+    request = await access(env, node, port, va, space, **kwargs)
+    require(env, not request.fault, f"expected a translation: {request.describe()} "
+                                    f"(model: {getattr(request, 'explanation', '')})")
+    return request
+
+
+async def faulted(env, node, port, va, space=None, **kwargs):
+    request = await access(env, node, port, va, space, **kwargs)
+    require(env, request.fault, f"expected a fault: {request.describe()}")
+    return request
+
+
+def own_for(env, pa, size, owner, key=None, state=OwnState.PRIVATE, uniform=True):
+    """Ownership of the 2 MiB regions (or 4 KiB pages) that a test touches."""
+    return env.own_page(pa, size, owner, key=key, state=state, uniform=uniform)
+
+
+async def shootdown_all(env, node, enclave, limit=4000):
+    record = await env.shootdown(node, enclave, limit=limit)
+    return record["done_cycle"] - record["write_cycle"]
+
+
+# Walks in every mode combination with every page size
+
+@cocotb.test()
+async def walk_modes(dut):
+    env = await begin(dut, 101, watchdog=120000)
+    rng = env.random
+    combos = [(S1Mode.SV39, GMode.BARE, False), (S1Mode.SV48, GMode.BARE, False),
+              (S1Mode.BARE, GMode.BARE, False)]
+    combos += [(s1, g, True) for s1 in (S1Mode.BARE, S1Mode.SV39, S1Mode.SV48)
+               for g in (GMode.BARE, GMode.SV39X4, GMode.SV48X4)]
+    for index, (s1_mode, g_mode, virt) in enumerate(combos):
+        node = index % NODES
+        enclave = rng.choice([0, 0, 3, 9])
+        space = env.space(enclave, s1_mode, g_mode, asid=index + 1, vmid=index + 1, virt=virt)
+        await env.select(node, space)
+        s1_sizes = S1_SIZES[s1_mode]
+        g_sizes = G_SIZES[g_mode] if virt else [None]
+        pairs = [(s1, rng.choice(g_sizes)) for s1 in s1_sizes]
+        pairs += [(rng.choice(s1_sizes), g) for g in g_sizes]
+        va_next = 0x20_0000_0000 if s1_mode == S1Mode.SV48 else 0x10_0000_0000
+        if s1_mode == S1Mode.BARE:
+            va_next = 0
+        for s1_size, g_size in pairs:
+            sizes = [size for size in (s1_size, g_size) if size is not None]
+            block = env.data(max(sizes, default=PageSize.SIZE_4K))
+            # Stay inside the first page of the smaller stage, which is the one both stages map
+            reach = min([SIZE_BYTES[size] for size in sizes], default=KB4)
+            offset = rng.randrange(0, reach - 64, 8)
+            if s1_mode == S1Mode.BARE:
+                va = block
+            else:
+                va_span = SIZE_BYTES[s1_size]
+                va_next = (va_next + va_span - 1) & ~(va_span - 1)
+                va = va_next
+                va_next += va_span
+            space.map(va, block, PageSize.SIZE_4K if s1_size is None else s1_size, "rwx",
+                      g_size=g_size)
+            key = rng.randrange(64)
+            own_for(env, (block + offset) & ~(MB2 - 1), MB2, enclave, key=key)
+            for port in (FETCH, LOAD, STORE):
+                target = va + offset + rng.randrange(0, 64, 8)
+                await translated(env, node, port, target, space)
+            dut._log.info("mode %s/%s virt %d sizes %s/%s checked", s1_mode.name, g_mode.name,
+                          virt, "bare" if s1_size is None else s1_size.name, "bare" if g_size is None else g_size.name)
+    await env.finish()
+
+
+# Every fault cause
+
+@cocotb.test()
+async def fault_causes(dut):
+    env = await begin(dut, 102)
+    node = 0
+    host = env.space(0, S1Mode.SV39, GMode.BARE, asid=2)
+    await env.select(node, host)
+    table = host.stage1
+    base = 0x3000_0000
+    cases = []
+
+    def case(name, kind, ports, va, **kwargs):
+        cases.append((name, kind, ports, va, kwargs))
+
+    def page(perms="rwx", **fields):
+        nonlocal base
+        va = base
+        base += 0x10_0000
+        pa = env.data()
+        own_for(env, pa, KB4, 0, key=7, uniform=False)
+        host.map(va, pa, PageSize.SIZE_4K, perms, **fields)
+        return va
+
+    # Stage-1 page faults
+    va = page()
+    table.set_pte(va, 0, 0)
+    case("invalid leaf", FaultKind.PAGE, (FETCH, LOAD, STORE), va)
+    va = page()
+    table.set_pte(va, 0, make_pte(env.data() >> 12, r=False, w=True, x=False, a=True, d=True))
+    case("write without read", FaultKind.PAGE, (FETCH, LOAD, STORE), va)
+    va = page()
+    table.set_pte(va, 0, make_pte(env.data() >> 12, r=True, w=True, x=True, a=True, d=True,
+                                  reserved=1))
+    case("reserved bits", FaultKind.PAGE, (LOAD,), va)
+    va = page()
+    table.set_pte(va, 0, make_pte((env.data() >> 12) | 0x3, r=True, a=True, d=True, n=True))
+    case("reserved NAPOT encoding", FaultKind.PAGE, (LOAD,), va)
+    va = page()
+    table.set_pte(va, 0, make_pte(env.data() >> 12, r=True, w=True, a=True, d=True, pbmt=1))
+    case("PBMT without PBMTE", FaultKind.PAGE, (LOAD,), va)
+    super_va = 0x5000_0000
+    table.set_pte(super_va, 1, make_pte((env.data(PageSize.SIZE_2M) >> 12) | 0x10, r=True,
+                                        w=True, x=True, a=True, d=True))
+    case("misaligned superpage", FaultKind.PAGE, (LOAD,), super_va + 0x3000)
+    va = page(accessed=False)
+    case("A clear", FaultKind.PAGE, (FETCH, LOAD, STORE), va)
+    va = page(dirty=False)
+    case("D clear on store", FaultKind.PAGE, (STORE,), va)
+    va = page("rx")
+    case("store to read-only", FaultKind.PAGE, (STORE,), va)
+    va = page("rw")
+    case("fetch without X", FaultKind.PAGE, (FETCH,), va)
+    va = page("x")
+    case("load from execute-only without MXR", FaultKind.PAGE, (LOAD,), va)
+    va = page("rwx", user=True)
+    case("supervisor load of a user page without SUM", FaultKind.PAGE, (LOAD, FETCH), va)
+    va = page("rwx")
+    case("user access to a supervisor page", FaultKind.PAGE, (LOAD, STORE, FETCH), va,
+         priv=Priv.U)
+    va = base
+    base += 0x10_0000
+    table.set_pte(va, 0, make_pte(env.data() >> 12))
+    case("pointer at the last level", FaultKind.PAGE, (LOAD,), va)
+
+    # Access faults
+    va = page()
+    table.set_pte(va, 0, make_pte(1 << 29, r=True, w=True, x=True, a=True, d=True))
+    case("physical address wider than 40 bits", FaultKind.ACCESS, (LOAD, FETCH), va)
+    va = page()
+    pa = env.data()
+    own_for(env, pa, KB4, 12, key=12, uniform=False)
+    table.set_pte(va, 0, make_pte(pa >> 12, r=True, w=True, x=True, a=True, d=True))
+    case("data page private to another enclave", FaultKind.ACCESS, (FETCH, LOAD, STORE), va)
+    va = page()
+    pa = env.data()
+    own_for(env, pa, KB4, 12, key=12, state=OwnState.SHARED_READ, uniform=False)
+    table.set_pte(va, 0, make_pte(pa >> 12, r=True, w=True, x=True, a=True, d=True))
+    case("store to a shared-read page", FaultKind.ACCESS, (STORE, FETCH), va)
+    va = page()
+    pa = env.data()
+    env.own.set_page(pa, FREE)
+    table.set_pte(va, 0, make_pte(pa >> 12, r=True, w=True, x=True, a=True, d=True))
+    case("free data page", FaultKind.ACCESS, (LOAD,), va)
+    va = page()
+    env.bench.memory.set_error(table.pte_address(va, 0), AXI_SLVERR)
+    case("bus error on the leaf PTE", FaultKind.ACCESS, (LOAD, STORE), va)
+
+    for name, kind, ports, va, kwargs in cases:
+        va += 0x2A8
+        for port in ports:
+            priv = kwargs.get("priv", Priv.S)
+            access_type = (Access.EXEC, Access.LOAD, Access.STORE)[port]
+            outcome = expected(env, node, va, access_type, priv=priv)
+            require(env, outcome.fault == kind,
+                    f"scenario '{name}' gives {outcome.describe()} in the model, not {kind.name}")
+            request = await faulted(env, node, port, va, priv=priv)
+            dut._log.info("%s: %s", name, request.describe())
+
+    # With SUM and MXR the same pages pass
+    await env.select(node, host, sum_bit=True, mxr=True)
+    await translated(env, node, LOAD, [c for c in cases if c[0].startswith("supervisor")][0][3])
+    await translated(env, node, LOAD, [c for c in cases if c[0].startswith("load from")][0][3])
+
+    # Guest-page faults
+    guest = env.space(0, S1Mode.SV39, GMode.SV39X4, asid=3, vmid=5)
+    await env.select(node, guest)
+    guest_cases = []
+    gva = 0x6000_0000
+    for name, g_perms, g_fields, ports in (
+            ("G-stage leaf not user", "rwx", {"user": False}, (FETCH, LOAD, STORE)),
+            ("G-stage read-only, store", "r", {}, (STORE,)),
+            ("G-stage without X, fetch", "rw", {}, (FETCH,)),
+            ("G-stage A clear", "rwx", {"accessed": False}, (LOAD,))):
+        pa = env.data()
+        own_for(env, pa, KB4, 0, key=4, uniform=False)
+        guest.map(gva, pa, PageSize.SIZE_4K, "rwx", g_perms=g_perms, g_fields=dict(g_fields))
+        guest_cases.append((name, gva, ports))
+        gva += 0x10_0000
+    pa = env.data()
+    own_for(env, pa, KB4, 0, key=4, uniform=False)
+    guest.map(gva, pa, PageSize.SIZE_4K, "rwx")
+    gpa = guest.stage1.lookup(gva)
+    guest.gstage.unmap(gpa & ~(KB4 - 1))
+    guest_cases.append(("G-stage leaf missing", gva, (FETCH, LOAD, STORE)))
+    for name, va, ports in guest_cases:
+        va += 0x5F0
+        for port in ports:
+            access_type = (Access.EXEC, Access.LOAD, Access.STORE)[port]
+            outcome = expected(env, node, va, access_type, virt=True)
+            require(env, outcome.fault == FaultKind.GUEST_PAGE,
+                    f"scenario '{name}' gives {outcome.describe()} in the model")
+            request = await faulted(env, node, port, va, guest)
+            require(env, request.resp["gpa_valid"] and not request.resp["implicit"],
+                    f"{name}: guest-page fault without its GPA or flagged implicit: "
+                    f"{request.describe()}")
+            dut._log.info("%s: %s", name, request.describe())
+    await env.finish()
+
+
+@cocotb.test()
+async def fault_priority(dut):
+    env = await begin(dut, 132)
+    node = 1
+    guest = env.space(0, S1Mode.SV39, GMode.SV39X4, asid=3, vmid=6)
+    await env.select(node, guest)
+    # The VS-stage leaf denies the access and the G-stage has no leaf for the final GPA: the
+    # VS-stage page fault is raised, because its check comes before the final G-stage translation.
+    cases = []
+    va = 0x6100_0000
+    for perms, fields, port in (("rw", {}, FETCH), ("r", {}, STORE), ("rwx", {"accessed": False},
+                                                                       LOAD)):
+        pa = env.data()
+        env.own_page(pa, KB4, 0, key=4, uniform=False)
+        guest.map(va, pa, PageSize.SIZE_4K, perms, **fields)
+        guest.gstage.unmap(guest.stage1.lookup(va) & ~(KB4 - 1))
+        cases.append((va, port))
+        va += 0x10_0000
+    for va, port in cases:
+        access_type = (Access.EXEC, Access.LOAD, Access.STORE)[port]
+        outcome = expected(env, node, va + 0x10, access_type, virt=True)
+        require(env, outcome.fault == FaultKind.PAGE,
+                f"scenario gives {outcome.describe()} in the model")
+        request = await faulted(env, node, port, va + 0x10, guest)
+        dut._log.info("%s", request.describe())
+    await env.finish()
+
+
+# Performance targets
+
+async def warm(env, node, vas, ports=(LOAD, STORE)):
+    for va in vas:
+        for port in ports:
+            await translated(env, node, port, va)
+
+
+@cocotb.test()
+async def l1_hit_target(dut):
+    env = await begin(dut, 103)
+    node = 1
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=4)
+    await env.select(node, space)
+    vas = []
+    for index in range(4):
+        pa = env.data()
+        own_for(env, pa, KB4, 0, key=index, uniform=False)
+        va = 0x7000_0000 + index * KB4
+        space.map(va, pa, PageSize.SIZE_4K, "rwx")
+        vas.append(va)
+    await warm(env, node, vas, (FETCH, LOAD, STORE))
+    core = env.bench.cores[node]
+    start = env.bench.cycle + 2
+    count = 64
+    loads = [core.load(vas[i % 4] + 8 * i, at_cycle=start) for i in range(count)]
+    stores = [core.store(vas[(i + 1) % 4] + 8 * i, at_cycle=start) for i in range(count)]
+    fetches = [core.fetch(vas[(i + 2) % 4] + 4 * i, at_cycle=start) for i in range(count)]
+    for request in loads + stores + fetches:
+        await env.bench.wait_request(request)
+    latency = max(request.latency for request in loads + stores + fetches)
+    gaps = []
+    for stream in (loads, stores, fetches):
+        cycles = [request.accept_cycle for request in stream]
+        gaps.append(max(b - a for a, b in zip(cycles, cycles[1:])))
+    same_cycle = sum(1 for a, b in zip(loads, stores) if a.accept_cycle == b.accept_cycle)
+    ok = env.measure("l1_hit_latency", latency, 1)
+    ok &= env.measure("l1_hit_accept_gap", max(gaps), 1)
+    ok &= env.measure("l1_load_store_same_cycle", same_cycle, count, ">=")
+    require(env, ok, f"L1 hit target missed: latency {latency}, accept gaps {gaps}, "
+                     f"{same_cycle}/{count} load-store pairs in one cycle")
+    await env.finish()
+
+
+@cocotb.test()
+async def l2_hit_target(dut):
+    env = await begin(dut, 104)
+    node = 2
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=5)
+    await env.select(node, space)
+    core = env.bench.cores[node]
+    worst = {}
+
+    def mapped(size, va):
+        pa = env.data(size)
+        own_for(env, pa & ~(MB2 - 1), MB2, 0, key=2)
+        space.map(va, pa, size, "rwx")
+        return va
+
+    # One page size at a time, walked through the data TLB and then missed in the instruction TLB
+    va = 0x1_0000_0000
+    for size in (PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M, PageSize.SIZE_1G):
+        span = SIZE_BYTES[size]
+        va = (va + span - 1) & ~(span - 1)
+        page = mapped(size, va)
+        va += span
+        await translated(env, node, LOAD, page)
+        request = await translated(env, node, FETCH, page + 0x40)
+        worst[size.name] = request.latency
+        other = mapped(size, (va + span - 1) & ~(span - 1))
+        va = other + span
+        await translated(env, node, FETCH, other)
+        request = await translated(env, node, LOAD, other + 0x80)
+        worst[size.name] = max(worst[size.name], request.latency)
+
+    # Fetch, load and store miss in one cycle and hit in the L2
+    for size in (PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M):
+        span = SIZE_BYTES[size]
+        pages = []
+        for _ in range(3):
+            va = (va + span - 1) & ~(span - 1)
+            pages.append(mapped(size, va))
+            va += span
+        await translated(env, node, LOAD, pages[0])
+        await translated(env, node, FETCH, pages[1])
+        await translated(env, node, FETCH, pages[2])
+        start = env.bench.cycle + 2
+        triple = [core.fetch(pages[0] + 8, at_cycle=start), core.load(pages[1] + 8, at_cycle=start),
+                  core.store(pages[2] + 8, at_cycle=start)]
+        for request in triple:
+            await env.bench.wait_request(request)
+        require(env, len({request.accept_cycle for request in triple}) == 1,
+                "the three simultaneous misses were not accepted in one cycle: "
+                + "; ".join(request.describe() for request in triple))
+        worst[f"three_ports_{size.name}"] = max(request.latency for request in triple)
+
+    # Miss queue full of slow walks, then an L2 hit
+    target = mapped(PageSize.SIZE_4K, (va + MB2) & ~(MB2 - 1))
+    va = target + MB2
+    await translated(env, node, LOAD, target)
+    env.bench.reads[node].latency = 400
+    cold = []
+    for index in range(8):
+        cold.append(mapped(PageSize.SIZE_4K, va + index * KB4))
+    slow = [core.request(LOAD if index % 2 else STORE, page) for index, page in enumerate(cold)]
+    await env.bench.cycles(60)
+    require(env, all(item.accept_cycle is not None and item.resp is None for item in slow),
+            "the eight slow walks were not all accepted and waiting: "
+            + "; ".join(item.describe() for item in slow))
+    request = await translated(env, node, FETCH, target + 0x10)
+    worst["miss_queue_full"] = request.latency
+    for item in slow:
+        await env.bench.wait_request(item, 6000)
+    env.bench.reads[node].latency = 40
+
+    ok = True
+    for name, latency in worst.items():
+        ok &= env.measure(f"l2_hit_answer_{name.lower()}", latency, 5)
+    require(env, ok, f"L2 hit target missed: {worst}")
+    await env.finish()
+
+
+@cocotb.test()
+async def walk_throughput(dut):
+    env = await begin(dut, 105, watchdog=60000)
+    modes = [(S1Mode.SV39, GMode.BARE), (S1Mode.SV48, GMode.BARE),
+             (S1Mode.SV39, GMode.SV39X4), (S1Mode.SV48, GMode.SV48X4)]
+    pages = 48
+    results = {}
+    plans = []
+    for node, (s1_mode, g_mode) in enumerate(modes):
+        space = env.space(0, s1_mode, g_mode, asid=6 + node, vmid=6 + node)
+        await env.select(node, space)
+        region = env.data(PageSize.SIZE_2M)
+        va_base = 0x40_0000 * (node + 1) + 0x1000_0000
+        gpa_base = 0x8000_0000 + node * MB2
+        # Every fourth page, so that each page entry sits in its own ownership word
+        vas = []
+        for index in range(pages + 1):
+            pa = region + index * 4 * KB4
+            env.own.set_page(pa, owned_by(0, key=node + 1))
+            va = va_base + index * 4 * KB4
+            space.map(va, pa, PageSize.SIZE_4K, "rwx", g_size=PageSize.SIZE_2M,
+                      gpa=gpa_base + index * 4 * KB4)
+            vas.append(va)
+        plans.append((node, vas, space))
+    for node, vas, space in plans:
+        await translated(env, node, LOAD, vas[0], space)
+    await env.flush_ownership()
+    requests = {}
+    reads_before = [len(read.log) for read in env.bench.reads]
+    for node, vas, space in plans:
+        core = env.bench.cores[node]
+        start = env.bench.cycle + 2
+        requests[node] = [core.request((LOAD, STORE, FETCH)[i % 3], va, virt=int(space.virt),
+                                       at_cycle=start)
+                          for i, va in enumerate(vas[1:])]
+    for node, items in requests.items():
+        for request in items:
+            await env.bench.wait_request(request, 8000)
+        cycles = sorted(request.resp_cycle for request in items)
+        interval = (cycles[-1] - cycles[0]) / (len(cycles) - 1)
+        s1_mode, g_mode = modes[node]
+        name = s1_mode.name.lower() + ("" if g_mode == GMode.BARE else "_" + g_mode.name.lower())
+        results[name] = round(interval, 1)
+        # The leaf PTE and the page's ownership word are read for every page, and little else
+        reads = len(env.bench.reads[node].log) - reads_before[node]
+        dut._log.info("%s: %d memory reads for %d refills", name, reads, len(items))
+        require(env, reads >= 2 * len(items),
+                f"{name}: only {reads} memory reads for {len(items)} refills, so ownership words "
+                f"were cached and the measurement does not hold")
+    ok = True
+    for name, interval in results.items():
+        ok &= env.measure(f"walk_refill_interval_{name}", interval, 16)
+    require(env, ok, f"walk throughput target missed: {results}")
+    await env.finish()
+
+
+# Shootdown targets
+
+def enclave_space(env, enclave, asid=None):
+    return env.space(enclave, S1Mode.SV39, GMode.BARE, asid=asid or enclave)
+
+
+def enclave_pages(env, space, enclave, count, va_base, key=None, state=OwnState.PRIVATE):
+    vas = []
+    for index in range(count):
+        pa = env.data()
+        env.own_page(pa, KB4, enclave, key=enclave if key is None else key, state=state,
+                     uniform=False)
+        va = va_base + index * KB4
+        space.map(va, pa, PageSize.SIZE_4K, "rwx")
+        vas.append(va)
+    return vas
+
+
+async def outstanding_on_every_node(env, enclave, per_node=4, va_base=0x5_0000_0000):
+    """Translations of the enclave's pages on every node, with their retire tokens held."""
+    space = enclave_space(env, enclave)
+    vas = enclave_pages(env, space, enclave, per_node, va_base)
+    held = []
+    for node in range(NODES):
+        await env.select(node, space)
+        env.bench.cores[node].hold_tokens()
+        for index, va in enumerate(vas):
+            held.append(await translated(env, node, (FETCH, LOAD, STORE)[index % 3], va + 8))
+    return space, vas, held
+
+
+@cocotb.test()
+async def shootdown_idle_target(dut):
+    env = await begin(dut, 106, watchdog=60000)
+    ok = True
+    # Populate the TLBs with entries of the enclaves to be shot down and of others
+    for enclave in (0, 7, 20):
+        space = enclave_space(env, enclave, asid=enclave + 1)
+        vas = enclave_pages(env, space, enclave, 6, 0x6_0000_0000 + enclave * MB2)
+        for node in range(NODES):
+            await env.select(node, space)
+            await warm(env, node, vas, (LOAD,))
+    await env.bench.drain()
+    for initiator in range(NODES):
+        record = await env.timed_shootdown(initiator, 7)
+        ok &= env.measure(f"shootdown_idle_node{initiator}", record["latency"], 48)
+    # Across an epoch wrap at every node
+    await env.bench.cycles(4)
+    await env.bump_many(20, 255)
+    for node in range(NODES):
+        epoch, current, previous = await env.read_epoch(node, 20)
+        require(env, epoch == 255, f"node {node}: enclave 20 epoch {epoch} after 255 bumps")
+    record = await env.timed_shootdown(2, 20)
+    ok &= env.measure("shootdown_idle_epoch_wrap", record["latency"], 48)
+    for node in range(NODES):
+        epoch, current, previous = await env.read_epoch(node, 20)
+        require(env, (epoch, current, previous) == (0, 0, 0),
+                f"node {node}: enclave 20 reads epoch {epoch} counts {current}/{previous} "
+                f"after the wrap")
+    require(env, ok, "idle shootdown target missed")
+    await env.finish()
+
+
+@cocotb.test()
+async def shootdown_traffic_target(dut):
+    env = await begin(dut, 107, watchdog=60000)
+    ok = True
+    for initiator in range(NODES):
+        enclave = 5 + initiator
+        space, vas, held = await outstanding_on_every_node(env, enclave,
+                                                           va_base=0x5_0000_0000 + initiator * GB1)
+        monitor = env.bench.monitors[initiator]
+        await monitor.write(regs.IRQ_ENABLE, regs.IRQ_SHOOTDOWN_DONE)
+        await monitor.write(regs.IRQ_STATUS, 0x1F)
+        rises = len(env.bench.irq_rise[initiator])
+        await env.shootdown(initiator, enclave, wait=False)
+        await env.bench.cycles(60)
+        status = await monitor.read(regs.SD_STATUS)
+        require(env, not status & regs.SD_DONE,
+                f"node {initiator}: DONE with {len(held)} accesses of enclave {enclave} outstanding")
+        # Tokens come back node by node, one a cycle
+        for offset, node in enumerate((1, 2, 3, 0)):
+            env.bench.cores[(node + initiator) % NODES].release_tokens(delay=offset * 5)
+        record = await env.wait_done(initiator)
+        last = max(request.retire_cycle for request in held)
+        done = record["done_cycle"]
+        later = [cycle for cycle in env.bench.irq_rise[initiator][rises:] if cycle > last]
+        if later:
+            done = min(done, later[0])
+        ok &= env.measure(f"shootdown_after_last_token_node{initiator}", done - last, 8)
+        await monitor.write(regs.IRQ_ENABLE, 0)
+        for node in range(NODES):
+            env.bench.cores[node].hold_tokens(False)
+    require(env, ok, "shootdown-with-traffic target missed")
+    await env.finish()
+
+
+# Reclaim sequence from every initiator
+
+@cocotb.test()
+async def reclaim_every_initiator(dut):
+    env = await begin(dut, 108, watchdog=80000)
+    owner, newcomer = 5, 6
+    old = enclave_space(env, owner)
+    new = enclave_space(env, newcomer)
+    for initiator in range(NODES):
+        va = 0x7_0000_0000 + initiator * MB2
+        pa = env.data()
+        env.set_own_entry(pa, owned_by(owner, key=owner))
+        old.map(va, pa, PageSize.SIZE_4K, "rw")
+        new.map(va, pa, PageSize.SIZE_4K, "rw")
+        for node in range(NODES):
+            await env.select(node, old)
+            await translated(env, node, LOAD, va)
+        # Take the page back and hand it to another enclave
+        env.set_own_entry(pa, FREE)
+        await env.epoch_bump(initiator, owner)
+        await env.shootdown(initiator, owner)
+        for node in range(NODES):
+            request = await faulted(env, node, LOAD, va)
+            require(env, request.resp["cause"] == 5, f"reclaimed page: {request.describe()}")
+        env.set_own_entry(pa, owned_by(newcomer, key=newcomer))
+        await env.shootdown(initiator, newcomer)
+        node = (initiator + 1) % NODES
+        await env.select(node, new)
+        request = await translated(env, node, STORE, va + 0x10)
+        require(env, request.resp["key"] == newcomer, f"new owner's key: {request.describe()}")
+    await env.finish()
+
+
+# Design-review cases
+
+@cocotb.test()
+async def dr1_table_read_across_reclaim(dut):
+    env = await begin(dut, 109)
+    enclave = 5
+    space = enclave_space(env, enclave)
+    va = 0x8_0000_0000
+    pa = env.data()
+    env.set_own_entry(pa, owned_by(enclave, key=enclave))
+    space.map(va, pa, PageSize.SIZE_4K, "rw")
+    await env.select(0, space)
+    await env.flush_ownership()
+    word = env.own.page_entry_address(pa) & ~7
+    read = env.bench.reads[0]
+    read.hold = lambda item: item["addr"] == word
+    request = env.bench.cores[0].load(va + 0x30)
+    await env.bench.wait_for(lambda: read.held, 2000, "the ownership read of the data page")
+    read.hold = None
+    env.set_own_entry(pa, FREE)
+    env.own_dirty = False
+    await env.epoch_bump(0, enclave)
+    await env.shootdown(1, enclave)
+    read.release()
+    await env.bench.wait_request(request)
+    require(env, request.fault, f"a stale ownership word answered the check: {request.describe()}")
+    again = await faulted(env, 0, LOAD, va + 0x38)
+    require(env, again.resp["cause"] == 5, f"reclaimed page after DONE: {again.describe()}")
+    await env.finish()
+
+
+@cocotb.test()
+async def dr2_context_switch_with_miss(dut):
+    env = await begin(dut, 110)
+    node = 1
+    va = 0x9_0000_0000
+    inside = enclave_space(env, 5)
+    host = env.space(0, S1Mode.SV39, GMode.BARE, asid=5)
+    enclave_pa = env.data()
+    host_pa = env.data()
+    env.set_own_entry(enclave_pa, owned_by(5, key=5))
+    env.set_own_entry(host_pa, owned_by(0, key=0))
+    inside.map(va, enclave_pa, PageSize.SIZE_4K, "rw")
+    host.map(va, host_pa, PageSize.SIZE_4K, "rw")
+    await env.select(node, inside)
+    await env.flush_ownership()
+    read = env.bench.reads[node]
+    read.latency = 300
+    core = env.bench.cores[node]
+    first = core.load(va + 0x40)
+    await env.bench.wait_for(lambda: first.accept_cycle is not None, 200, "the enclave load accepted")
+    await env.select(node, host)
+    second = core.load(va + 0x48)
+    await env.bench.wait_request(first, 4000)
+    await env.bench.wait_request(second, 4000)
+    read.latency = 40
+    require(env, not first.fault and first.resp["paddr"] >> 12 == enclave_pa >> 12
+            and first.resp["key"] == 5, f"enclave load: {first.describe()}")
+    require(env, not second.fault and second.resp["paddr"] >> 12 == host_pa >> 12
+            and second.resp["key"] == 0, f"host load after the exit: {second.describe()}")
+
+    # ASID switch in one enclave
+    other = env.space(0, S1Mode.SV39, GMode.BARE, asid=9)
+    other_pa = env.data()
+    env.set_own_entry(other_pa, owned_by(0, key=3))
+    other.map(va, other_pa, PageSize.SIZE_4K, "rw")
+    await env.flush_ownership()
+    read.latency = 300
+    first = core.store(va + 0x50)
+    await env.bench.wait_for(lambda: first.accept_cycle is not None, 200, "the store accepted")
+    await env.select(node, other)
+    second = core.store(va + 0x58)
+    await env.bench.wait_request(first, 4000)
+    await env.bench.wait_request(second, 4000)
+    read.latency = 40
+    require(env, not first.fault and first.resp["paddr"] >> 12 == host_pa >> 12,
+            f"store before the ASID switch: {first.describe()}")
+    require(env, not second.fault and second.resp["paddr"] >> 12 == other_pa >> 12,
+            f"store after the ASID switch: {second.describe()}")
+    await env.finish()
+
+
+@cocotb.test()
+async def dr3_store_denied_no_loop(dut):
+    env = await begin(dut, 111)
+    node = 2
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=3)
+    await env.select(node, space)
+    read_only = 0xA_0000_0000
+    clean = read_only + KB4
+    writable = read_only + 2 * KB4
+    for va, perms, dirty in ((read_only, "rx", True), (clean, "rw", False), (writable, "rw", True)):
+        pa = env.data()
+        env.own_page(pa, KB4, 0, key=1, uniform=False)
+        space.map(va, pa, PageSize.SIZE_4K, perms, dirty=dirty)
+    core = env.bench.cores[node]
+    for va in (read_only, clean):
+        await translated(env, node, LOAD, va)
+        reads = len(env.bench.reads[node].log)
+        start = env.bench.cycle + 1
+        stores = [core.store(va + 8 * index, at_cycle=start) for index in range(8)]
+        loads = [core.load(va + 8 * index, at_cycle=start) for index in range(8)]
+        for request in stores:
+            await env.bench.wait_request(request, 2000)
+            require(env, request.fault and request.resp["cause"] == 15,
+                    f"store to a page that denies it: {request.describe()}")
+        for request in loads:
+            await env.bench.wait_request(request, 2000)
+            require(env, not request.fault, f"load beside the denied stores: {request.describe()}")
+        used = len(env.bench.reads[node].log) - reads
+        require(env, used <= 8 * 4, f"{used} memory reads for 8 denied stores")
+    await translated(env, node, STORE, writable)
+    await env.finish()
+
+
+@cocotb.test()
+async def dr4_crossing_shootdowns(dut):
+    env = await begin(dut, 112, watchdog=60000)
+    enclave = 5
+    space, vas, held = await outstanding_on_every_node(env, enclave)
+    first = cocotb.start_soon(env.shootdown(0, enclave))
+    second = cocotb.start_soon(env.shootdown(2, enclave))
+    await env.bench.cycles(50)
+    for node in range(NODES):
+        env.bench.cores[node].release_tokens(delay=node * 3)
+        env.bench.cores[node].hold_tokens(False)
+    await first
+    await second
+    record = await env.timed_shootdown(1, enclave)
+    require(env, record["latency"] < 200, f"shootdown after the crossing took {record['latency']}")
+
+    # EPOCH_BUMP and then SHOOTDOWN with accesses outstanding
+    node = 3
+    env.bench.cores[node].hold_tokens()
+    await env.select(node, space)
+    extra = [await translated(env, node, LOAD, va + 16) for va in vas]
+    await env.epoch_bump(node, enclave)
+    await env.shootdown(node, enclave, wait=False)
+    await env.bench.cycles(40)
+    status = await env.bench.monitors[node].read(regs.SD_STATUS)
+    require(env, not status & regs.SD_DONE,
+            f"DONE with {len(extra)} accesses outstanding under two bumps")
+    env.bench.cores[node].release_tokens()
+    env.bench.cores[node].hold_tokens(False)
+    await env.wait_done(node)
+    await env.bench.drain()
+    for index in range(NODES):
+        errors = await env.bench.monitors[index].read(regs.ERROR)
+        require(env, not errors & regs.ERROR_UNDERFLOW, f"node {index}: counter underflow")
+        epoch, current, previous = await env.read_epoch(index, enclave)
+        require(env, current == 0 and previous == 0,
+                f"node {index}: enclave {enclave} counts {current}/{previous} with nothing "
+                f"outstanding")
+    record = await env.timed_shootdown(3, enclave)
+    require(env, record["latency"] < 200, f"later shootdown took {record['latency']} cycles")
+    await env.finish()
+
+
+@cocotb.test()
+async def dr5_fence_fragments(dut):
+    env = await begin(dut, 113)
+    node = 0
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=11)
+    await env.select(node, space)
+    va = 0xC000_0000
+    region = env.data(PageSize.SIZE_2M)
+    env.own_page(region, MB2, 0, key=6, uniform=False)
+    space.map(va, region, PageSize.SIZE_2M, "rw")
+    fragments = (va + 0x1000, va + 0x5000)
+    for fragment in fragments:
+        request = await translated(env, node, LOAD, fragment)
+    moved = env.data(PageSize.SIZE_2M)
+    env.own_page(moved, MB2, 0, key=8, uniform=False)
+    space.map(va, moved, PageSize.SIZE_2M, "rw")
+    await env.fence_wait(node, FenceKind.SFENCE_VMA, addr=va, asid_or_vmid=11)
+    for fragment in fragments:
+        request = await translated(env, node, LOAD, fragment + 8)
+        require(env, request.resp["paddr"] >> 21 == moved >> 21,
+                f"fragment still hits after the fence of its leaf: {request.describe()}")
+    await env.finish()
+
+
+@cocotb.test()
+async def dr6_resets(dut):
+    env = await begin(dut, 114, watchdog=80000)
+    bench = env.bench
+    enclave = 5
+
+    # Reset with accesses outstanding: the tokens go with the core
+    space, vas, held = await outstanding_on_every_node(env, enclave)
+    await bench.reset_node(2)
+    for node in (0, 1, 3):
+        bench.cores[node].release_tokens()
+        bench.cores[node].hold_tokens(False)
+    await bench.cycles(200)
+    await env.enable_ownership(nodes=[2])
+    await env.shootdown(0, enclave)
+    errors = await bench.monitors[2].read(regs.ERROR)
+    require(env, not errors & regs.ERROR_UNDERFLOW, "node 2: underflow after its reset")
+
+    # Initiator reset in mid-shootdown, then SHOOTDOWN in the first cycle after reset
+    await env.select(3, space)
+    bench.cores[3].hold_tokens()
+    await translated(env, 3, LOAD, vas[0])
+    await env.shootdown(1, enclave, wait=False)
+    await bench.cycles(20)
+    await bench.reset_node(1)
+    other = 6
+    command = other | regs.SHOOTDOWN_SCOPE_ALL
+    write = await bench.monitors[1].write(regs.SHOOTDOWN, command, expect_error=None)
+    dut._log.info("SHOOTDOWN in the first cycle after reset: PSLVERR=%d", write["error"])
+    while write["error"]:
+        await bench.cycles(16)
+        write = await bench.monitors[1].write(regs.SHOOTDOWN, command, expect_error=None)
+    await env.wait_done(1, limit=3000)
+    bench.cores[3].release_tokens()
+    bench.cores[3].hold_tokens(False)
+    await bench.cycles(100)
+    await env.reconcile_orphans()
+    await env.enable_ownership(nodes=[1])
+
+    # Responder reset in mid-shootdown: DONE or TIMEOUT, and the next shootdown completes
+    await bench.monitors[0].write(regs.SD_TIMEOUT, 3000)
+    await env.select(2, space)
+    bench.cores[2].hold_tokens()
+    await translated(env, 2, LOAD, vas[1])
+    await env.shootdown(0, enclave, wait=False)
+    await bench.cycles(10)
+    await bench.reset_node(2)
+    record = await env.wait_done(0, limit=6000, allow_timeout=True)
+    dut._log.info("shootdown across a responder reset ended with %s", record["status"])
+    await env.enable_ownership(nodes=[2])
+    await bench.cycles(200)
+    await env.shootdown(0, enclave)
+
+    # Staggered release of every reset
+    for node in range(NODES):
+        bench.assert_reset(node)
+    await bench.cycles(5)
+    for delay, node in zip((0, 7, 19, 40), (2, 0, 3, 1)):
+        await bench.until(bench.cycle + delay)
+        bench.release_reset(node)
+    await bench.cycles(20)
+    await env.enable_ownership()
+    for node in range(NODES):
+        record = await env.shootdown(node, 9 + node, limit=4000, retry=True)
+        require(env, record["status"] == "done", f"node {node} after staggered reset")
+    await env.finish()
+
+
+@cocotb.test()
+async def early_node_announcement(dut):
+    env = await begin(dut, 115, watchdog=40000)
+    bench = env.bench
+    for node in range(NODES):
+        bench.assert_reset(node)
+    await bench.cycles(5)
+    bench.release_reset(0)
+    await bench.cycles(300)
+    for node in (1, 2, 3):
+        bench.release_reset(node)
+    await bench.cycles(2)
+    write = await bench.monitors[0].write(regs.SHOOTDOWN, 4 | regs.SHOOTDOWN_SCOPE_ALL,
+                                          expect_error=None)
+    tries = 1
+    while write["error"] and tries < 100:
+        await bench.cycles(16)
+        write = await bench.monitors[0].write(regs.SHOOTDOWN, 4 | regs.SHOOTDOWN_SCOPE_ALL,
+                                              expect_error=None)
+        tries += 1
+    require(env, not write["error"], "node 0 refused SHOOTDOWN for 100 tries after its release")
+    record = await env.wait_done(0, limit=3000)
+    dut._log.info("node 0 released 300 cycles early: DONE at cycle %d after %d writes",
+                  record["done_cycle"], tries)
+    await env.finish()
+
+
+@cocotb.test()
+async def quiesce_before_reset(dut):
+    env = await begin(dut, 116, watchdog=40000)
+    bench = env.bench
+    node = 2
+    seen = []
+
+    def watch(cycle):
+        if bench.quiesce[node]:
+            value = int(env.dut.tb_ring_o.value) >> (node * RING_MSG.width)
+            seen.append((cycle, RING_MSG.unpack(value & ((1 << RING_MSG.width) - 1))["kind"]))
+
+    bench.sample_hooks.append(watch)
+    await bench.monitors[0].write(regs.SD_TIMEOUT, 2000)
+    write = cocotb.start_soon(env.shootdown(0, 3, wait=False))
+    await bench.cycles(2)
+    await bench.reset_node(node, cycles=6, quiesce=12)
+    await write
+    record = await env.wait_done(0, limit=5000, allow_timeout=True)
+    dut._log.info("shootdown across the quiesced node ended with %s", record["status"])
+    busy = [kind for cycle, kind in seen[1:] if kind != RING_EMPTY]
+    require(env, not busy, f"node {node} drove ring messages while quiesced: {seen}")
+    await env.enable_ownership(nodes=[node])
+    await bench.cycles(150)
+    for initiator in (0, 2):
+        await env.shootdown(initiator, 3, retry=True)
+    await env.finish()
+
+
+@cocotb.test()
+async def dr8_dr10_misses_and_hits(dut):
+    env = await begin(dut, 117)
+    node = 3
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=2)
+    await env.select(node, space)
+    pages = enclave_pages(env, space, 0, 40, 0xD000_0000, key=4)
+    hot = pages[0]
+    await warm(env, node, [hot], (FETCH, LOAD, STORE))
+    core = env.bench.cores[node]
+    # Cold misses on all three ports in one cycle
+    start = env.bench.cycle + 2
+    triple = [core.fetch(pages[1], at_cycle=start), core.load(pages[2], at_cycle=start),
+              core.store(pages[3], at_cycle=start)]
+    for request in triple:
+        await env.bench.wait_request(request)
+    # Pages walked through the fetch port, then hit in the L2 from the data ports
+    for va in pages[4:12]:
+        await translated(env, node, FETCH, va)
+    start = env.bench.cycle + 2
+    stream = []
+    cold = iter(pages[12:])
+    second_level = iter(pages[4:12])
+    for index in range(160):
+        if index % 9 == 4:
+            va = next(cold, hot)
+        elif index % 9 == 7:
+            va = next(second_level, hot)
+        else:
+            va = hot
+        stream.append(core.load(va + 8 * (index % 8), at_cycle=start))
+        stream.append(core.store(hot + 8 * (index % 8), at_cycle=start))
+    for request in stream:
+        await env.bench.wait_request(request, 4000)
+    l2_hits = [request.latency for request in stream if request.vaddr >> 12 in
+               {va >> 12 for va in pages[4:12]}]
+    require(env, l2_hits and max(l2_hits) <= 5, f"L2 hit latencies in the stream: {l2_hits}")
+    env.measure("l2_hit_answer_in_hit_stream", max(l2_hits), 5)
+    await env.finish()
+
+
+@cocotb.test()
+async def dr9_epoch_wrap(dut):
+    env = await begin(dut, 118, watchdog=60000)
+    enclave = 21
+    space = enclave_space(env, enclave)
+    va = 0xE000_0000
+    pa = env.data()
+    moved = env.data()
+    env.set_own_entry(pa, owned_by(enclave, key=enclave))
+    env.set_own_entry(moved, owned_by(enclave, key=enclave))
+    space.map(va, pa, PageSize.SIZE_4K, "rw")
+    await env.flush_ownership()
+    await env.bump_many(enclave, 255)
+    for node in range(NODES):
+        await env.select(node, space)
+        request = await translated(env, node, LOAD, va)
+        require(env, request.resp["tag_epoch"] == 255, f"tag before the wrap: {request.describe()}")
+    await env.bench.drain()
+    space.map(va, moved, PageSize.SIZE_4K, "rw")
+    record = await env.timed_shootdown(0, enclave)
+    ok = env.measure("shootdown_epoch_wrap_with_entries", record["latency"], 48)
+    for node in range(NODES):
+        request = await translated(env, node, LOAD, va + 8)
+        require(env, request.resp["paddr"] >> 12 == moved >> 12 and request.resp["tag_epoch"] == 0,
+                f"entry cached before the wrap answered after it: {request.describe()}")
+    require(env, ok, "shootdown across the wrap missed 48 cycles")
+    await env.finish()
+
+
+@cocotb.test()
+async def shootdown_timeout(dut):
+    env = await begin(dut, 133, watchdog=40000)
+    enclave = 5
+    space, vas, held = await outstanding_on_every_node(env, enclave)
+    for node in (0, 1, 3):
+        env.bench.cores[node].release_tokens()
+        env.bench.cores[node].hold_tokens(False)
+    monitor = env.bench.monitors[0]
+    await monitor.write(regs.SD_TIMEOUT, 300)
+    await monitor.write(regs.IRQ_ENABLE, regs.IRQ_SHOOTDOWN_TIMEOUT)
+    await env.shootdown(0, enclave, wait=False)
+    record = await env.wait_done(0, limit=1500, allow_timeout=True)
+    require(env, record["status"] == "timeout",
+            f"shootdown ended with {record['status']} while node 2 held its tokens")
+    status = await monitor.read(regs.IRQ_STATUS)
+    require(env, status & regs.IRQ_SHOOTDOWN_TIMEOUT and env.bench.irq[0],
+            f"IRQ_STATUS {status:#x} after a shootdown timeout")
+    await monitor.write(regs.IRQ_ENABLE, 0)
+    await monitor.write(regs.IRQ_STATUS, 0x1F)
+    env.bench.cores[2].release_tokens()
+    env.bench.cores[2].hold_tokens(False)
+    await env.bench.drain()
+    await monitor.write(regs.SD_TIMEOUT, regs.SD_TIMEOUT_RESET)
+    await env.shootdown(0, enclave)
+    await env.finish()
+
+
+@cocotb.test()
+async def outstanding_limit(dut):
+    env = await begin(dut, 134)
+    node = 0
+    bench = env.bench
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=2)
+    await env.select(node, space)
+    vas = enclave_pages(env, space, 0, 3, 0x5800_0000, key=1)
+    await warm(env, node, vas, (FETCH, LOAD, STORE))
+    await bench.drain()
+    core = bench.cores[node]
+    core.hold_tokens()
+    peak = [0]
+
+    def watch(cycle):
+        outstanding = len(core.unretired) + sum(len(port.outstanding) for port in core.ports)
+        peak[0] = max(peak[0], outstanding)
+
+    bench.sample_hooks.append(watch)
+    start = bench.cycle + 2
+    requests = [core.request(port, vas[port] + 8 * (index % 64), at_cycle=start)
+                for index in range(100) for port in (FETCH, LOAD, STORE)]
+    await bench.wait_for(lambda: all(port.presenting is not None or not port.queue
+                                     for port in core.ports) and bench.cycle > start + 200,
+                         1000, "the ports to stall")
+    accepted = sum(1 for request in requests if request.accept_cycle is not None)
+    epoch, current, previous = await env.read_epoch(node, 0)
+    dut._log.info("stalled with %d accepted, peak %d outstanding, EPOCH_VALUE counts %d/%d",
+                  accepted, peak[0], current, previous)
+    # Ready needs fewer than 235 counted responses; requests already accepted may take the
+    # total to 255 but never past it
+    require(env, 235 <= peak[0] <= 255, f"ports stopped at {peak[0]} outstanding accesses")
+    require(env, current + previous == len(core.unretired),
+            f"EPOCH_VALUE counts {current}/{previous} with {len(core.unretired)} tokens held")
+    core.release_tokens()
+    core.hold_tokens(False)
+    for request in requests:
+        await bench.wait_request(request, 3000)
+    await env.finish()
+
+
+# Ownership granularity and stage faults
+
+@cocotb.test()
+async def nonuniform_fragments(dut):
+    env = await begin(dut, 119)
+    node = 1
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=12)
+    await env.select(node, space)
+    va = 0x4020_0000
+    region = env.data(PageSize.SIZE_2M)
+    env.own_page(region, MB2, 0, key=1, uniform=False)
+    env.set_own_entry(region + 256 * KB4, FREE)
+    env.set_own_entry(region + 300 * KB4, owned_by(0, key=9))
+    space.map(va, region, PageSize.SIZE_2M, "rwx")
+    request = await translated(env, node, LOAD, va + KB4 + 8)
+    require(env, request.resp["key"] == 1, f"first fragment: {request.describe()}")
+    request = await faulted(env, node, LOAD, va + 256 * KB4 + 8)
+    request = await translated(env, node, STORE, va + 300 * KB4 + 8)
+    require(env, request.resp["key"] == 9, f"fragment with its own key: {request.describe()}")
+    request = await translated(env, node, LOAD, va + KB4 + 16)
+    require(env, request.latency == 1, f"fragment should hit in the L1: {request.describe()}")
+
+    napot_va = 0x4060_0000
+    block = env.data(PageSize.SIZE_64K)
+    env.own_page(block, 1 << 16, 0, key=2, uniform=False)
+    for page in range(8, 16):
+        env.set_own_entry(block + page * KB4, FREE)
+    space.map(napot_va, block, PageSize.SIZE_64K, "rwx")
+    await translated(env, node, LOAD, napot_va + 0x1008)
+    await faulted(env, node, LOAD, napot_va + 0x9008)
+    await translated(env, node, FETCH, napot_va + 0x2008)
+    await faulted(env, node, FETCH, napot_va + 0xF008)
+    await env.finish()
+
+
+@cocotb.test()
+async def gstage_fault_on_table_read(dut):
+    env = await begin(dut, 120)
+    node = 2
+    guest = env.space(0, S1Mode.SV39, GMode.SV39X4, asid=4, vmid=7)
+    await env.select(node, guest)
+    va = 0x1234_5000
+    pa = env.data()
+    env.own_page(pa, KB4, 0, key=5, uniform=False)
+    guest.map(va, pa, PageSize.SIZE_4K, "rwx")
+    table_gpa = guest.stage1.pte_address(va, 1) & ~(KB4 - 1)
+    guest.gstage.unmap(table_gpa)
+    for port in (LOAD, STORE, FETCH):
+        access_type = (Access.EXEC, Access.LOAD, Access.STORE)[port]
+        outcome = expected(env, node, va + 0x18, access_type, virt=True)
+        require(env, outcome.fault == FaultKind.GUEST_PAGE and outcome.implicit,
+                f"scenario gives {outcome.describe()} in the model")
+        request = await faulted(env, node, port, va + 0x18, guest)
+        require(env, request.resp["gpa_valid"] and request.resp["implicit"],
+                f"G-stage fault on a table read without GPA or implicit flag: {request.describe()}")
+    await env.finish()
+
+
+# Fences
+
+async def remap_and_fence(env, node, space, va, fence, virt_request, stage="s1", limit=3000):
+    """Cache a translation, move the page, fence, and require the new page."""
+    old_pa = env.data()
+    new_pa = env.data()
+    for pa in (old_pa, new_pa):
+        env.own_page(pa, KB4, space.enclave, key=3, uniform=False)
+    space.map(va, old_pa, PageSize.SIZE_4K, "rwx")
+    await env.flush_ownership()
+    request = await translated(env, node, LOAD, va, space if virt_request else None)
+    if stage == "s1" or space.gstage is None:
+        space.map(va, new_pa, PageSize.SIZE_4K, "rwx")
+    else:
+        gpa = space.stage1.lookup(va) if space.stage1 else va
+        space.gstage.map(gpa & ~(KB4 - 1), new_pa, PageSize.SIZE_4K, "rwx", user=True)
+    for kind, kwargs in fence:
+        await env.fence_wait(node, kind, limit=limit, **kwargs)
+    request = await translated(env, node, LOAD, va + 8, space if virt_request else None)
+    require(env, request.resp["paddr"] >> 12 == new_pa >> 12,
+            f"translation survived {[FenceKind(kind).name for kind, _ in fence]}: "
+            f"{request.describe()}")
+
+
+@cocotb.test()
+async def fence_kinds(dut):
+    env = await begin(dut, 121, watchdog=80000)
+    node = 0
+    host = env.space(0, S1Mode.SV39, GMode.BARE, asid=3)
+    guest = env.space(0, S1Mode.SV39, GMode.SV39X4, asid=4, vmid=9)
+    va = 0x2000_0000
+    step = 0x10_0000
+
+    await env.select(node, host)
+    scenarios = [
+        [(FenceKind.SFENCE_VMA, {})],
+        [(FenceKind.SFENCE_VMA, {"addr": "va"})],
+        [(FenceKind.SFENCE_VMA, {"asid_or_vmid": 3})],
+        [(FenceKind.SFENCE_VMA, {"addr": "va", "asid_or_vmid": 3})],
+        [(FenceKind.W_INVAL, {}), (FenceKind.SINVAL_VMA, {"addr": "va", "asid_or_vmid": 3}),
+         (FenceKind.INVAL_IR, {})],
+        [(FenceKind.W_INVAL, {}), (FenceKind.SINVAL_VMA, {}), (FenceKind.INVAL_IR, {})],
+    ]
+    for fence in scenarios:
+        fence = [(kind, {key: (va if value == "va" else value) for key, value in kwargs.items()})
+                 for kind, kwargs in fence]
+        await remap_and_fence(env, node, host, va, fence, False)
+        va += step
+
+    await env.select(node, guest)
+    scenarios = [
+        ([(FenceKind.SFENCE_VMA, {"virt": True, "vmid": 9})], "s1"),
+        ([(FenceKind.SFENCE_VMA, {"virt": True, "vmid": 9, "addr": "va", "asid_or_vmid": 4})],
+         "s1"),
+        ([(FenceKind.HFENCE_VVMA, {"vmid": 9})], "s1"),
+        ([(FenceKind.HFENCE_VVMA, {"vmid": 9, "addr": "va", "asid_or_vmid": 4})], "s1"),
+        ([(FenceKind.W_INVAL, {}), (FenceKind.HINVAL_VVMA, {"vmid": 9, "addr": "va"}),
+          (FenceKind.INVAL_IR, {})], "s1"),
+        ([(FenceKind.HFENCE_GVMA, {})], "g"),
+        ([(FenceKind.HFENCE_GVMA, {"asid_or_vmid": 9})], "g"),
+        ([(FenceKind.HFENCE_GVMA, {"asid_or_vmid": 9, "addr": "gpa"})], "g"),
+        ([(FenceKind.W_INVAL, {}), (FenceKind.HINVAL_GVMA, {"asid_or_vmid": 9}),
+          (FenceKind.INVAL_IR, {})], "g"),
+    ]
+    for fence, stage in scenarios:
+        resolved = []
+        for kind, kwargs in fence:
+            values = {}
+            for key, value in kwargs.items():
+                if value == "va":
+                    value = va
+                elif value == "gpa":
+                    value = None
+                values[key] = value
+            resolved.append((kind, values))
+        if any(value is None for _, values in resolved for value in values.values()):
+            # G-stage address fence: rs1 is the guest physical address shifted right by two
+            pa = env.data()
+            env.own_page(pa, KB4, 0, key=3, uniform=False)
+            guest.map(va, pa, PageSize.SIZE_4K, "rwx")
+            gpa = guest.stage1.lookup(va)
+            resolved = [(kind, {key: (gpa >> 2 if value is None else value)
+                                for key, value in values.items()}) for kind, values in resolved]
+        await remap_and_fence(env, node, guest, va, resolved, True, stage)
+        va += step
+
+    # Fences of another ASID or VMID leave the cached translation acceptable either way
+    await env.fence_wait(node, FenceKind.SFENCE_VMA, asid_or_vmid=77)
+    await env.fence_wait(node, FenceKind.HFENCE_GVMA, asid_or_vmid=1234)
+    await env.finish()
+
+
+@cocotb.test()
+async def crossing_shootdowns_with_gvma(dut):
+    env = await begin(dut, 122, watchdog=60000)
+    node = 1
+    guest = env.space(0, S1Mode.SV39, GMode.SV39X4, asid=4, vmid=9)
+    await env.select(node, guest)
+    vas = []
+    for index in range(48):
+        pa = env.data()
+        env.own_page(pa, KB4, 0, key=2, uniform=False)
+        va = 0x3000_0000 + index * KB4
+        guest.map(va, pa, PageSize.SIZE_4K, "rwx")
+        vas.append(va)
+    for va in vas:
+        await translated(env, node, LOAD, va, guest)
+    for enclave, initiator in ((5, 0), (6, 3)):
+        space = enclave_space(env, enclave)
+        pages = enclave_pages(env, space, enclave, 3, 0x6_0000_0000 + enclave * MB2)
+        await env.select(initiator, space)
+        await warm(env, initiator, pages, (LOAD,))
+    moved = env.data()
+    env.own_page(moved, KB4, 0, key=2, uniform=False)
+    await env.flush_ownership()
+    gpa = guest.stage1.lookup(vas[5])
+    guest.gstage.map(gpa & ~(KB4 - 1), moved, PageSize.SIZE_4K, "rwx", user=True)
+    fence = env.fence(node, FenceKind.HFENCE_GVMA, asid_or_vmid=9)
+    first = cocotb.start_soon(env.shootdown(0, 5))
+    second = cocotb.start_soon(env.shootdown(3, 6))
+    await env.bench.wait_event(fence["done"], 3000, "HFENCE.GVMA beside two shootdowns")
+    await first
+    await second
+    request = await translated(env, node, LOAD, vas[5] + 8, guest)
+    require(env, request.resp["paddr"] >> 12 == moved >> 12,
+            f"G-stage change not seen after HFENCE.GVMA: {request.describe()}")
+    for va in vas[:8]:
+        await translated(env, node, LOAD, va + 16, guest)
+    await env.finish()
+
+
+@cocotb.test()
+async def walk_across_bump(dut):
+    env = await begin(dut, 123)
+    enclave = 5
+    space = enclave_space(env, enclave)
+    va = 0x3400_0000
+    old_pa = env.data()
+    new_pa = env.data()
+    env.set_own_entry(old_pa, owned_by(enclave, key=enclave))
+    env.set_own_entry(new_pa, owned_by(enclave, key=enclave))
+    space.map(va, old_pa, PageSize.SIZE_4K, "rw")
+    await env.select(0, space)
+    await env.flush_ownership()
+    leaf = space.stage1.host_pte_address(va, 0)
+    read = env.bench.reads[0]
+    read.hold = lambda item: item["addr"] == leaf
+    request = env.bench.cores[0].load(va + 0x20)
+    await env.bench.wait_for(lambda: read.held, 2000, "the leaf PTE read")
+    read.hold = None
+    env.set_own_entry(old_pa, FREE)
+    env.own_dirty = False
+    space.map(va, new_pa, PageSize.SIZE_4K, "rw")
+    await env.epoch_bump(0, enclave)
+    await env.shootdown(2, enclave)
+    read.release()
+    await env.bench.wait_request(request)
+    require(env, not request.fault and request.resp["paddr"] >> 12 == new_pa >> 12,
+            f"walk begun before the bump kept its result: {request.describe()}")
+    leaf_reads = sum(1 for item in read.log if item["addr"] == leaf)
+    require(env, leaf_reads >= 2, f"the walk read its leaf PTE {leaf_reads} times, so it did "
+                                  f"not restart")
+    again = await translated(env, 0, LOAD, va + 0x28)
+    require(env, again.resp["paddr"] >> 12 == new_pa >> 12, f"after DONE: {again.describe()}")
+    await env.finish()
+
+
+# Second design review
+
+@cocotb.test()
+async def partial_fence_overlap(dut):
+    env = await begin(dut, 124)
+    node = 2
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=7)
+    await env.select(node, space)
+    # Sixteen 4 KiB leaves, one of them cached, then rewritten as one 64 KiB NAPOT leaf. Every
+    # change is to a leaf PTE, so an address fence orders exactly the pages it names.
+    va = 0x4800_0000
+    for page in range(16):
+        pa = env.data()
+        env.own_page(pa, KB4, 0, key=3, uniform=False)
+        space.map(va + page * KB4, pa, PageSize.SIZE_4K, "rw")
+    await translated(env, node, LOAD, va + 0x3008)
+    block = env.data(PageSize.SIZE_64K)
+    env.own_page(block, 1 << 16, 0, key=11, uniform=False)
+    space.map(va, block, PageSize.SIZE_64K, "rw")
+    await env.fence_wait(node, FenceKind.SFENCE_VMA, addr=va + 0x5000, asid_or_vmid=7)
+    await translated(env, node, LOAD, va + 0x5008)
+    outcomes = set()
+    for index in range(24):
+        request = await translated(env, node, (LOAD, STORE)[index % 2], va + 0x3000 + 8 * index)
+        outcomes.add((request.resp["paddr"] >> 12, request.resp["key"]))
+    dut._log.info("overlapping entries answered %s", sorted(outcomes))
+    await env.finish()
+
+
+@cocotb.test()
+async def enclave_teardown_shared_page(dut):
+    env = await begin(dut, 125)
+    enclave = 5
+    space = enclave_space(env, enclave)
+    va = 0x4C00_0000
+    shared = env.data()
+    env.set_own_entry(shared, owned_by(0, key=0, state=OwnState.SHARED_READ))
+    space.map(va, shared, PageSize.SIZE_4K, "r")
+    await env.select(0, space)
+    request = await translated(env, 0, LOAD, va)
+    require(env, request.resp["tag_enclave"] == 0, f"tag of a host page: {request.describe()}")
+    env.set_own_entry(shared, owned_by(0, key=0, state=OwnState.PRIVATE))
+    env.own_dirty = False
+    await env.shootdown(0, enclave)
+    request = await faulted(env, 0, LOAD, va + 8)
+    require(env, request.resp["cause"] == 5, f"reused enclave ID on a host page: {request.describe()}")
+    await env.finish()
+
+
+# Monitor registers
+
+@cocotb.test()
+async def apb_registers(dut):
+    env = await begin(dut, 126, own=False)
+    bench = env.bench
+    rng = env.random
+    for node in range(NODES):
+        monitor = bench.monitors[node]
+        for address, (access_kind, reset) in regs.REGISTERS.items():
+            if access_kind == "WO":
+                continue
+            value = await monitor.read(address)
+            if address == regs.NODE:
+                reset = node | NODES << 8
+            if reset is not None:
+                require(env, value == reset, f"node {node}: register {address:#05x} reads "
+                                             f"{value:#x} after reset, expected {reset:#x}")
+        for address in (regs.ID, regs.NODE, regs.EPOCH_VALUE, regs.SD_STATUS, regs.LOG_HEAD,
+                        regs.LOG_OVERFLOW):
+            await monitor.write(address, 0xFFFFFFFF, expect_error=True)
+        for address in (0x008, 0x00C, 0x02C, 0x03C, 0x058, 0x05C, 0x06C, 0x100, 0xFFC):
+            await monitor.write(address, 0x1, expect_error=True)
+            await monitor.read(address, expect_error=True)
+        for address, mask in regs.RW_MASKS.items():
+            if address == regs.OWN_CTRL:
+                continue
+            value = rng.getrandbits(32)
+            await monitor.write(address, value, strb=rng.choice([0x1, 0xF]))
+            seen = await monitor.read(address)
+            require(env, seen == value & mask, f"node {node}: register {address:#05x} reads "
+                                               f"{seen:#x} after writing {value:#x}")
+            await monitor.write(address, regs.REGISTERS[address][1])
+        for count in range(3):
+            await env.epoch_bump(node, 9)
+        epoch, current, previous = await env.read_epoch(node, 9)
+        require(env, (epoch, current, previous) == (3, 0, 0),
+                f"node {node}: EPOCH_VALUE {epoch}/{current}/{previous} after three bumps")
+
+    # A refused SHOOTDOWN while one is in progress, and the done interrupt
+    space, vas, held = await outstanding_on_every_node(env, 0)
+    monitor = bench.monitors[1]
+    await monitor.write(regs.IRQ_ENABLE, regs.IRQ_SHOOTDOWN_DONE)
+    await env.shootdown(1, 0, wait=False)
+    await bench.cycles(20)
+    status = await monitor.read(regs.SD_STATUS)
+    require(env, status & regs.SD_BUSY and not status & regs.SD_DONE,
+            f"SD_STATUS {status:#x} while waiting for tokens")
+    await monitor.write(regs.SHOOTDOWN, 3 | regs.SHOOTDOWN_SCOPE_ALL, expect_error=True)
+    for node in range(NODES):
+        bench.cores[node].release_tokens()
+        bench.cores[node].hold_tokens(False)
+    await env.wait_done(1)
+    await bench.cycles(3)
+    require(env, bench.irq[1], "shootdown done did not raise the interrupt")
+    status = await monitor.read(regs.IRQ_STATUS)
+    require(env, status & regs.IRQ_SHOOTDOWN_DONE, f"IRQ_STATUS {status:#x} after DONE")
+    await monitor.write(regs.IRQ_STATUS, regs.IRQ_SHOOTDOWN_DONE)
+    await bench.cycles(3)
+    require(env, not bench.irq[1], "interrupt still high after IRQ_STATUS was cleared")
+    await env.finish()
+
+
+@cocotb.test()
+async def first_cycle_after_reset(dut):
+    env = await begin(dut, 127)
+    bench = env.bench
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=2)
+    vas = enclave_pages(env, space, 0, 4, 0x5400_0000, key=1)
+    for node in range(NODES):
+        await bench.reset_node(node, cycles=3, quiesce=4)
+        core = bench.cores[node]
+        # Everything below is presented in the cycle in which the reset is released
+        for select, data in space.csr_writes():
+            core.write_csr(select, data)
+        read = bench.monitors[node]._issue(False, regs.ID, 0, False, -1, 0)
+        fence = env.fence(node, FenceKind.SFENCE_VMA)
+        first = core.load(vas[node] + 8, at_cycle=bench.cycle + 1)
+        await bench.wait_event(read["event"], 200, "APB read in the first cycle after reset")
+        require(env, read["data"] == regs.ID_VALUE, f"node {node}: ID reads {read['data']}")
+        await bench.wait_event(fence["done"], 500, "fence in the first cycle after reset")
+        await bench.wait_request(first, 2000)
+        require(env, first.present_cycle == first.queued_cycle,
+                f"request not presented in the first cycle: {first.describe()}")
+    await env.finish()
+
+
+# Memory errors, log records and backpressure
+
+@cocotb.test()
+async def axi_errors(dut):
+    env = await begin(dut, 128)
+    node = 0
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=2)
+    await env.select(node, space)
+    memory = env.bench.memory
+    cases = []
+    va = 0x6000_0000
+    for resp in (AXI_SLVERR, AXI_DECERR):
+        # Leaf PTE read
+        pa = env.data()
+        env.own_page(pa, KB4, 0, uniform=False)
+        space.map(va, pa, PageSize.SIZE_4K, "rwx")
+        memory.set_error(space.stage1.host_pte_address(va, 0), resp)
+        cases.append(("leaf PTE", va))
+        va += GB1
+        # Non-leaf table read
+        pa = env.data()
+        env.own_page(pa, KB4, 0, uniform=False)
+        space.map(va, pa, PageSize.SIZE_4K, "rwx")
+        memory.set_error(space.stage1.host_pte_address(va, 1), resp)
+        cases.append(("non-leaf PTE", va))
+        va += GB1
+        # Region descriptor read
+        pa = env.data(PageSize.SIZE_1G)
+        env.own_page(pa, MB2, 0)
+        space.map(va, pa, PageSize.SIZE_4K, "rwx")
+        memory.set_error(env.own.descriptor_address(env.own.region_of(pa)), resp)
+        cases.append(("ownership descriptor", va))
+        va += GB1
+        # Page-entry word read
+        pa = env.data(PageSize.SIZE_2M)
+        env.own_page(pa, KB4, 0, uniform=False)
+        space.map(va, pa, PageSize.SIZE_4K, "rwx")
+        memory.set_error(env.own.page_entry_address(pa), resp)
+        cases.append(("ownership page entry", va))
+        va += GB1
+    await env.flush_ownership()
+    for name, target in cases:
+        for port in (LOAD, STORE, FETCH):
+            request = await faulted(env, node, port, target + 0x40)
+            require(env, request.resp["cause"] in (1, 5, 7),
+                    f"{name} read error is not an access fault: {request.describe()}")
+    await env.finish()
+
+
+@cocotb.test()
+async def violation_log(dut):
+    env = await begin(dut, 129)
+    bench = env.bench
+    node = 3
+    monitor = bench.monitors[node]
+    log_base = 0x7000_0000
+    await monitor.write(regs.LOG_BASE_LO, log_base & 0xFFFFFFE0)
+    await monitor.write(regs.LOG_BASE_HI, log_base >> 32)
+    await monitor.write(regs.LOG_SIZE, 16)
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=2)
+    await env.select(node, space)
+    denied = []
+    for index in range(5):
+        pa = env.data()
+        env.own_page(pa, KB4, 12, uniform=False)
+        va = 0x6800_0000 + index * KB4
+        space.map(va, pa, PageSize.SIZE_4K, "rwx")
+        denied.append(va)
+    writes_before = len(env.bench.memory.writes)
+    for index, va in enumerate(denied):
+        await faulted(env, node, (LOAD, STORE, FETCH)[index % 3], va)
+    def records():
+        beats = [write for write in env.bench.memory.writes[writes_before:] if write[0] == node]
+        grouped = {}
+        for _, _, address, data in beats:
+            grouped.setdefault(address & ~31, []).append((address, len(data)))
+        return grouped
+
+    await bench.wait_for(lambda: len(records()) >= len(denied), 2000,
+                         "a log record for every ownership denial")
+    await bench.cycles(20)
+    head = await monitor.read(regs.LOG_HEAD)
+    require(env, head == len(denied), f"LOG_HEAD {head} after {len(denied)} denials")
+    grouped = records()
+    require(env, sorted(grouped) == [log_base + 32 * index for index in range(len(denied))],
+            f"log records written at {[hex(address) for address in sorted(grouped)]}")
+    for address, beats in grouped.items():
+        require(env, sorted(beats) == [(address + 8 * beat, 8) for beat in range(4)],
+                f"log record at {address:#x} written as {beats}, not four full beats")
+    # Record contents: requester 0, owner 12, owned, private, the access type, data page, node 3
+    for index, va in enumerate(denied):
+        address = log_base + 32 * index
+        words = [env.bench.memory.read64(address + 8 * word) for word in range(4)]
+        access_type = (Access.EXEC, Access.LOAD, Access.STORE)[(LOAD, STORE, FETCH)[index % 3]]
+        info = 0 | 12 << 8 | 1 << 16 | int(OwnState.PRIVATE) << 17 | int(access_type) << 20 \
+            | node << 24
+        pa = space.stage1.lookup(va)
+        require(env, words[0] == info and words[1] == va and words[3] >> 12 == pa >> 12,
+                f"log record {index} reads {[hex(word) for word in words]}, expected info "
+                f"{info:#x}, virtual address {va:#x} and the page of {pa:#x}")
+    status = await monitor.read(regs.IRQ_STATUS)
+    require(env, status & regs.IRQ_LOG_NOT_EMPTY, f"IRQ_STATUS {status:#x} with records in the log")
+
+    # A write error sets the sticky bit
+    env.bench.memory.write_errors.add(log_base + 32 * len(denied))
+    pa = env.data()
+    env.own_page(pa, KB4, 12, uniform=False)
+    space.map(0x6900_0000, pa, PageSize.SIZE_4K, "rwx")
+    await faulted(env, node, LOAD, 0x6900_0000)
+    await bench.wait_for(lambda: len(records()) > len(denied), 2000, "the log write that fails")
+    await bench.cycles(20)
+    errors = await monitor.read(regs.ERROR)
+    require(env, errors & regs.ERROR_LOG_WRITE, f"ERROR {errors:#x} after a failed log write")
+    await env.finish()
+
+
+async def reclaim(env, initiator, page, new_owner):
+    """Move a page to a new owner by the monitor's sequence: entry, bump, shootdown."""
+    pa, old_owner = page
+    page[1] = new_owner
+    state = env.random.choice([OwnState.PRIVATE, OwnState.SHARED_READ, OwnState.SHARED_WRITE])
+    env.set_own_entry(pa, owned_by(new_owner, key=env.random.randrange(64), state=state))
+    env.own_dirty = False
+    await env.epoch_bump(initiator, old_owner)
+    await env.shootdown(initiator, old_owner)
+
+
+async def random_traffic(env, cycles, spaces_per_node=3, shootdowns=True, fences=True,
+                         gap=(1500, 3000)):
+    """Random requests on every port of every node, with context switches, fences and reclaims."""
+    bench = env.bench
+    rng = env.random
+    plans = []
+    reclaimable = []
+    modes = [(S1Mode.SV39, GMode.BARE, False), (S1Mode.SV48, GMode.BARE, False),
+             (S1Mode.SV39, GMode.SV39X4, True), (S1Mode.SV48, GMode.SV48X4, True),
+             (S1Mode.BARE, GMode.SV39X4, True), (S1Mode.SV39, GMode.BARE, True)]
+    for node in range(NODES):
+        spaces = []
+        for index in range(spaces_per_node):
+            s1_mode, g_mode, virt = rng.choice(modes)
+            enclave = rng.choice([0, 0, 5, 6])
+            # Every space has its own ASID and VMID, since reusing one without a fence is a
+            # software error that the model would rightly reject
+            space = env.space(enclave, s1_mode, g_mode, asid=1 + index + 8 * node,
+                              vmid=1 + index + 8 * node, virt=virt)
+            pages = []
+            base = 0x1000_0000 * (index + 1) if s1_mode != S1Mode.BARE else None
+            for page in range(12):
+                size = rng.choice([PageSize.SIZE_4K] * 4 + [PageSize.SIZE_64K, PageSize.SIZE_2M])
+                if s1_mode == S1Mode.BARE:
+                    size = PageSize.SIZE_4K
+                span = SIZE_BYTES[size]
+                pa = env.data(size)
+                owner = rng.choice([enclave, enclave, enclave, 0, 12])
+                state = rng.choice([OwnState.PRIVATE, OwnState.SHARED_READ, OwnState.SHARED_WRITE])
+                env.own_page(pa & ~(MB2 - 1) if size == PageSize.SIZE_2M else pa,
+                             max(span, KB4), owner, key=rng.randrange(64), state=state,
+                             uniform=size == PageSize.SIZE_2M)
+                if s1_mode == S1Mode.BARE:
+                    va = pa
+                else:
+                    va = (base + span - 1) & ~(span - 1)
+                    base = va + span
+                perms = rng.choice(["rwx", "rw", "r", "rx", "x"])
+                space.map(va, pa, size, perms, user=rng.random() < 0.2,
+                          dirty=rng.random() < 0.9, pbmt=rng.choice([0, 0, 0, 1, 2]),
+                          g_size=PageSize.SIZE_4K if size == PageSize.SIZE_64K
+                          and space.gstage is not None else None)
+                pages.append((va, span))
+                if size == PageSize.SIZE_4K:
+                    reclaimable.append([pa, owner])
+            spaces.append((space, pages))
+        plans.append(spaces)
+    await env.flush_ownership()
+    current = [None] * NODES
+    for node in range(NODES):
+        current[node] = plans[node][0]
+        await env.select(node, current[node][0], sum_bit=rng.random() < 0.5,
+                         mxr=rng.random() < 0.3, pbmte=rng.random() < 0.5)
+        bench.cores[node].ports[0].retire_delay = (0, 30)
+
+    tasks = {}
+    end = bench.cycle + cycles
+    # Every fence and every bump makes the walks in flight restart, and a cold Sv48 over Sv48x4
+    # walk makes about fifty serial reads, so both come rarely enough for such walks to finish
+    next_fence = [bench.cycle + rng.randrange(*gap) for _ in range(NODES)]
+    next_bump = bench.cycle + rng.randrange(*gap)
+    while bench.cycle < end:
+        for node in range(NODES):
+            core = bench.cores[node]
+            space, pages = current[node]
+            for port in range(3):
+                if len(core.ports[port].queue) < 2 and rng.random() < 0.6:
+                    va, span = rng.choice(pages)
+                    target = va + rng.randrange(0, min(span, 1 << 16), 8)
+                    access = Access.STORE if port == STORE else None
+                    if port == STORE and rng.random() < 0.2:
+                        access = Access.AMO
+                    core.request(port, target, virt=int(space.virt),
+                                 priv=rng.choice([Priv.S, Priv.S, Priv.U]), access=access,
+                                 hlvx=int(port == LOAD and space.virt and rng.random() < 0.1))
+            if fences and bench.cycle >= next_fence[node]:
+                next_fence[node] = bench.cycle + rng.randrange(*gap)
+                kind = rng.choice([FenceKind.SFENCE_VMA, FenceKind.HFENCE_VVMA,
+                                   FenceKind.HFENCE_GVMA])
+                env.fence(node, kind, virt=space.virt, vmid=space.vmid,
+                          addr=rng.choice([None, pages[0][0]]))
+            elif rng.random() < 0.01 and not any(port.queue for port in core.ports):
+                current[node] = rng.choice(plans[node])
+                for select, data in current[node][0].csr_writes():
+                    core.write_csr(select, data)
+        initiator = rng.randrange(NODES)
+        idle = initiator not in tasks or tasks[initiator].done()
+        if shootdowns and idle and bench.cycle >= next_bump:
+            next_bump = bench.cycle + rng.randrange(*gap)
+            if rng.random() < 0.5 or not reclaimable:
+                enclave = rng.choice([0, 5, 6, 12])
+                bench.log.info("cycle %d: shootdown of enclave %d from node %d", bench.cycle,
+                               enclave, initiator)
+                tasks[initiator] = cocotb.start_soon(env.shootdown(
+                    initiator, enclave, scope_all=rng.random() < 0.8))
+            else:
+                page = rng.choice(reclaimable)
+                bench.log.info("cycle %d: reclaim of page %#x from node %d", bench.cycle,
+                               page[0], initiator)
+                tasks[initiator] = cocotb.start_soon(reclaim(env, initiator, page,
+                                                             rng.choice([0, 5, 6, 12])))
+        await bench.cycles(rng.randrange(1, 4))
+    for task in tasks.values():
+        await task
+    await bench.drain(limit=8000)
+    bench.log.info("random traffic: %d translations, %d faults, %d fences", env.translations,
+                   env.faults, sum(len(core.fences_done) for core in bench.cores))
+
+
+@cocotb.test()
+async def backpressure(dut):
+    env = await begin(dut, 130, watchdog=80000)
+    for read in env.bench.reads:
+        read.stall = 0.5
+        read.jitter = 30
+    for write in env.bench.writes:
+        write.aw_channel.set_pause_generator(iter(lambda: env.random.random() < 0.5, None))
+        write.w_channel.set_pause_generator(iter(lambda: env.random.random() < 0.5, None))
+    await random_traffic(env, 4000, shootdowns=False, gap=(2500, 4000))
+    require(env, env.translations > 200, f"only {env.translations} translations under backpressure")
+    await env.finish(limit=8000)
+
+
+@cocotb.test()
+async def random_traffic_all(dut):
+    env = await begin(dut, 131, watchdog=120000)
+    for read in env.bench.reads:
+        read.latency = 12
+        read.jitter = 20
+    await random_traffic(env, 7000)
+    require(env, env.translations > 300, f"only {env.translations} translations in random traffic")
+    await env.finish(limit=8000)
