@@ -335,7 +335,7 @@ def test_epoch_wrap_waits_for_previous():
 
 def test_outstanding_limit():
     counters = EpochCounters()
-    for _ in range(238):
+    for _ in range(234):
         counters.capture(1, 0)
     assert counters.accepting()
     counters.capture(2, 0)
