@@ -488,7 +488,8 @@ SHOOTDOWN answer PSLVERR and change nothing.
    * - 0x020
      - EPOCH_BUMP
      - WO
-     - [5:0] enclave to bump at this instance
+     - [5:0] enclave to bump at this instance; the bump takes effect in the
+       cycle after the write completes
    * - 0x024
      - EPOCH_SELECT
      - RW
@@ -547,7 +548,8 @@ SHOOTDOWN answer PSLVERR and change nothing.
      - RW1C
      - [0] counter underflow, [1] log write error
 
-``irq_o`` is high while any enabled IRQ_STATUS bit is set. A write to
+``irq_o`` is registered and is high from the cycle after any enabled
+IRQ_STATUS bit is set. A write to
 OWN_BASE_LO, OWN_BASE_HI, OWN_LIMIT or OWN_CTRL flushes the ownership cache
 and makes every ownership read and check in flight stale.
 

@@ -228,20 +228,11 @@ module pgo_l1_tlb
       .write_source_o   (write_source)
   );
 
-  // Ready is held low in reset and in the first cycle after it
-  logic running_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
-
+  // Ready is gated by the reset itself, which is released synchronously, so the ports are
+  // closed in reset and open from the first cycle after it
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      tlb_core_ready_o[p] = running_q && epoch_tlb_accept_i && slot_free[p] && !answer_due[p];
+      tlb_core_ready_o[p] = rst_ni && epoch_tlb_accept_i && slot_free[p] && !answer_due[p];
     end
   end
 
