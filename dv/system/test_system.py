@@ -1,0 +1,1345 @@
+"""Shootdowns, epochs, retire tokens, fences, resets, the ring and the monitor registers."""
+
+import cocotb
+
+from model import Access, FaultKind, FenceKind, GMode, PageSize, S1Mode, owned_by
+
+from system_env import FETCH, KB4, LOAD, PORT_ACCESS, STORE, SystemEnv
+
+import tb_regs as regs
+from tb_types import NODES, RING_ANNOUNCE, RING_COMMAND
+
+SCOPE_ALL = regs.SHOOTDOWN_SCOPE_ALL
+IDLE_TARGET = 48
+TRAFFIC_TARGET = 8
+VA_BASE = 0x10_0000_0000
+
+
+async def begin(dut, seed, watchdog=20000, own=True):
+    env = SystemEnv(dut, seed=seed, name=dut._name)
+    await env.start(watchdog, own=own)
+    return env
+
+
+async def enclave_space(env, enclave, asid, pages=6, nodes=range(NODES), va_base=VA_BASE):
+    """An Sv39 space of one enclave on the listed instances, with its pages owned by it."""
+    space = env.space(enclave, S1Mode.SV39, GMode.BARE, asid=asid)
+    mapped, block = env.enclave_pages(space, enclave, pages, va_base)
+    for node in nodes:
+        await env.select(node, space)
+    return space, mapped, block
+
+
+def tagged(enclave):
+    return lambda request: request.resp["tag_enclave"] == enclave
+
+
+def last_retire(requests):
+    cycles = [request.retire_cycle for request in requests]
+    return None if None in cycles else max(cycles)
+
+
+# Targets
+
+@cocotb.test()
+async def idle_shootdown_target(dut):
+    env = await begin(dut, 201, watchdog=20000)
+    bench = env.bench
+    ok = True
+    latencies = []
+    for node in range(NODES):
+        write, record, done = await env.timed_shootdown(node, 10 + node)
+        latency = done - write["cycle"]
+        latencies.append(latency)
+        ok &= env.measure(f"idle_shootdown_from_node{node}", latency, IDLE_TARGET)
+        status = await env.sd_status(node)
+        env.require(status == regs.SD_DONE,
+                    f"node {node}: SD_STATUS reads {status:#x} after DONE, expected done alone")
+        for other in range(NODES):
+            await env.check_epoch(other, 10 + node, "after an idle shootdown")
+
+    # Epoch wrap: every instance at epoch 255, then one shootdown takes all four to 0
+    enclave = 33
+    space, pages, block = await enclave_space(env, enclave, asid=33, pages=2, nodes=[2])
+    bumps = [[env.ports[node].issue(True, regs.EPOCH_BUMP, enclave) for _ in range(255)]
+             for node in range(NODES)]
+    for node in range(NODES):
+        await env.ports[node].wait(bumps[node][-1], limit=6000)
+        env.require(all(not operation["error"] for operation in bumps[node]),
+                    f"node {node}: an EPOCH_BUMP write answered PSLVERR")
+        seen = await env.check_epoch(node, enclave, "after 255 bumps")
+        env.require(seen[0] == 255, f"node {node}: epoch of enclave {enclave} is {seen[0]}, not 255")
+
+    # An entry cached just before the wrap must not hit after it
+    va, old_pa = pages[0]
+    before = await env.access(2, LOAD, va, priv=1)
+    again = await env.access(2, LOAD, va + 8, priv=1)
+    env.require(not before.fault and again.latency == 1,
+                f"scenario: the page was not cached before the wrap ({again.describe()})")
+    new_pa = block + 0x10_0000
+    space.map(va, new_pa, PageSize.SIZE_4K, "rwx")
+    await bench.drain()
+    write, record, done = await env.timed_shootdown(2, enclave)
+    latency = done - write["cycle"]
+    ok &= env.measure("idle_shootdown_epoch_wrap", latency, IDLE_TARGET)
+    for node in range(NODES):
+        seen = await env.check_epoch(node, enclave, "after the wrap")
+        env.require(seen[0] == 0, f"node {node}: epoch of enclave {enclave} is {seen[0]} after "
+                                  f"the wrap, expected 0")
+    after = await env.access(2, LOAD, va + 16, priv=1)
+    env.require(not after.fault and after.resp["paddr"] == new_pa + 16,
+                f"an entry cached before the epoch wrap answered after it: {after.describe()}")
+    env.require(ok, f"idle shootdown target missed: {latencies} and wrap {latency} cycles")
+    await env.finish()
+
+
+@cocotb.test()
+async def traffic_shootdown_target(dut):
+    env = await begin(dut, 202, watchdog=30000)
+    bench = env.bench
+    enclave = 12
+    space, pages, _ = await enclave_space(env, enclave, asid=12, pages=4)
+    vas = [va for va, _ in pages]
+    for node in range(NODES):
+        await env.warm(node, vas)
+    await bench.drain()
+
+    cases = [("one_instance", (1,), 0, (0,)), ("three_instances", (1, 2, 3), 0, (0, 10, 25)),
+             ("initiator_and_one", (0, 2), 3, (30, 0))]
+    ok = True
+    results = {}
+    for name, holders, initiator, delays in cases:
+        if env.irq_lag[initiator] is None:
+            await env.calibrate_irq(initiator)
+        env.hold(holders)
+        for node in holders:
+            await env.traffic(node, vas, 7)
+        for node in holders:
+            env.require(env.model.outstanding(node, enclave) > 0,
+                        f"scenario: nothing of enclave {enclave} outstanding at node {node}")
+        await env.arm_irq(initiator)
+        write = await env.shootdown(initiator, enclave, wait=False)
+        status = await env.sd_status(initiator)
+        env.require(status == regs.SD_BUSY, f"node {initiator}: SD_STATUS {status:#x} right after "
+                                            f"an accepted SHOOTDOWN, expected busy alone")
+        await bench.cycles(150)
+        refused = await env.ports[initiator].write(regs.SHOOTDOWN, enclave | SCOPE_ALL,
+                                                   expect_error=True)
+        status = await env.sd_status(initiator)
+        env.require(status == regs.SD_BUSY and env.irq_after(initiator, write["cycle"]) is None,
+                    f"{name}: shootdown from node {initiator} not busy alone ({status:#x}) while "
+                    f"tokens are held; refused write at cycle {refused['cycle']}")
+        released = []
+        for node, delay in zip(holders, delays):
+            released += env.release(node, delay=delay)
+        record = await env.wait_done(initiator, limit=3000)
+        done = await env.done_cycle(initiator, record)
+        rise = env.irq_after(initiator, write["cycle"])
+        last = last_retire(released)
+        env.require(last is not None and last < done,
+                    f"{name}: DONE at cycle {done} before the last held token ({last})")
+        results[name] = done - last
+        bench.log.info("%s: last token at %d, last busy read at %d, DONE read at %d, interrupt "
+                       "at %s, DONE taken as %d", name, last, record["busy_read"],
+                       record["done_cycle"], rise, done)
+        ok &= env.measure(f"traffic_shootdown_{name}", done - last, TRAFFIC_TARGET)
+        for node in range(NODES):
+            await env.check_epoch(node, enclave, f"after {name}")
+    await env.check_no_errors(what="after shootdowns with traffic")
+    env.require(ok, f"shootdown-with-traffic target missed: {results}")
+    await env.finish()
+
+
+# Reclaim sequence
+
+@cocotb.test()
+async def reclaim_every_initiator(dut):
+    env = await begin(dut, 203, watchdog=40000)
+    bench = env.bench
+    enclave, new_owner = 5, 7
+    space, pages, block = await enclave_space(env, enclave, asid=5, pages=8)
+    vas = [va for va, _ in pages]
+    for core in bench.cores:
+        for port in core.ports:
+            port.retire_delay = (20, 90)
+    for initiator in range(NODES):
+        va, pa = pages[initiator]
+        for node in range(NODES):
+            await env.traffic(node, [va] + vas[4:], 9)
+        env.require(sum(len(core.unretired) for core in bench.cores) > 0,
+                    "scenario: no access outstanding when the reclaim starts")
+
+        env.own.set_page(pa, owned_by(new_owner, key=new_owner))
+        await env.epoch_bump(initiator, enclave)
+        record = await env.shootdown(initiator, enclave, limit=4000)
+        bench.log.info("reclaim from node %d: DONE %d cycles after the SHOOTDOWN write", initiator,
+                       record["done_cycle"] - record["write_cycle"])
+
+        for node in range(NODES):
+            seen = await env.check_epoch(node, enclave, f"after the reclaim from node {initiator}")
+            env.require(seen[2] == 0, f"node {node}: previous counter of enclave {enclave} is "
+                                      f"{seen[2]} after DONE")
+        for node in range(NODES):
+            for port in (FETCH, LOAD, STORE):
+                outcome = env.expected(node, va, PORT_ACCESS[port])
+                env.require(outcome.fault == FaultKind.ACCESS,
+                            f"scenario: the model does not deny the reclaimed page: "
+                            f"{outcome.describe()}")
+                request = await env.access(node, port, va + 0x40, priv=1)
+                env.require(request.fault and request.resp["cause"] == outcome.cause,
+                            f"reclaimed page still reachable after DONE: {request.describe()}")
+    await env.check_no_errors(what="after the reclaims")
+    await env.finish()
+
+
+# Epoch wrap with accesses outstanding
+
+@cocotb.test()
+async def epoch_wrap_outstanding(dut):
+    env = await begin(dut, 204, watchdog=30000)
+    bench = env.bench
+    node, enclave = 1, 9
+    port = env.ports[node]
+    space, pages, _ = await enclave_space(env, enclave, asid=9, pages=3, nodes=[node])
+    vas = [va for va, _ in pages]
+    await env.warm(node, vas)
+    await bench.drain()
+
+    # The bumps into epoch 128 and into epoch 0 wait for the previous counter
+    for target in (128, 0):
+        epoch = env.model.instances[node].counters.epoch[enclave]
+        count = (target - 2 - epoch) % 256
+        bumps = [port.issue(True, regs.EPOCH_BUMP, enclave) for _ in range(count)]
+        if bumps:
+            await port.wait(bumps[-1], limit=3000)
+        seen = await env.check_epoch(node, enclave, f"after {count} bumps")
+        env.require(seen[0] == (target - 2) % 256, f"epoch is {seen[0]} after {count} bumps")
+
+        env.hold([node])
+        first = await env.traffic(node, vas, 6)
+        await env.epoch_bump(node, enclave)
+        await bench.cycles(4)
+        second = await env.traffic(node, vas, 5)
+        env.require(all(request.resp["tag_epoch"] == (target - 2) % 256 for request in first)
+                    and all(request.resp["tag_epoch"] == (target - 1) % 256
+                            for request in second),
+                    "scenario: accesses not tagged with the two epochs before the bump: "
+                    + "; ".join(request.describe() for request in first + second))
+        await env.check_epoch(node, enclave, f"at epoch {(target - 1) % 256} with both counters")
+
+        waiting = port.issue(True, regs.EPOCH_BUMP, enclave)
+        await bench.cycles(150)
+        env.require(not waiting["event"].is_set(),
+                    f"the EPOCH_BUMP into epoch {target} completed at cycle {waiting['cycle']} "
+                    f"with {len(first)} accesses of epoch {(target - 2) % 256} outstanding")
+        released = env.release(node, lambda request: request in first)
+        await port.wait(waiting, limit=1000)
+        last = last_retire(released)
+        env.require(last is not None and waiting["cycle"] > last,
+                    f"the EPOCH_BUMP into epoch {target} completed at cycle {waiting['cycle']}, "
+                    f"before the last token of epoch {(target - 2) % 256} at cycle {last}")
+        bench.log.info("EPOCH_BUMP into epoch %d completed %d cycles after the last old token",
+                       target, waiting["cycle"] - last)
+        seen = await env.check_epoch(node, enclave, f"after the bump into epoch {target}")
+        env.require(seen == (target, 0, len(second)),
+                    f"EPOCH_VALUE after the bump into epoch {target} is {seen}")
+        env.release(node)
+        await bench.drain()
+        await env.check_epoch(node, enclave, f"after epoch {target} drained")
+    await env.check_no_errors(what="after the epoch wrap")
+    await env.finish()
+
+
+# Crossing shootdowns while hfence.gvma sweeps
+
+@cocotb.test()
+async def crossing_shootdowns_during_gvma(dut):
+    env = await begin(dut, 205, watchdog=40000)
+    bench = env.bench
+    guest = env.space(0, S1Mode.SV39, GMode.SV39X4, asid=2, vmid=3, virt=True)
+    pages, block = env.enclave_pages(guest, 0, 10, 0x4000_0000, key=2)
+    vas = [va for va, _ in pages]
+    for node in range(NODES):
+        await env.select(node, guest)
+        await env.warm(node, vas, virt=True, ports=(LOAD,))
+    await bench.drain()
+
+    rounds = [("different_enclaves", (14, 15), 0), ("same_enclave", (16, 16), 0),
+              ("same_enclave_offset", (17, 17), 1)]
+    problems = []
+    for index, (name, enclaves, offset) in enumerate(rounds):
+        va, _ = pages[index]
+        gpa = guest.stage1.lookup(va) & ~(KB4 - 1)
+        new_pa = block + 0x10_0000 + index * KB4
+        guest.gstage.map(gpa, new_pa, PageSize.SIZE_4K, "rwx", user=True)
+        for node in (0, 2):
+            await env.arm_irq(node)
+        start = bench.cycle + 2
+        fences = [env.fence(node, FenceKind.HFENCE_GVMA, asid_or_vmid=3) for node in range(NODES)]
+        writes = [env.ports[0].issue(True, regs.SHOOTDOWN, enclaves[0] | SCOPE_ALL, at_cycle=start),
+                  env.ports[2].issue(True, regs.SHOOTDOWN, enclaves[1] | SCOPE_ALL,
+                                     at_cycle=start + offset)]
+        for node, operation in zip((0, 2), writes):
+            await env.ports[node].wait(operation)
+            env.require(not operation["error"], f"{name}: SHOOTDOWN at node {node} refused")
+        for node in (0, 2):
+            await env.wait_done(node, limit=3000)
+        for node, fence in enumerate(fences):
+            await bench.wait_event(fence["done"], 3000, f"node {node} hfence.gvma done")
+        overlap = [fence["done_cycle"] > writes[0]["cycle"] for fence in fences]
+        bench.log.info("%s: fences done at %s, shootdowns written at %s and %s, overlap %s", name,
+                       [fence["done_cycle"] for fence in fences], writes[0]["cycle"],
+                       writes[1]["cycle"], overlap)
+        for node in range(NODES):
+            request = await env.access(node, LOAD, va + 0x80, priv=1, virt=1)
+            env.require(not request.fault and request.resp["paddr"] == new_pa + 0x80,
+                        f"{name}: translation from before hfence.gvma returned after its done: "
+                        f"{request.describe()}")
+            for enclave in set(enclaves):
+                seen = await env.epoch_value(node, enclave)
+                counters = env.model.instances[node].counters
+                wanted = (counters.epoch[enclave], 0, 0)
+                if seen != wanted:
+                    problems.append(f"{name}: node {node} enclave {enclave} EPOCH_VALUE {seen}, "
+                                    f"expected {wanted}")
+    for node in range(NODES):
+        env.require(len(env.fence_done_cycles[node]) == len(rounds),
+                    f"node {node}: {len(env.fence_done_cycles[node])} fence done pulses for "
+                    f"{len(rounds)} fences")
+    await env.check_no_errors(what="after crossing shootdowns")
+    env.require(not problems, "; ".join(problems))
+    await env.finish()
+
+
+# DR-4
+
+@cocotb.test()
+async def dr4_crossing_same_enclave(dut):
+    env = await begin(dut, 206, watchdog=40000)
+    bench = env.bench
+    problems = []
+    for offset in (0, 1, 3):
+        enclave = 20 + offset
+        space, pages, _ = await enclave_space(env, enclave, asid=enclave, pages=4,
+                                              va_base=VA_BASE + offset * 0x100_0000)
+        vas = [va for va, _ in pages]
+        for node in range(NODES):
+            await env.warm(node, vas)
+        await bench.drain()
+        env.hold(range(NODES))
+        for node in range(NODES):
+            await env.traffic(node, vas, 5)
+        start = bench.cycle + 2
+        writes = [env.ports[0].issue(True, regs.SHOOTDOWN, enclave | SCOPE_ALL, at_cycle=start),
+                  env.ports[2].issue(True, regs.SHOOTDOWN, enclave | SCOPE_ALL,
+                                     at_cycle=start + offset)]
+        for node, operation in zip((0, 2), writes):
+            await env.ports[node].wait(operation)
+        await bench.cycles(200)
+        for node in (0, 2):
+            status = await env.sd_status(node)
+            env.require(status == regs.SD_BUSY,
+                        f"offset {offset}: shootdown from node {node} reads {status:#x} while "
+                        f"every token of the old epochs is held")
+        for node in range(NODES):
+            seen = await env.epoch_value(node, enclave)
+            wanted = (env.model.epoch(node, enclave), 0, env.model.outstanding(node, enclave))
+            env.require(seen[1:] == wanted[1:],
+                        f"offset {offset}: node {node} counters {seen[1:]} with both shootdowns "
+                        f"waiting, expected {wanted[1:]}")
+            if seen[0] != wanted[0]:
+                problems.append(f"offset {offset}: node {node} epoch of enclave {enclave} is "
+                                f"{seen[0]} after two shootdowns, expected {wanted[0]}")
+        for node in range(NODES):
+            env.release(node, delay=3 * node)
+        for node in (0, 2):
+            await env.wait_done(node, limit=3000)
+        for node in range(NODES):
+            seen = await env.epoch_value(node, enclave)
+            env.require(seen[1:] == (0, 0), f"node {node}: counters {seen[1:]} after DONE")
+        await env.check_no_errors(what=f"after crossing shootdowns, offset {offset}")
+    env.require(not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def dr4_bump_then_shootdown(dut):
+    env = await begin(dut, 207, watchdog=30000)
+    bench = env.bench
+    enclave = 21
+    space, pages, _ = await enclave_space(env, enclave, asid=21, pages=4)
+    vas = [va for va, _ in pages]
+    for node in (0, 2):
+        await env.warm(node, vas)
+    await bench.drain()
+
+    await env.calibrate_irq(0)
+    env.hold([0, 2])
+    old = {node: await env.traffic(node, vas, 6) for node in (0, 2)}
+    await env.epoch_bump(0, enclave)
+    await bench.cycles(4)
+    new = await env.traffic(0, vas, 5)
+    await env.check_epoch(0, enclave, "after EPOCH_BUMP with accesses outstanding")
+    await env.arm_irq(0)
+    write = await env.shootdown(0, enclave, wait=False)
+
+    released = env.release(2) + env.release(0, lambda request: request in old[0])
+    await bench.cycles(120)
+    status = await env.sd_status(0)
+    env.require(status == regs.SD_BUSY,
+                f"SD_STATUS {status:#x} with the accesses made between EPOCH_BUMP and SHOOTDOWN "
+                f"still outstanding")
+    seen = await env.epoch_value(0, enclave)
+    wanted = (env.model.epoch(0, enclave), 0, env.model.outstanding(0, enclave))
+    env.require(seen == wanted and wanted[2] == len(new),
+                f"EPOCH_VALUE {seen} while the shootdown waits, expected {wanted}")
+
+    released = env.release(0)
+    record = await env.wait_done(0, limit=3000)
+    done = await env.done_cycle(0, record)
+    last = last_retire(released)
+    env.require(len(released) == len(new) and last is not None and last < done,
+                f"DONE at {done}, last held token at {last}")
+    ok = env.measure("traffic_shootdown_after_epoch_bump", done - last, TRAFFIC_TARGET)
+    for node in range(NODES):
+        await env.check_epoch(node, enclave, "after DONE")
+    await env.check_no_errors(what="after EPOCH_BUMP then SHOOTDOWN")
+    env.require(ok, f"DONE came {done - last} cycles after the last token")
+    await env.finish()
+
+
+@cocotb.test()
+async def dr4_outstanding_limit(dut):
+    env = await begin(dut, 208, watchdog=20000)
+    bench = env.bench
+    node = 3
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=8)
+    pages, _ = env.enclave_pages(space, 0, 4, VA_BASE)
+    vas = [va for va, _ in pages]
+    await env.select(node, space)
+    await env.warm(node, vas)
+    await bench.drain()
+
+    env.hold([node])
+    core = bench.cores[node]
+    requests = [core.request(index % 3, vas[index % 4] + 8 * (index % 64), priv=1)
+                for index in range(300)]
+    progress = -1
+    while True:
+        await bench.cycles(60)
+        answered = sum(request.resp is not None for request in requests)
+        if answered == progress:
+            break
+        progress = answered
+    outstanding = env.model.outstanding(node)
+    limit = 255 - 16
+
+    # A translation is counted in its response cycle, so an acceptance in cycle a sees the
+    # responses of cycles before a; every token is held, so none of them has retired.
+    answered = [request for request in requests if request.resp is not None]
+    counted = sorted(request.resp_cycle for request in answered)
+    over = []
+    for request in answered:
+        seen = sum(1 for cycle in counted if cycle < request.accept_cycle)
+        if seen >= limit:
+            over.append((request.accept_cycle, seen))
+    env.require(not over, f"requests accepted with {limit} or more responses outstanding, as "
+                          f"(accept cycle, outstanding): {over[:6]}")
+    env.require(limit <= outstanding <= 255,
+                f"the ports stopped with {outstanding} accesses outstanding, expected the limit "
+                f"of {limit} to be reached and 255 never passed")
+    bench.log.info("ports stopped with %d accesses outstanding", outstanding)
+    seen = await env.check_epoch(node, 0, "at the outstanding limit")
+    env.require(seen[1] == outstanding, f"EPOCH_VALUE current counter {seen[1]}")
+    env.release(node)
+    for request in requests:
+        await bench.wait_request(request, 3000)
+    await bench.drain()
+    await env.check_epoch(node, 0, "after the limit drained")
+    await env.check_no_errors(what="after the outstanding limit")
+    await env.finish()
+
+
+# DR-6
+
+@cocotb.test()
+async def dr6_reset_mid_shootdown(dut):
+    env = await begin(dut, 209, watchdog=40000)
+    bench = env.bench
+    enclave = 22
+    timeout = 1500
+    space, pages, _ = await enclave_space(env, enclave, asid=22, pages=4)
+    vas = [va for va, _ in pages]
+    for node in range(NODES):
+        await env.warm(node, vas)
+    await bench.drain()
+    await env.ports[0].write(regs.SD_TIMEOUT, timeout)
+    env.require(await env.ports[0].read(regs.SD_TIMEOUT) == timeout, "SD_TIMEOUT did not take")
+
+    # Held in reset past the timeout
+    env.hold([2])
+    await env.traffic(2, vas, 6)
+    await env.arm_irq(0)
+    write = await env.shootdown(0, enclave, wait=False)
+    await bench.cycles(60)
+    bench.quiesce[2] = 1
+    await bench.cycles(8)
+    bench.assert_reset(2)
+    status, cycle = await env.poll_finished(0, timeout + 200)
+    rise = env.irq_after(0, write["cycle"])
+    seen = cycle if rise is None else min(rise, cycle)
+    env.require(status == regs.SD_TIMEOUT_BIT,
+                f"SD_STATUS reads {status:#x} after an instance stayed in reset, expected timeout "
+                f"alone")
+    elapsed = seen - write["cycle"]
+    bench.log.info("shootdown timed out %d cycles after the write (SD_TIMEOUT %d)", elapsed,
+                   timeout)
+    env.require(timeout <= elapsed <= timeout + 4,
+                f"timeout reported {elapsed} cycles after the SHOOTDOWN write, SD_TIMEOUT {timeout}")
+    env.settle_shootdown(0)
+    bench.release_reset(2)
+    await env.wait_announced([2])
+    await env.select(2, space)
+    await env.enable_ownership([2])
+    for node in range(NODES):
+        await env.check_epoch(node, enclave, "after the timeout")
+    await env.shootdown_when_accepted(0, enclave)
+    status = await env.sd_status(0)
+    env.require(status == regs.SD_BUSY, f"SD_STATUS {status:#x} after the next SHOOTDOWN")
+    await env.wait_done(0, limit=2000)
+
+    # A short reset while the shootdown waits for the instance
+    env.hold([2])
+    await env.traffic(2, vas, 6)
+    write = await env.shootdown(0, enclave, wait=False)
+    await bench.cycles(40)
+    await bench.reset_node(2, cycles=4, quiesce=8)
+    status, cycle = await env.poll_finished(0, timeout + 200)
+    env.require(status in (regs.SD_DONE, regs.SD_TIMEOUT_BIT),
+                f"SD_STATUS reads {status:#x} after the reset, expected done or timeout alone")
+    if status == regs.SD_DONE:
+        env.done_seen(0, cycle)
+    else:
+        env.require(cycle - write["cycle"] >= timeout,
+                    f"timeout reported {cycle - write['cycle']} cycles after the write")
+        env.settle_shootdown(0)
+    bench.log.info("short reset in mid-shootdown ended with SD_STATUS %#x", status)
+    await env.wait_announced([2])
+    await env.select(2, space)
+    await env.enable_ownership([2])
+    await env.warm(2, vas)
+    await bench.drain()
+    write, record, done = await env.timed_shootdown(0, enclave)
+    env.measure("idle_shootdown_after_instance_reset", done - write["cycle"], IDLE_TARGET)
+    for node in range(NODES):
+        await env.check_epoch(node, enclave, "after the instance came back")
+    await env.check_no_errors(what="after resets in mid-shootdown")
+    await env.finish()
+
+
+@cocotb.test()
+async def dr6_reset_with_outstanding(dut):
+    env = await begin(dut, 210, watchdog=20000)
+    bench = env.bench
+    enclave = 23
+    space, pages, _ = await enclave_space(env, enclave, asid=23, pages=4)
+    vas = [va for va, _ in pages]
+    for node in range(NODES):
+        await env.warm(node, vas)
+    await bench.drain()
+    env.hold([1])
+    await env.traffic(1, vas, 8)
+    seen = await env.check_epoch(1, enclave, "with accesses outstanding")
+    env.require(seen[1] == 8, f"scenario: current counter {seen[1]}, expected 8")
+
+    await bench.reset_node(1, cycles=6, quiesce=8)
+    await bench.cycles(4)
+    for checked in (enclave, 0):
+        seen = await env.check_epoch(1, checked, "after the reset")
+        env.require(seen == (0, 0, 0), f"node 1 enclave {checked}: EPOCH_VALUE {seen} after reset")
+    await env.wait_announced([1])
+    write, record, done = await env.timed_shootdown(0, enclave)
+    ok = env.measure("idle_shootdown_after_reset_with_outstanding", done - write["cycle"],
+                     IDLE_TARGET)
+    await env.check_no_errors(what="after a reset with accesses outstanding")
+    await env.select(1, space)
+    await env.enable_ownership([1])
+    await env.traffic(1, vas, 6)
+    await bench.drain()
+    await env.check_no_errors(what="after the reset instance's tokens")
+    env.require(ok, "idle shootdown after a reset missed its target")
+    await env.finish()
+
+
+@cocotb.test()
+async def dr6_shootdown_first_cycle(dut):
+    env = await begin(dut, 211, watchdog=20000, own=False)
+    bench = env.bench
+    problems = []
+
+    async def refused_then_taken(node, first, release):
+        answered = await env.ports[node].finished(first, 200)
+        env.require(first["setup_cycle"] == release,
+                    f"scenario: SHOOTDOWN setup at cycle {first['setup_cycle']}, reset released "
+                    f"at {release}")
+        if not answered:
+            problems.append(f"node {node}: no PREADY for a SHOOTDOWN write whose setup phase is "
+                            f"the first cycle after reset (cycle {release}), withdrawn after 200 "
+                            f"cycles")
+        else:
+            env.require(first["error"] == 1,
+                        f"node {node}: SHOOTDOWN in the first cycle after reset was accepted")
+        attempts = await env.shootdown_when_accepted(node, 24 + node)
+        home = env.ring.returned(node, RING_ANNOUNCE, since=release)
+        env.require(home, f"node {node}: SHOOTDOWN accepted before its announcement came home")
+        taken = attempts[-1]["cycle"]
+        early = [attempt["cycle"] for attempt in attempts[:-1] if attempt["cycle"] > home[0] + 2]
+        env.require(taken >= home[0] and not early,
+                    f"node {node}: announcement home at {home[0]}, SHOOTDOWN taken at {taken}, "
+                    f"refused at {early}")
+        bench.log.info("node %d: announcement home %d cycles after release, SHOOTDOWN taken %d "
+                       "cycles after it", node, home[0] - release, taken - home[0])
+        return taken
+
+    # One instance at a time, the others running
+    for node in (0, 2):
+        await bench.reset_node(node, cycles=4, quiesce=8)
+        release = bench.cycle + 1
+        first = env.ports[node].issue(True, regs.SHOOTDOWN, (24 + node) | SCOPE_ALL,
+                                      expect_error=None)
+        await refused_then_taken(node, first, release)
+        await env.wait_done(node, limit=2000)
+
+    # All four at once
+    for node in range(NODES):
+        bench.quiesce[node] = 1
+    await bench.cycles(4)
+    for node in range(NODES):
+        bench.assert_reset(node)
+    await bench.cycles(6)
+    for node in range(NODES):
+        bench.release_reset(node)
+    release = bench.cycle + 1
+    firsts = [env.ports[node].issue(True, regs.SHOOTDOWN, (24 + node) | SCOPE_ALL,
+                                    expect_error=None) for node in range(NODES)]
+    for node in range(NODES):
+        await refused_then_taken(node, firsts[node], release)
+    for node in range(NODES):
+        await env.wait_done(node, limit=3000)
+    await env.finish()
+    env.require(not problems, "; ".join(problems))
+
+
+@cocotb.test()
+async def dr6_staggered_release(dut):
+    env = SystemEnv(dut, seed=212, name=dut._name)
+    bench = env.bench
+    await bench.start(20000)
+    await bench.cycles(6)
+    bench.release_reset(0)
+    release = bench.cycle + 1
+    port = env.ports[0]
+    for _ in range(8):
+        await port.write(regs.SHOOTDOWN, 30 | SCOPE_ALL, expect_error=True)
+        await bench.cycles(40)
+    sends = env.ring.seen(0, RING_ANNOUNCE, initiator=0, since=release)
+    gaps = [later - earlier for earlier, later in zip(sends, sends[1:])]
+    bench.log.info("node 0 announcements at %s while the others are in reset", sends)
+    env.require(len(sends) >= 4 and all(gap == 64 for gap in gaps),
+                f"node 0 sent its announcement at cycles {sends} (gaps {gaps}) while its "
+                f"neighbours were in reset, expected a copy every 64 cycles")
+    env.require(not env.ring.returned(0, RING_ANNOUNCE, since=release),
+                "node 0's announcement came home through instances in reset")
+
+    for node in (1, 2, 3):
+        bench.release_reset(node)
+    others = bench.cycle + 1
+    attempts = await env.shootdown_when_accepted(0, 30, limit=400)
+    taken = attempts[-1]["cycle"]
+    home = env.ring.returned(0, RING_ANNOUNCE, since=others)
+    env.require(home and home[0] <= taken,
+                f"node 0 SHOOTDOWN taken at {taken}, its announcement home at {home[:1]}")
+    bench.log.info("node 0 SHOOTDOWN taken %d cycles after the others left reset", taken - others)
+    env.require(taken - others <= 64 + 24,
+                f"node 0 needed {taken - others} cycles after its neighbours left reset")
+    await env.wait_done(0, limit=2000)
+    for node in (1, 2, 3):
+        await env.shootdown_when_accepted(node, 30 + node)
+        await env.wait_done(node, limit=2000)
+    await env.finish()
+
+
+@cocotb.test()
+async def dr6_quiesce_before_reset(dut):
+    env = await begin(dut, 213, watchdog=40000, own=False)
+    bench = env.bench
+    timeout = 600
+    for node in (0, 1):
+        await env.ports[node].write(regs.SD_TIMEOUT, timeout)
+    outcomes = {0: [], 1: []}
+    running = {"on": True}
+
+    async def initiator(node, enclave):
+        while running["on"]:
+            attempts = await env.shootdown_when_accepted(node, enclave, limit=2000)
+            status, cycle = await env.poll_finished(node, timeout + 200)
+            if status == regs.SD_DONE:
+                env.done_seen(node, cycle)
+            elif status == regs.SD_TIMEOUT_BIT:
+                env.settle_shootdown(node)
+            else:
+                env.bench.fail(f"node {node}: SD_STATUS {status:#x} when busy cleared")
+            outcomes[node].append((attempts[-1]["cycle"], cycle, status))
+
+    tasks = [cocotb.start_soon(initiator(0, 25)), cocotb.start_soon(initiator(1, 26))]
+    await bench.cycles(200)
+    quiesce = bench.cycle + 1
+    passing = [cycle for cycle, node, _ in env.ring.messages if node == 2 and cycle < quiesce]
+    env.require(passing, "scenario: no ring traffic through node 2 before the quiesce")
+    bench.quiesce[2] = 1
+    await bench.cycles(30)
+    bench.assert_reset(2)
+    await bench.cycles(40)
+    bench.release_reset(2)
+    back = bench.cycle + 1
+    await env.wait_announced([2])
+    await bench.cycles(timeout + 400)
+    running["on"] = False
+    for task in tasks:
+        await task
+    for node in (0, 1):
+        finished = [outcome for outcome in outcomes[node] if outcome[0] > back]
+        env.require(any(status == regs.SD_DONE for _, _, status in finished),
+                    f"node {node}: no shootdown completed after node 2 came back: {outcomes[node]}")
+        bench.log.info("node %d shootdowns (written, ended, status): %s", node, outcomes[node])
+    await env.check_no_errors(what="after the quiesced reset")
+    await env.finish()
+
+
+@cocotb.test()
+async def dr6_stale_ack_after_initiator_reset(dut):
+    env = await begin(dut, 214, watchdog=30000)
+    bench = env.bench
+    old_enclave, new_enclave = 27, 28
+    space_old, pages_old, _ = await enclave_space(env, old_enclave, asid=27, pages=2, nodes=[3])
+    space_new, pages_new, _ = await enclave_space(env, new_enclave, asid=28, pages=2, nodes=[3],
+                                                  va_base=VA_BASE + 0x100_0000)
+    await env.ports[0].write(regs.SD_TIMEOUT, 4000)
+    await bench.reset_node(0, cycles=4, quiesce=8)
+    await env.wait_announced([0])
+    await env.enable_ownership([0])
+
+    env.hold([3])
+    await env.select(3, space_old)
+    await env.traffic(3, [va for va, _ in pages_old], 6)
+    await env.select(3, space_new)
+    await env.traffic(3, [va for va, _ in pages_new], 6)
+    old = await env.shootdown(0, old_enclave, wait=False)
+    await bench.cycles(80)
+    env.settle_shootdown(0)
+    await bench.reset_node(0, cycles=4, quiesce=8)
+    await env.shootdown_when_accepted(0, new_enclave)
+    env.release(3, tagged(old_enclave))
+    await bench.cycles(300)
+    commands = [(cycle, message["seq"], message["enclave"])
+                for cycle, node, message in env.ring.messages
+                if node == 0 and message["kind"] == RING_COMMAND and message["initiator"] == 0
+                and cycle >= old["cycle"]]
+    bench.log.info("node 0 commands (cycle, seq, enclave): %s", commands)
+    status = await env.sd_status(0)
+    env.require(status == regs.SD_BUSY,
+                f"SD_STATUS {status:#x}: the shootdown of enclave {new_enclave} finished while "
+                f"node 3 still holds accesses of its old epoch")
+    env.release(3)
+    await env.wait_done(0, limit=2000)
+    await env.check_no_errors(what="after the stale acknowledgment case")
+    await env.finish()
+
+
+# Walk across a shootdown
+
+@cocotb.test()
+async def stale_walk_across_shootdown(dut):
+    env = await begin(dut, 215, watchdog=30000)
+    bench = env.bench
+    enclave, node = 5, 0
+    space, pages, block = await enclave_space(env, enclave, asid=5, pages=4, nodes=range(NODES))
+    await env.warm(node, [pages[0][0]])
+    await bench.drain()
+
+    def hold_once(address):
+        state = {"fired": False}
+
+        def predicate(item):
+            if not state["fired"] and item["addr"] == address:
+                state["fired"] = True
+                return True
+            return False
+        return predicate
+
+    async def reclaim_across(va, held_address, change, what):
+        reads = bench.reads[node]
+        reads.hold = hold_once(held_address)
+        request = bench.cores[node].load(va, priv=1)
+        await bench.wait_for(lambda: reads.held, 2000, f"the held read of {held_address:#x}")
+        change()
+        await env.epoch_bump(node, enclave)
+        await env.shootdown(node, enclave, limit=3000)
+        env.require(request.resp is None, f"{what}: answered before its read was released: "
+                                          f"{request.describe()}")
+        reads.hold = None
+        reads.release()
+        await bench.wait_request(request, 3000)
+        outcome = env.expected(node, va, Access.LOAD)
+        count = sum(1 for item in reads.log if item["addr"] == held_address)
+        bench.log.info("%s: %s after %d reads of %#x; the model gives %s", what,
+                       request.describe(), count, held_address, outcome.describe())
+        if outcome.ok:
+            good = not request.fault and request.resp["paddr"] == outcome.paddr \
+                and request.resp["key"] == outcome.key
+        else:
+            good = request.fault and request.resp["cause"] == outcome.cause
+        env.require(good, f"{what}: the walk held across the shootdown answered "
+                          f"{request.describe()}, the tables now give {outcome.describe()}")
+        if not request.fault:
+            epoch = env.model.epoch(node, request.resp["tag_enclave"])
+            env.require(request.resp["tag_epoch"] == epoch,
+                        f"{what}: epoch tag {request.resp['tag_epoch']}, current epoch {epoch}")
+        return request
+
+    # Leaf PTE read held, then the page remapped
+    va = pages[1][0]
+    pte = space.stage1.host_pte_address(va, 0)
+    new_pa = block + 0x8_0000
+    await reclaim_across(va, pte, lambda: space.stage1.map(va, new_pa, PageSize.SIZE_4K, "rwx"),
+                         "PTE read held")
+
+    # Ownership word of the data page held, then the page given away
+    data_block = env.data(PageSize.SIZE_2M)
+    data_pa = data_block + 0x5000
+    env.own_page(data_pa, KB4, enclave, uniform=False)
+    va = pages[3][0] + 0x10_0000
+    space.map(va, data_pa, PageSize.SIZE_4K, "rwx")
+    await env.flush_ownership()
+    word = env.own.page_entry_address(data_pa) & ~7
+    request = await reclaim_across(
+        va, word, lambda: env.own.set_page(data_pa, owned_by(7, key=7)), "ownership read held")
+    env.require(request.fault, "the reclaimed page was granted")
+    for other in range(NODES):
+        request = await env.access(other, LOAD, va + 8, priv=1)
+        env.require(request.fault, f"node {other}: reclaimed page granted after DONE: "
+                                   f"{request.describe()}")
+    await env.finish()
+
+
+# Fences
+
+@cocotb.test()
+async def fence_kinds(dut):
+    env = await begin(dut, 216, watchdog=60000)
+    bench = env.bench
+    node = 1
+    host = env.space(0, S1Mode.SV39, GMode.BARE, asid=1)
+    guest = env.space(0, S1Mode.SV39, GMode.SV39X4, asid=2, vmid=3, virt=True)
+    host_pages, host_block = env.enclave_pages(host, 0, 40, VA_BASE, key=1)
+    guest_pages, guest_block = env.enclave_pages(guest, 0, 40, 0x4000_0000, key=2)
+    global_va = VA_BASE + 0x40_0000
+    global_pa = host_block + 0x10_0000
+    host.map(global_va, global_pa, PageSize.SIZE_4K, "rwx", glob=True)
+    spare = {"host": host_block + 0x18_0000, "guest": guest_block + 0x18_0000}
+    cursor = {"host": 0, "guest": 0}
+
+    # Guest pages that a VS-stage leaf can be pointed at later, so that only that leaf changes
+    guest_spare = []
+    for index in range(16):
+        gpa = 0x7000_0000 + index * KB4
+        pa = guest_block + 0x14_0000 + index * KB4
+        guest.gstage.map(gpa, pa, PageSize.SIZE_4K, "rwx", user=True)
+        guest_spare.append((gpa, pa))
+
+    def take(kind, count):
+        pool = host_pages if kind == "host" else guest_pages
+        chosen = pool[cursor[kind]:cursor[kind] + count]
+        cursor[kind] += count
+        return [va for va, _ in chosen]
+
+    def fresh(kind):
+        spare[kind] += KB4
+        return spare[kind]
+
+    async def cached(space, vas):
+        virt = int(space.virt)
+        await env.select(node, space)
+        for va in vas:
+            await env.access(node, LOAD, va, priv=1, virt=virt)
+            again = await env.access(node, LOAD, va + 8, priv=1, virt=virt)
+            env.require(not again.fault and again.latency == 1,
+                        f"scenario: {va:#x} is not an L1 hit before the fence: {again.describe()}")
+
+    def remap_s1(space, va, kind):
+        if space.virt:
+            gpa, pa = guest_spare.pop()
+            space.stage1.map(va, gpa, PageSize.SIZE_4K, "rwx")
+            return pa
+        pa = fresh(kind)
+        space.stage1.map(va, pa, PageSize.SIZE_4K, "rwx")
+        return pa
+
+    def remap_g(space, va):
+        pa = fresh("guest")
+        gpa = space.stage1.lookup(va) & ~(KB4 - 1)
+        space.gstage.map(gpa, pa, PageSize.SIZE_4K, "rwx", user=True)
+        return pa
+
+    async def covered(space, va, pa, what):
+        virt = int(space.virt)
+        outcome = env.expected(node, va, Access.LOAD, virt=bool(virt))
+        env.require(outcome.ok and outcome.paddr == pa, f"scenario {what}: model gives "
+                                                        f"{outcome.describe()}")
+        request = await env.access(node, LOAD, va + 0x30, priv=1, virt=virt)
+        env.require(not request.fault and request.resp["paddr"] == pa + 0x30,
+                    f"{what}: a covered translation from before the fence came back after its "
+                    f"done: {request.describe()}")
+
+    async def uncovered(space, va, what):
+        request = await env.access(node, LOAD, va + 0x38, priv=1, virt=int(space.virt))
+        bench.log.info("%s, page outside the fence: %s", what, request.describe())
+
+    async def fence(kind, what, **operands):
+        record = await env.fence_wait(node, kind, **operands)
+        bench.log.info("%s: accepted %d, done %d", what, record["accept_cycle"],
+                       record["done_cycle"])
+        return record
+
+    # sfence.vma, V=0
+    cases = [("sfence.vma", {}, True, True),
+             ("sfence.vma addr", {"addr": "target"}, False, False),
+             ("sfence.vma asid", {"asid_or_vmid": 1}, False, True),
+             ("sfence.vma addr asid", {"addr": "target", "asid_or_vmid": 1}, False, False)]
+    for what, operands, covers_global, covers_other in cases:
+        target, other = take("host", 2)
+        await cached(host, [target, other, global_va])
+        pa = remap_s1(host, target, "host")
+        other_pa = remap_s1(host, other, "host")
+        global_pa = remap_s1(host, global_va, "host")
+        values = {key: (target if value == "target" else value) for key, value in operands.items()}
+        await fence(FenceKind.SFENCE_VMA, what, virt=False, **values)
+        await covered(host, target, pa, what)
+        if covers_global:
+            await covered(host, global_va, global_pa, what + " (global page)")
+        else:
+            await uncovered(host, global_va, what + " (global page)")
+        if covers_other:
+            await covered(host, other, other_pa, what + " (second page)")
+        else:
+            await uncovered(host, other, what)
+
+    # VS-stage fences: sfence.vma with V set, hfence.vvma
+    vs_cases = [("sfence.vma in VS mode", FenceKind.SFENCE_VMA, {"virt": True, "vmid": 3}),
+                ("hfence.vvma", FenceKind.HFENCE_VVMA, {"vmid": 3}),
+                ("hfence.vvma addr", FenceKind.HFENCE_VVMA, {"vmid": 3, "addr": "target"}),
+                ("hfence.vvma asid", FenceKind.HFENCE_VVMA, {"vmid": 3, "asid_or_vmid": 2}),
+                ("hfence.vvma addr asid", FenceKind.HFENCE_VVMA,
+                 {"vmid": 3, "addr": "target", "asid_or_vmid": 2})]
+    for what, kind, operands in vs_cases:
+        target, other = take("guest", 2)
+        await cached(guest, [target, other])
+        pa = remap_s1(guest, target, "guest")
+        values = {key: (target if value == "target" else value) for key, value in operands.items()}
+        await fence(kind, what, **values)
+        await covered(guest, target, pa, what)
+        await uncovered(guest, other, what)
+
+    # G-stage fences
+    for what, operands in (("hfence.gvma", {}), ("hfence.gvma vmid", {"asid_or_vmid": 3})):
+        target, other = take("guest", 2)
+        await cached(guest, [target, other])
+        pa = remap_g(guest, target)
+        other_pa = remap_g(guest, other)
+        await fence(FenceKind.HFENCE_GVMA, what, **operands)
+        await covered(guest, target, pa, what)
+        await covered(guest, other, other_pa, what + " (second page)")
+
+    # Svinval forms between sfence.w.inval and sfence.inval.ir
+    svinval = [("sinval.vma", FenceKind.SINVAL_VMA, host, {"addr": "target"}),
+               ("hinval.vvma", FenceKind.HINVAL_VVMA, guest, {"vmid": 3, "addr": "target"}),
+               ("hinval.gvma", FenceKind.HINVAL_GVMA, guest, {"asid_or_vmid": 3})]
+    for what, kind, space, operands in svinval:
+        label = "host" if space is host else "guest"
+        target, = take(label, 1)
+        await cached(space, [target])
+        if kind == FenceKind.HINVAL_GVMA:
+            pa = remap_g(space, target)
+        else:
+            pa = remap_s1(space, target, label)
+        values = {key: (target if value == "target" else value) for key, value in operands.items()}
+        records = [env.fence(node, FenceKind.W_INVAL), env.fence(node, kind, **values),
+                   env.fence(node, FenceKind.INVAL_IR)]
+        for record in records:
+            await bench.wait_event(record["done"], 3000, f"{what} sequence done")
+        cycles = [record["done_cycle"] for record in records]
+        env.require(cycles == sorted(cycles) and len(set(cycles)) == 3,
+                    f"{what}: done pulses at {cycles}, expected three in order")
+        await covered(space, target, pa, what)
+
+    # Every kind back to back
+    before = len(env.fence_done_cycles[node])
+    burst = [env.fence(node, FenceKind.SFENCE_VMA), env.fence(node, FenceKind.HFENCE_VVMA, vmid=3),
+             env.fence(node, FenceKind.HFENCE_GVMA, asid_or_vmid=3),
+             env.fence(node, FenceKind.SINVAL_VMA, addr=VA_BASE),
+             env.fence(node, FenceKind.HINVAL_VVMA, vmid=3),
+             env.fence(node, FenceKind.HINVAL_GVMA), env.fence(node, FenceKind.W_INVAL),
+             env.fence(node, FenceKind.INVAL_IR), env.fence(node, FenceKind.SFENCE_VMA, addr=VA_BASE,
+                                                             asid_or_vmid=1)]
+    for record in burst:
+        await bench.wait_event(record["done"], 4000, "fence burst done")
+    await bench.cycles(200)
+    accepted = [record["accept_cycle"] for record in burst]
+    done = [record["done_cycle"] for record in burst]
+    bench.log.info("fence burst accepted at %s, done at %s", accepted, done)
+    env.require(len(env.fence_done_cycles[node]) - before == len(burst),
+                f"{len(env.fence_done_cycles[node]) - before} done pulses for {len(burst)} fences")
+    env.require(done == sorted(done) and len(set(done)) == len(done),
+                f"done pulses out of order or merged: {done}")
+    await env.finish()
+
+
+# Monitor registers
+
+UNMAPPED = sorted(set(range(0, 0x100, 4)) - set(regs.REGISTERS)) + [0x100, 0x3FC, 0x800, 0xFFC]
+RESET_VALUE = {regs.ID: regs.ID_VALUE, regs.SD_TIMEOUT: regs.SD_TIMEOUT_RESET}
+
+
+@cocotb.test()
+async def apb_registers(dut):
+    env = await begin(dut, 217, watchdog=40000, own=False)
+    bench = env.bench
+
+    # Reset values, before any instance writes a register
+    for node in range(NODES):
+        port = env.ports[node]
+        for address, (access, _) in sorted(regs.REGISTERS.items()):
+            if access == "WO":
+                await port.read(address)
+                continue
+            wanted = node | NODES << 8 if address == regs.NODE else RESET_VALUE.get(address, 0)
+            seen = await port.read(address)
+            env.require(seen == wanted, f"node {node}: {address:#05x} resets to {seen:#x}, "
+                                        f"expected {wanted:#x}")
+
+    for node in range(NODES):
+        port = env.ports[node]
+
+        # Read-write registers
+        for address, mask in sorted(regs.RW_MASKS.items()):
+            original = await port.read(address)
+            for pattern in (0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A, 0):
+                await port.write(address, pattern)
+                seen = await port.read(address)
+                env.require(seen == pattern & mask, f"node {node}: {address:#05x} written "
+                                                    f"{pattern:#x} reads {seen:#x}")
+            await port.write(address, original, strb=0, prot=7)
+            env.require(await port.read(address) == original,
+                        f"node {node}: a write with PSTRB 0 did not write {address:#05x} whole")
+
+        # Read-only registers refuse writes and keep their value
+        for address, (access, _) in sorted(regs.REGISTERS.items()):
+            if access != "RO":
+                continue
+            before = await port.read(address)
+            await port.write(address, ~before & 0xFFFFFFFF, expect_error=True)
+            env.require(await port.read(address) == before,
+                        f"node {node}: a refused write changed {address:#05x}")
+
+        # Unmapped offsets answer PSLVERR both ways and change nothing
+        snapshot = {address: await port.read(address) for address in sorted(regs.RW_MASKS)}
+        for address in UNMAPPED:
+            await port.read(address, expect_error=True)
+            await port.write(address, 0xFFFFFFFF, expect_error=True)
+        for address, before in snapshot.items():
+            seen = await port.read(address)
+            env.require(seen == before, f"node {node}: {address:#05x} reads {seen:#x} after "
+                                        f"writes to unmapped offsets, {before:#x} before")
+
+        # Interrupt status, enable and irq_o
+        await port.write(regs.SHOOTDOWN, 3)
+        status, _ = await env.poll_finished(node, 500)
+        env.require(status == regs.SD_DONE, f"node {node}: local shootdown ends with {status:#x}")
+        env.done_seen(node, bench.cycle)
+        for other in range(NODES):
+            await env.check_epoch(other, 3, "after a local shootdown")
+        irq_status = await port.read(regs.IRQ_STATUS)
+        env.require(irq_status == regs.IRQ_SHOOTDOWN_DONE,
+                    f"node {node}: IRQ_STATUS {irq_status:#x} after a shootdown")
+        env.require(not bench.irq[node], f"node {node}: irq_o high with every enable clear")
+        await port.write(regs.IRQ_ENABLE, regs.IRQ_SHOOTDOWN_DONE)
+        await bench.cycles(2)
+        env.require(bench.irq[node], f"node {node}: irq_o low with shootdown done enabled")
+        await port.write(regs.IRQ_STATUS, 0)
+        env.require(await port.read(regs.IRQ_STATUS) == regs.IRQ_SHOOTDOWN_DONE,
+                    f"node {node}: writing 0 to IRQ_STATUS cleared a bit")
+        await port.write(regs.IRQ_STATUS, regs.IRQ_SHOOTDOWN_DONE)
+        await bench.cycles(2)
+        env.require(await port.read(regs.IRQ_STATUS) == 0 and not bench.irq[node],
+                    f"node {node}: IRQ_STATUS done bit or irq_o did not clear")
+        env.require(await env.sd_status(node) == regs.SD_DONE,
+                    f"node {node}: clearing the interrupt changed SD_STATUS")
+
+        await port.write(regs.IRQ_ENABLE, regs.IRQ_LOG_NOT_EMPTY)
+        await port.write(regs.LOG_TAIL, 3)
+        await bench.cycles(2)
+        irq_status = await port.read(regs.IRQ_STATUS)
+        env.require(irq_status == regs.IRQ_LOG_NOT_EMPTY and bench.irq[node],
+                    f"node {node}: LOG_TAIL 3 with LOG_HEAD 0 gives IRQ_STATUS {irq_status:#x} "
+                    f"and irq_o {bench.irq[node]}")
+        await port.write(regs.IRQ_STATUS, regs.IRQ_LOG_NOT_EMPTY)
+        env.require(await port.read(regs.IRQ_STATUS) == regs.IRQ_LOG_NOT_EMPTY,
+                    f"node {node}: a write cleared the level log-not-empty bit")
+        await port.write(regs.LOG_TAIL, 0)
+        await bench.cycles(2)
+        env.require(await port.read(regs.IRQ_STATUS) == 0 and not bench.irq[node],
+                    f"node {node}: log-not-empty did not follow LOG_TAIL back to LOG_HEAD")
+        await port.write(regs.IRQ_ENABLE, 0)
+
+        # ERROR is write-one-to-clear and holds nothing here
+        await port.write(regs.ERROR, 0xFFFFFFFF)
+        env.require(await port.read(regs.ERROR) == 0, f"node {node}: ERROR set by a write")
+
+        # EPOCH_BUMP and the read-back
+        await port.write(regs.EPOCH_BUMP, 40 + node)
+        await env.check_epoch(node, 40 + node, "after EPOCH_BUMP")
+        for other in range(NODES):
+            if other != node:
+                await env.check_epoch(other, 40 + node, "at another instance")
+    await env.finish()
+
+
+@cocotb.test()
+async def apb_first_cycle_after_reset(dut):
+    env = await begin(dut, 218, watchdog=20000, own=False)
+    bench = env.bench
+    problems = []
+    for node in range(NODES):
+        await env.ports[node].write(regs.SD_TIMEOUT, 0x1234)
+        bench.quiesce[node] = 1
+        await bench.cycles(4)
+        bench.assert_reset(node)
+        # A transfer in reset gets no PREADY, and the requester withdraws it
+        held = env.ports[node].issue(False, regs.NODE)
+        await bench.cycles(8)
+        env.require(not held["event"].is_set() and env.ports[node].phase == "access",
+                    f"node {node}: APB answered in reset")
+        env.ports[node].abort()
+        bench.release_reset(node)
+        release = bench.cycle + 1
+        first = env.ports[node].issue(False, regs.SD_TIMEOUT)
+        if not await env.ports[node].finished(first, 200):
+            problems.append(f"node {node}: no PREADY for a read of SD_TIMEOUT whose setup phase "
+                            f"is the first cycle after reset (cycle {release})")
+        elif first["setup_cycle"] != release or first["cycle"] != release + 1 \
+                or first["data"] != regs.SD_TIMEOUT_RESET:
+            problems.append(f"node {node}: first transfer after reset set up at "
+                            f"{first['setup_cycle']}, done at {first['cycle']}, data "
+                            f"{first['data']:#x}; reset released at {release}")
+        write = env.ports[node].issue(True, regs.EPOCH_SELECT, 17)
+        readback = env.ports[node].issue(False, regs.EPOCH_SELECT)
+        identity = env.ports[node].issue(False, regs.ID)
+        for operation in (write, readback, identity):
+            await env.ports[node].wait(operation)
+        env.require(readback["data"] == 17 and identity["data"] == regs.ID_VALUE,
+                    f"node {node}: registers after reset read {readback['data']:#x} and "
+                    f"{identity['data']:#x}")
+    await env.finish()
+    env.require(not problems, "; ".join(problems))
+
+
+# Reset of each instance in mid-traffic
+
+@cocotb.test()
+async def reset_each_instance_mid_traffic(dut):
+    env = await begin(dut, 219, watchdog=60000)
+    bench = env.bench
+    spaces = []
+    for node in range(NODES):
+        enclave = 50 + node
+        space, pages, _ = await enclave_space(env, enclave, asid=50 + node, pages=6, nodes=[node],
+                                              va_base=VA_BASE + node * 0x100_0000)
+        spaces.append((space, [va for va, _ in pages]))
+    running = {"on": True, "paused": set()}
+    answered = [0] * NODES
+
+    async def traffic(node):
+        core = bench.cores[node]
+        while running["on"]:
+            if node in running["paused"] or not bench.reset_n[node]:
+                await bench.cycles(5)
+                continue
+            generation = env.resets[node]
+            vas = spaces[node][1]
+            burst = [core.request(env.random.randrange(3), env.random.choice(vas) +
+                                  8 * env.random.randrange(512), priv=1)
+                     for _ in range(env.random.randint(1, 6))]
+            await bench.wait_for(lambda: env.resets[node] != generation or
+                                 all(request.resp is not None for request in burst),
+                                 3000, f"node {node} traffic burst")
+            answered[node] += sum(request.resp is not None for request in burst)
+
+    tasks = [cocotb.start_soon(traffic(node)) for node in range(NODES)]
+    problems = []
+    await bench.cycles(300)
+    for node in range(NODES):
+        before = list(answered)
+        running["paused"].add(node)
+        await bench.cycles(3)
+        bench.quiesce[node] = 1
+        await bench.cycles(4)
+        bench.assert_reset(node)
+        await bench.cycles(7)
+        bench.release_reset(node)
+        release = bench.cycle + 1
+        core = bench.cores[node]
+        bare = env.data(PageSize.SIZE_4K) + 0x128
+        first = [core.load(bare, priv=1), core.store(bare + 8, priv=1),
+                 core.fetch(bare + 16, priv=1)]
+        fence = env.fence(node, FenceKind.SFENCE_VMA)
+        for request in first:
+            await bench.wait_request(request, 500)
+            if request.accept_cycle != release:
+                problems.append(f"node {node}: {request.describe()}, but the first cycle after "
+                                f"reset is {release}")
+            env.require(not request.fault and request.resp["paddr"] == request.vaddr,
+                        f"node {node}: bare access after reset answered {request.describe()}")
+        await bench.wait_event(fence["done"], 500, f"node {node} fence after reset")
+        if fence["accept_cycle"] != release:
+            problems.append(f"node {node}: fence accepted at {fence['accept_cycle']}, but the "
+                            f"first cycle after reset is {release}")
+        await env.wait_announced([node])
+        await env.enable_ownership([node])
+        await env.select(node, spaces[node][0])
+        running["paused"].discard(node)
+        await bench.cycles(250)
+        moved = [answered[other] - before[other] for other in range(NODES)]
+        env.require(all(moved[other] > 0 for other in range(NODES) if other != node),
+                    f"reset of node {node}: the other instances stalled, answered {moved}")
+    running["on"] = False
+    for task in tasks:
+        await task
+    await env.check_no_errors(what="after the resets")
+    await env.finish(limit=6000)
+    env.require(not problems, "requests in the first cycle after reset: " + "; ".join(problems))
+
+
+# Random shootdowns from every instance under traffic
+
+@cocotb.test()
+async def ring_random_shootdowns(dut):
+    env = await begin(dut, 221, watchdog=80000)
+    bench = env.bench
+    rng = env.random
+    enclaves = (60, 61)
+    vas = {}
+    for index, enclave in enumerate(enclaves):
+        nodes = (2 * index, 2 * index + 1)
+        space, pages, _ = await enclave_space(env, enclave, asid=enclave, pages=4, nodes=nodes,
+                                              va_base=VA_BASE + index * 0x100_0000)
+        for node in nodes:
+            vas[node] = [va for va, _ in pages]
+    for node in range(NODES):
+        bench.reads[node].latency = 10
+        await env.warm(node, vas[node])
+        for port in bench.cores[node].ports:
+            port.retire_delay = (5, 70)
+    running = {"on": True}
+    outcomes = []
+
+    async def traffic(node):
+        core = bench.cores[node]
+        while running["on"]:
+            burst = [core.request(rng.randrange(3), rng.choice(vas[node]) + 8 * rng.randrange(512),
+                                  priv=1) for _ in range(rng.randint(1, 5))]
+            for request in burst:
+                await bench.wait_request(request, 6000)
+            await bench.cycles(rng.randint(0, 20))
+
+    async def initiator(node, count):
+        for _ in range(count):
+            await bench.cycles(rng.randint(300, 700))
+            enclave = rng.choice(enclaves)
+            waiting = sum(1 for core in bench.cores for request in core.unretired
+                          if request.resp["tag_enclave"] == enclave)
+            attempts = await env.shootdown_when_accepted(node, enclave, limit=50)
+            env.require(len(attempts) == 1, f"node {node}: SHOOTDOWN refused while idle")
+            record = await env.wait_done(node, limit=4000)
+            outcomes.append((record["done_cycle"] - record["write_cycle"], waiting))
+
+    workers = [cocotb.start_soon(traffic(node)) for node in range(NODES)]
+    initiators = [cocotb.start_soon(initiator(node, 5)) for node in range(NODES)]
+    for task in initiators:
+        await task
+    running["on"] = False
+    for task in workers:
+        await task
+    answered = len(bench.responses)
+    bench.log.info("%d shootdowns as (DONE after the write, accesses of the enclave outstanding "
+                   "at the write): %s; %d responses", len(outcomes), outcomes, answered)
+    env.require(sum(1 for _, waiting in outcomes if waiting) >= len(outcomes) // 2,
+                "scenario: most shootdowns had no access of their enclave to wait for")
+    await env.check_no_errors(what="after random shootdowns")
+    await env.finish(limit=6000)
+
+
+# Underflow of a bogus token
+
+@cocotb.test()
+async def dr4_underflow(dut):
+    env = await begin(dut, 220, watchdog=20000)
+    bench = env.bench
+    node, enclave = 2, 44
+    port = env.ports[node]
+    space, pages, _ = await enclave_space(env, enclave, asid=44, pages=2, nodes=[node])
+    vas = [va for va, _ in pages]
+    await env.warm(node, vas)
+    await bench.drain()
+    await env.epoch_bump(node, enclave)
+    await bench.cycles(4)
+    env.hold([node])
+    await env.traffic(node, vas, 3, ports=(LOAD,))
+    before = await env.check_epoch(node, enclave, "before the bogus token")
+    env.require(before[1] == 3 and before[2] == 0, f"scenario: EPOCH_VALUE {before}")
+    await port.write(regs.IRQ_ENABLE, regs.IRQ_UNDERFLOW)
+
+    # The epoch checker asserts that no token is ever dropped, which this test does on purpose
+    env.deposit(dut.u_system_assert_ctrl.underflow_allowed, 1)
+    await bench.cycles(2)
+    token = env.inject_token(node, 1, enclave, (before[0] - 1) & 0xFF)
+    await bench.wait_event(token["event"], 50, "bogus token driven")
+    await bench.cycles(3)
+    error = await port.read(regs.ERROR)
+    status = await port.read(regs.IRQ_STATUS)
+    env.require(error == regs.ERROR_UNDERFLOW and status & regs.IRQ_UNDERFLOW and bench.irq[node],
+                f"bogus token: ERROR {error:#x}, IRQ_STATUS {status:#x}, irq_o {bench.irq[node]}")
+    after = await env.check_epoch(node, enclave, "after the bogus token")
+    env.require(after == before, f"a dropped token changed EPOCH_VALUE from {before} to {after}")
+    for other in range(NODES):
+        if other != node:
+            await env.check_no_errors([other], "at an instance that saw no bogus token")
+
+    await port.write(regs.ERROR, regs.ERROR_UNDERFLOW)
+    await port.write(regs.IRQ_STATUS, regs.IRQ_UNDERFLOW)
+    await bench.cycles(2)
+    env.require(await port.read(regs.ERROR) == 0 and not bench.irq[node],
+                "ERROR or irq_o did not clear")
+    token = env.inject_token(node, 0, 45, 0)
+    await bench.wait_event(token["event"], 50, "bogus token driven")
+    await bench.cycles(3)
+    env.require(await port.read(regs.ERROR) == regs.ERROR_UNDERFLOW,
+                "a token of an enclave with nothing outstanding did not set ERROR")
+    seen = await env.epoch_value(node, 45)
+    env.require(seen == (0, 0, 0), f"enclave 45 EPOCH_VALUE {seen} after its bogus token")
+    await port.write(regs.ERROR, regs.ERROR_UNDERFLOW)
+    await port.write(regs.IRQ_STATUS, regs.IRQ_UNDERFLOW)
+    env.deposit(dut.u_system_assert_ctrl.underflow_allowed, 0)
+    env.release(node)
+    await bench.drain()
+    await env.check_epoch(node, enclave, "after the real tokens")
+    await env.finish()
