@@ -1,0 +1,81 @@
+"""Monitor register map, kept consistent with the register header by hand."""
+
+ID = 0x000
+NODE = 0x004
+OWN_BASE_LO = 0x010
+OWN_BASE_HI = 0x014
+OWN_LIMIT = 0x018
+OWN_CTRL = 0x01C
+EPOCH_BUMP = 0x020
+EPOCH_SELECT = 0x024
+EPOCH_VALUE = 0x028
+SHOOTDOWN = 0x030
+SD_STATUS = 0x034
+SD_TIMEOUT = 0x038
+LOG_BASE_LO = 0x040
+LOG_BASE_HI = 0x044
+LOG_SIZE = 0x048
+LOG_HEAD = 0x04C
+LOG_TAIL = 0x050
+LOG_OVERFLOW = 0x054
+IRQ_STATUS = 0x060
+IRQ_ENABLE = 0x064
+ERROR = 0x068
+
+ID_VALUE = 0x50474F01
+SD_TIMEOUT_RESET = 0x00010000
+
+SHOOTDOWN_SCOPE_ALL = 1 << 8
+
+SD_BUSY = 1 << 0
+SD_DONE = 1 << 1
+SD_TIMEOUT_BIT = 1 << 2
+
+IRQ_LOG_NOT_EMPTY = 1 << 0
+IRQ_LOG_WRITE_ERROR = 1 << 1
+IRQ_UNDERFLOW = 1 << 2
+IRQ_SHOOTDOWN_DONE = 1 << 3
+IRQ_SHOOTDOWN_TIMEOUT = 1 << 4
+
+ERROR_UNDERFLOW = 1 << 0
+ERROR_LOG_WRITE = 1 << 1
+
+# Access and reset value of every mapped register: RO, RW, WO or RW1C
+REGISTERS = {
+    ID: ("RO", ID_VALUE),
+    NODE: ("RO", None),
+    OWN_BASE_LO: ("RW", 0),
+    OWN_BASE_HI: ("RW", 0),
+    OWN_LIMIT: ("RW", 0),
+    OWN_CTRL: ("RW", 0),
+    EPOCH_BUMP: ("WO", None),
+    EPOCH_SELECT: ("RW", 0),
+    EPOCH_VALUE: ("RO", 0),
+    SHOOTDOWN: ("WO", None),
+    SD_STATUS: ("RO", 0),
+    SD_TIMEOUT: ("RW", SD_TIMEOUT_RESET),
+    LOG_BASE_LO: ("RW", 0),
+    LOG_BASE_HI: ("RW", 0),
+    LOG_SIZE: ("RW", 0),
+    LOG_HEAD: ("RO", 0),
+    LOG_TAIL: ("RW", 0),
+    LOG_OVERFLOW: ("RO", 0),
+    IRQ_STATUS: ("RW1C", 0),
+    IRQ_ENABLE: ("RW", 0),
+    ERROR: ("RW1C", 0),
+}
+
+# Writable bits of the RW registers
+RW_MASKS = {
+    OWN_BASE_LO: 0xFFFFFFF8,
+    OWN_BASE_HI: 0xFF,
+    OWN_LIMIT: 0x7FFFF,
+    OWN_CTRL: 0x1,
+    EPOCH_SELECT: 0x3F,
+    SD_TIMEOUT: 0xFFFFFFFF,
+    LOG_BASE_LO: 0xFFFFFFE0,
+    LOG_BASE_HI: 0xFF,
+    LOG_SIZE: 0xFFFF,
+    LOG_TAIL: 0xFFFF,
+    IRQ_ENABLE: 0x1F,
+}
