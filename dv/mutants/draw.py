@@ -13,11 +13,12 @@ TABLE = Path("dv/mutants/mutants.tsv")
 SEED = b"poggio-mmu mutants"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 HEADER = """\
-# Deliberate bugs for mutation testing. run.py applies each row to a copy of rtl/
-# in build/mutants/<id>/ and runs the named test against it; the design itself never
-# holds them. Rows are drawn by draw.py and only ever added. The old and new columns
-# hold the whole line without indentation, test is bench:testcase, and status is
-# new, killed, survived, no result, timeout, line gone or "waived: reason".
+# Deliberate test bugs for mutation testing, never a switch in the product. run.py
+# applies each row to a copy of rtl/ in build/mutants/<id>/ and runs the named test
+# against that copy, so the design itself never holds them. Rows are drawn once by
+# draw.py and only ever added. The old and new columns hold the whole line without
+# indentation, test is bench:testcase, and status is new, killed, survived, no result,
+# timeout, line gone or "waived: reason".
 """
 
 # One-line fault operators, in the order they are tried
@@ -40,6 +41,12 @@ DECLARATION = re.compile(
     r"^\s*(module|endmodule|input|output|inout|logic|wire|reg|bit|int|parameter|localparam|typedef|"
     r"import|package|endpackage|function|endfunction|task|endtask|`|assert|assume|cover|property|"
     r"endproperty|sequence|endsequence|\$)")
+# Modules that belong to a unit without sharing its name
+SUBMODULES = {
+    "pgo_l1_tlb": ["pgo_l1_*.sv"],
+    "pgo_l2tlb": ["pgo_l2_*.sv", "pgo_ram_2p.sv"],
+}
+
 CONTROL = re.compile(r"\b(if|case|casez|unique|priority)\b|\?|valid|ready|state|enable|_en\b|_en_|"
                      r"busy|done|stall|flush|grant|pending")
 
@@ -61,7 +68,8 @@ def mutate(code, operator):
     if name == "invert a condition":
         return invert_condition(code, match.end() - 1)
     if replacement is None:
-        replacement = match.group().replace("1", "0") if "one to" in name else match.group().replace("0", "1")
+        # Only the value digit flips, so that 1'b1 becomes 1'b0 and keeps its width
+        replacement = match.group()[:-1] + ("0" if name == "one to zero" else "1")
     return code[:match.start()] + replacement + code[match.end():]
 
 
@@ -83,10 +91,20 @@ def logic_lines(path):
             yield number, text, code
 
 
+def unit_files(unit):
+    """A unit's own RTL files, without packages, the top level or the bound checkers."""
+    patterns = [f"{unit}.sv", f"{unit}_*.sv"] + SUBMODULES.get(unit, [])
+    files = set()
+    for pattern in patterns:
+        files |= {path for path in Path("rtl").glob(pattern)
+                  if not path.name.endswith("_pkg.sv") and path.name != "pgo_top.sv"}
+    return sorted(files)
+
+
 def candidates(units):
     found = []
     for unit in units:
-        files = sorted(set(Path("rtl").rglob(f"{unit}.sv")) | set(Path("rtl").rglob(f"{unit}_*.sv")))
+        files = unit_files(unit)
         if not files:
             sys.exit(f"no RTL file for unit {unit}")
         for path in files:
