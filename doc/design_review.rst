@@ -23,14 +23,14 @@ in the design and the test or run that covers it.
      - A bump, a shootdown or an ownership-register write makes every table
        read and check in flight stale. Stale data fills nothing and answers
        nothing, the check is sent again, and nothing merges onto a stale read.
-     - not yet written
+     - top: dr1_table_read_across_reclaim; system: stale_walk_across_shootdown; formal: pgo_own (14 cycles)
    * - DR-2
      - Misses merged by page alone give the host the enclave's page and key
        after an enclave exit, or one ASID's page to another.
      - critical
      - A miss slot captures the whole translation context, slots merge only on
        an identical context, and a refill answers only the slots it matches.
-     - not yet written
+     - top: dr2_context_switch_with_miss
    * - DR-3
      - A store denied by a cached read-only entry circles between L1 and L2,
        because the L2 hit refills the same entry.
@@ -38,7 +38,7 @@ in the design and the test or run that covers it.
      - A denied hit carries a force-walk flag that makes the L2 ignore its hits,
        the walk result is judged per request, and a fill overwrites a matching
        entry.
-     - not yet written
+     - top: dr3_store_denied_no_loop; L1 checker: no duplicate entries
    * - DR-4
      - A second bump of an enclave overwrites the previous counter, so DONE is
        reported with accesses outstanding and later tokens underflow.
@@ -47,7 +47,7 @@ in the design and the test or run that covers it.
        epoch 0 or 128 waits for the previous counter to drain (the epoch
        pipeline model showed that waiting at the wrap alone lets a tag alias), the ports stop before 255 outstanding,
        and an underflowing token is dropped and flagged.
-     - ring-and-epoch model (make model); top-level test not yet written
+     - ring-and-epoch and epoch pipeline models (make model); top: dr4_crossing_shootdowns; system: dr4_bump_then_shootdown, dr4_crossing_same_enclave (known issue), dr4_outstanding_limit, dr4_underflow
    * - DR-5
      - An address fence clears only the fragment of a larger leaf at its
        address, and the other fragments survive.
@@ -55,7 +55,7 @@ in the design and the test or run that covers it.
      - Entries record their stage-1 leaf size and address fences match at it.
        The L2 array sweeps while it may hold fragments, and hfence.gvma is
        VMID-wide.
-     - not yet written
+     - top: dr5_fence_fragments; l2tlb: address_fence_fragments
    * - DR-6
      - A reset instance restarts its counters while old accesses are in
        flight, and a stale acknowledgment completes a new shootdown.
@@ -63,7 +63,7 @@ in the design and the test or run that covers it.
      - The instance is reset only with its core. It announces itself after
        reset, every node drops its pending command and acknowledgment, and it
        initiates nothing until the announcement returns.
-     - ring-and-epoch model (make model); top-level test not yet written
+     - ring-and-epoch model (make model); top: dr6_resets; system: dr6_reset_mid_shootdown, dr6_reset_with_outstanding, dr6_shootdown_first_cycle, dr6_stale_ack_after_initiator_reset
    * - DR-7
      - Walkers held to the end of each walk and four PTE read IDs give one
        refill per 20 to 24 cycles.
@@ -71,7 +71,7 @@ in the design and the test or run that covers it.
      - A walker is released once the final host physical address is known, a
        completion slot finishes the data-page check and fill, reads share
        eight IDs, and the L1s have 4 and 8 miss slots.
-     - not yet written
+     - top: walk_throughput; ptw: test_walk_throughput
    * - DR-8
      - A single-port L2 array serves one probe a cycle, so three misses in one
        cycle or a 64 KiB probe miss the L2-hit target.
@@ -79,21 +79,21 @@ in the design and the test or run that covers it.
      - Dual-port macros give two probes a cycle, the lookup comes before a
        miss-queue entry is taken, and a miss that finds the queue full returns
        to its slot.
-     - not yet written
+     - top: l2_hit_target, dr8_dr10_misses_and_hits; l2tlb: hit_latency_three_channels, hit_latency_queue_full
    * - DR-9
      - An epoch wrap sweeps the L2 array for about 260 cycles and breaks the
        48-cycle shootdown target.
      - critical
      - Each L2 entry's owner is kept in flops, so a bump clears the enclave at
        every level in one cycle. Entries hold no epoch.
-     - not yet written
+     - top: dr9_epoch_wrap; system: idle_shootdown_target, epoch_wrap_outstanding
    * - DR-10
      - A refilled miss and a later hit need the port's single response slot in
        the same cycle.
      - major
      - A port drops ready in the cycle before it answers a missed request, and
        requests waiting on one page are answered one a cycle.
-     - not yet written
+     - top: dr8_dr10_misses_and_hits, l1_hit_target
    * - R2-1
      - Four misses that find the miss queue full retry every few cycles, and in
        sets flagged for 64 KiB pages they take both SRAM ports, so no fill gets
@@ -101,7 +101,7 @@ in the design and the test or run that covers it.
      - critical
      - A miss refused by a full queue stays parked in its L1 slot and is sent
        again only after a miss-queue entry has been freed.
-     - not yet written
+     - l2tlb: hit_latency_queue_full (the parked slot is sent again only after the freed pulse); top: l2_hit_target while the queue is full
    * - R2-2
      - After a partial fence a 4 KiB entry and a newer 2 MiB entry both match
        one address, and an AND-OR hit multiplexer merges their physical
@@ -109,7 +109,7 @@ in the design and the test or run that covers it.
      - critical
      - Every lookup selects exactly one matching entry by fixed priority, in
        the L1s and across the L2 ways, probes and superpage array.
-     - not yet written
+     - top: partial_fence_overlap (the runs so far always returned the older entry, so the select between two matching entries was not stressed)
    * - R2-3
      - A teardown of enclave 5 clears only entries owned by 5, so its entry for
        a host-shared page survives and the next tenant with ID 5 hits it.
@@ -117,7 +117,7 @@ in the design and the test or run that covers it.
      - A bump clears every entry whose owner or requester is the enclave.
        Counting stays by owner, because a reclaim bumps the previous owner,
        whose counter covers every access to its pages.
-     - not yet written
+     - top: enclave_teardown_shared_page; l2tlb: bump_clears_owner_and_requester
    * - R2-4
      - A node released from reset before its neighbours loses its
        announcement in a node still in reset and can never initiate a
@@ -125,7 +125,7 @@ in the design and the test or run that covers it.
      - major
      - The node sends its announcement again every 64 cycles until one copy
        returns.
-     - not yet written
+     - top: early_node_announcement; system: dr6_staggered_release
    * - R2-5
      - An asynchronous reset of one node can change a ring message in the
        cycle that a running neighbour captures it, so a corrupted
@@ -133,11 +133,11 @@ in the design and the test or run that covers it.
      - critical
      - A quiesce input, asserted ahead of the reset, holds the node's ring
        output empty.
-     - not yet written
+     - top: quiesce_before_reset; system: dr6_quiesce_before_reset (ring output checked empty in every cycle of reset and quiesce). The metastability itself is not visible in RTL simulation.
    * - R2-6
      - Three simultaneous misses that hit 64 KiB entries need six probes, and
        the third L1 refill lands in t+5.
      - major
      - The L1 is written directly from the L2 compare, so the third lookup,
        compared in t+4, refills by the end of t+4.
-     - not yet written
+     - top: l2_hit_target (three ports missing in one cycle, answered by t+5); l2tlb: hit_latency_three_channels
