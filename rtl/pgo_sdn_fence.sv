@@ -64,7 +64,6 @@ module pgo_sdn_fence
     return entry;
   endfunction
 
-  logic                       running_q;
   fence_entry_t               entry_q    [FENCE_DEPTH];
   logic         [INDEX_W-1:0] head_q;
   logic         [INDEX_W-1:0] tail_q;
@@ -80,7 +79,9 @@ module pgo_sdn_fence
 
   assign head = entry_q[head_q];
 
-  assign core_fence_ready_o = running_q && (fill_q != FILL_W'(FENCE_DEPTH));
+  // Gated by the reset itself, which is released synchronously, so the port is open from
+  // the first cycle after reset
+  assign core_fence_ready_o = rst_ni && (fill_q != FILL_W'(FENCE_DEPTH));
   assign push = core_fence_valid_i && core_fence_ready_o;
 
   // Head of the queue
@@ -95,13 +96,11 @@ module pgo_sdn_fence
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q <= 1'b0;
-      head_q    <= '0;
-      tail_q    <= '0;
-      fill_q    <= '0;
-      state_q   <= FENCE_ISSUE;
+      head_q  <= '0;
+      tail_q  <= '0;
+      fill_q  <= '0;
+      state_q <= FENCE_ISSUE;
     end else begin
-      running_q <= 1'b1;
       if (push) begin
         tail_q <= tail_q + INDEX_W'(1);
       end
