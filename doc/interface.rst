@@ -554,12 +554,14 @@ OWN_BASE_LO, OWN_BASE_HI, OWN_LIMIT or OWN_CTRL flushes the ownership cache
 and makes every ownership read and check in flight stale.
 
 SHOOTDOWN starts a shootdown of the enclave. It is refused while a shootdown
-started at this instance is busy, and also until this instance's reset
-announcement has come back around the ring. SD_STATUS.busy is set from the
-accepted write until done or timeout. SD_STATUS.done reads 1 once this
-instance's own part and an acknowledgment from every other instance are in,
-and SD_STATUS.timeout reads 1 if SD_TIMEOUT cycles pass first. Both stay set
-until the next SHOOTDOWN is accepted.
+started at this instance is busy, and also until the cycle after this
+instance's reset announcement has come back around the ring. SD_STATUS.busy
+is set from the accepted write until done or timeout. SD_STATUS.done reads 1
+in the cycle after this instance's own part and an acknowledgment from every
+other instance are in. SD_STATUS.timeout reads 1 in the cycle after
+SD_TIMEOUT cycles have passed since the accepted write, except that it is
+held off while the instance's own command is still travelling the ring. Both
+stay set until the next SHOOTDOWN is accepted.
 
 Ownership table
 ---------------
@@ -760,9 +762,12 @@ Requests that meet
        are answered from the restarted walk. The fence is done once the
        arrays are clear.
    * - two shootdowns crossing on the ring
-     - both complete. Each bumps the enclave once at every node. Two bumps of
-       one enclave add their counters, so neither shootdown completes while
-       an access of either old epoch is outstanding.
+     - both complete. At every node each shootdown is served by a bump of
+       the enclave taken after it arrived. When both wait at a node at the
+       same time, one bump serves both, as in the ring-and-epoch model, so
+       the epoch rises by one or two. Bumps of one enclave add their
+       counters, so neither shootdown completes while an access of an old
+       epoch is outstanding.
    * - a SHOOTDOWN written while one is busy
      - refused with PSLVERR, the running one is unaffected
    * - a context CSR write with misses queued
