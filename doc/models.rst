@@ -139,3 +139,158 @@ Decisions
   being counted and two requests taken in the same cycle can still be added,
   which sets the model's core capacity at the limit plus three. In the
   design the same margin is 16.
+
+Ring and epochs
+---------------
+
+The ring model follows three nodes on a one-way ring, one rule per clock
+edge, with nodes 0 and 1 able to initiate and one enclave. Between two edges
+any number of other rules can fire: a translation or a retire token at node 0
+or node 2 (one access outstanding at each at most), a walk starting or ending
+at node 2 (with its one TLB entry of the enclave), EPOCH_BUMP at node 0,
+SHOOTDOWN at an initiator, the timeout, and a node's reset or release. Writes,
+translations and resets come from per-run budgets, and a run that has spent
+them all starts again. A reset takes the node's core with it, so its accesses
+disappear, and while in reset the node loses whatever reaches it and sends
+nothing.
+
+Each node registers its ring input and either consumes the message or
+forwards it, and inserts its own messages only into an empty slot: its
+announcement first, then acknowledgments in initiator order, then its own
+command. A node that sees a command forwards it, bumps the enclave, waits for
+its previous counter to be zero and queues the acknowledgment. The model
+checks the following:
+
+- every counter holds exactly the accesses whose tags name it, so no token
+  underflows
+- at DONE and for as long as DONE reads 1, no node holds an entry, an
+  unstale walk or an outstanding access that existed when the SHOOTDOWN was
+  written, or that its node translated before its own bump for it
+- no acknowledgment is counted twice and no command comes home twice, and a
+  message that no state expects fails an assertion
+- from every state the ring can become quiet, with every node ready and the
+  last shootdown of each initiator ended in DONE, or in a timeout after a
+  reset or while some part waited for accesses
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - constant
+     - model
+     - design
+   * - nodes, initiators
+     - 3, 2
+     - 4, 4
+   * - epoch modulus
+     - 4
+     - 256
+   * - accesses per node
+     - 1
+     - 255
+   * - enclaves
+     - 1
+     - 64
+   * - announcement resend interval
+     - 4 edges
+     - at least one ring round trip
+
+Results
+~~~~~~~
+
+The time is on eight threads. As committed the run takes 87 s on two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 14 28
+
+   * - run
+     - states
+     - time
+     - result
+   * - as committed: one SHOOTDOWN at each initiator, two resets
+     - 2,330,729
+     - 70 s
+     - no error
+   * - two SHOOTDOWNs at node 0, one EPOCH_BUMP, no reset
+     - 1,074,183
+     - 29 s
+     - no error
+   * - two SHOOTDOWNs at node 0, one reset
+     - 3,383,575
+     - 86 s
+     - no error
+   * - acknowledgments counted before the command is home, one reset
+     - 17,956
+     - 1 s
+     - old-epoch access left at DONE
+   * - node ready at release without its announcement, one reset
+     - 17,767
+     - 1 s
+     - command from before the reset taken as the new one
+   * - announcement sent once, never again
+     - 2,971,714
+     - 186 s
+     - node never ready
+   * - announcement drops no pending command or acknowledgment
+     - 2,616,291
+     - 69 s
+     - no error
+
+Budgets larger than these run past five minutes. The model leaves out a
+second enclave (a bump that clears entries by owner or requester only clears
+more), the cycle order inside the epoch unit (covered by the epoch pipeline
+model), fences, more than one access per node, and sequence numbers. A
+wrapping epoch needs more bumps at one node than these budgets give, so the
+wrap rule is checked by the epoch pipeline model alone.
+
+What the model found
+~~~~~~~~~~~~~~~~~~~~
+
+While the model was written, its first versions carried a one-bit sequence
+number and let the timeout expire at any time. Two counterexamples came out
+of that. In the first, node 0's SHOOTDOWN timed out while node 1's
+acknowledgment was still on the ring, and two more SHOOTDOWNs followed with
+two more timeouts. The third had the sequence number of the first, and the
+late acknowledgment was counted for it. In the second, node 1 was in reset
+when node 0's later commands passed it, so node 2 still held an older
+command of node 0. When node 2's access retired it acknowledged that command,
+and once the sequence number had wrapped the acknowledgment was counted for a
+shootdown that node 2 had never bumped for. A wider sequence number only
+makes both rarer.
+
+The fix is that an initiator counts acknowledgments only once its own command
+has come home. A real acknowledgment is always sent after the command passed
+its node, so it follows the command round the ring and cannot arrive first.
+Every acknowledgment sent before the command passed arrives before the
+command comes home and is ignored. The second rule is that the timeout cannot
+expire while the initiator's own command is on the ring, so an old command
+can never come home in place of a new one. The design keeps a 4-bit sequence
+number on top of both.
+
+The announcement rules are needed as follows. A node that initiates in the
+first cycles after its release, before its announcement has returned, can
+take its own command from before the reset for the new one. A node whose
+announcement reaches a node in reset never becomes ready unless the
+announcement is sent again. Dropping the pending command and acknowledgment
+of the announcing node is not needed once acknowledgments count only after
+the command is home, and it is kept because it costs little.
+
+An earlier version of this model also checked that an undisturbed shootdown
+ends within a fixed number of edges. On the three-node ring it took more than
+12 edges when announcements and the other initiator's messages held the slots
+that the command and the acknowledgments needed. That check made the model too
+large, and the bound is measured in the ring node's testbench instead.
+
+Decisions
+~~~~~~~~~
+
+- One bump serves every command that is waiting for one at a node, and the
+  node's own part of its shootdown.
+- A command replaces its initiator's pending command at every node it passes
+  and drops that initiator's queued acknowledgment.
+- An acknowledgment that arrives while its initiator is not busy, or before
+  the initiator's command is home, is dropped. So is a second copy of a
+  node's own announcement.
+- The announcement is sent again after an interval at least one ring round
+  trip long, so that at most one copy travels at a time.
