@@ -310,7 +310,7 @@ module pgo_epoch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       total_q     <= '0;
-      accept_q    <= 1'b0;
+      accept_q    <= 1'b1;
       underflow_q <= 1'b0;
     end else begin
       if ((|tlb_epoch_capture_valid_i) || (|retire_valid_q)) begin

@@ -57,8 +57,7 @@ module pgo_epoch_checker
   reset_quiet :
   assert property (@(posedge clk_i) !rst_ni && $past(
       !rst_ni
-  ) |-> !epoch_sdn_bump_ready_o && !epoch_bump_valid_o && !epoch_tlb_accept_o &&
-      !epoch_regs_underflow_o);
+  ) |-> !epoch_sdn_bump_ready_o && !epoch_bump_valid_o && !epoch_regs_underflow_o);
 
   // Bump request from the ring node
   bump_request_held :
