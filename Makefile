@@ -76,10 +76,12 @@ model-%:
 
 # RTL mutants
 mutants:
-	$(PYTHON) dv/mutants/run.py $(UNITS)
+	$(PYTHON) dv/mutants/run.py $(if $(JOBS),--jobs $(JOBS)) $(UNITS)
 
 # Cross-check of the reference model against the instruction-set simulator, outside CI
 iss:
 	@if [ ! -f dv/iss/Makefile ]; then \
 		echo "iss: the instruction-set simulator cross-check is not present (no dv/iss/Makefile)"; exit 1; fi
 	$(MAKE) -C dv/iss
+
+include dv/coverage.mk

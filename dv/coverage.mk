@@ -1,0 +1,56 @@
+# Line and branch coverage of the RTL on Verilator
+
+COVERAGE_DIR := build/coverage
+COVERAGE_JOBS ?= 8
+COVERAGE_TARGET ?= 90
+COVERAGE_BENCHES ?= $(patsubst dv/%/bench.mk,%,$(wildcard dv/*/bench.mk))
+coverage_bench_dir = $(COVERAGE_DIR)/$(BENCH_NAME)
+
+verilator_cocotb_lib = $$($(cocotb_config) --lib-dir)
+verilator_cocotb_main = $$($(cocotb_config) --share)/lib/verilator/verilator.cpp
+
+# Verilated bench with coverage
+# A random start covers the whole model (+verilator+rand+reset+2), where the simulator
+# randomizes BENCH_RANDOM_START alone, because Verilator sets every initial value alike.
+# Initial edges are kept so that a reset that starts low still resets asynchronously.
+coverage_verilate = verilator -cc --exe -Mdir $(coverage_bench_dir)/obj \
+	--top-module $(BENCH_TOPLEVEL) --prefix Vtop -o Vtop \
+	--vpi --public-flat-rw --timescale 1ns/1ps \
+	--assert --coverage-line --coverage-user \
+	-Wno-fatal -Wno-lint -Wno-style rtl/lint_waivers.vlt rtl/lint_waivers_checkers.vlt \
+	$(if $(BENCH_RANDOM_START),--x-assign unique --x-initial unique --x-initial-edge) \
+	$(addprefix -D,$(BENCH_DEFINES)) $(addprefix -G,$(BENCH_PARAMS)) \
+	-f $(BENCH_FILELIST) $(if $(BENCH_RANDOM_START),-DCOVERAGE_START_UNIT=$(BENCH_RANDOM_START) dv/coverage_start.sv) \
+	-LDFLAGS "-Wl,-rpath,$(verilator_cocotb_lib) -L$(verilator_cocotb_lib) -lcocotbvpi_verilator" \
+	$(verilator_cocotb_main)
+
+# Each run writes its own results file, and its coverage data goes beside it.
+coverage_sim = PYGPI_PYTHON_BIN="$$($(cocotb_config) --python-bin)" \
+	GPI_USERS="$$($(cocotb_config) --libpython);$$($(cocotb_config) --pygpi-entry-point)" \
+	$(coverage_bench_dir)/obj/Vtop +verilator+seed+$(bench_seed) \
+	$(if $(BENCH_RANDOM_START),+verilator+rand+reset+2) \
+	+verilator+coverage+file+$${COCOTB_RESULTS_FILE%.xml}.dat
+
+.PHONY: coverage coverage-build
+
+# The tests of a bench run one to a simulation and in parallel, each from the bench's seed.
+# A bench that fails to build writes no bench.txt, and the summary fails on that.
+coverage:
+	@rm -rf $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/*/bench.txt \
+		$(COVERAGE_DIR)/*/outcome.json $(COVERAGE_DIR)/*/*.dat $(COVERAGE_DIR)/*/tests
+	-@$(MAKE) --no-print-directory -k -j$(COVERAGE_JOBS) $(addprefix coverage-build-,$(COVERAGE_BENCHES))
+	@$(PYTHON) dv/scripts/coverage.py --build $(COVERAGE_DIR) --jobs $(COVERAGE_JOBS) --known dv/known_issues.txt \
+		--design $(DESIGN_FILES) --exclusions dv/coverage_exclusions.txt \
+		--covers rtl/checkers/pgo_cover.sv --target $(COVERAGE_TARGET) $(COVERAGE_BENCHES)
+
+coverage-build-%:
+	@$(MAKE) --no-print-directory coverage-build BENCH_NAME=$*
+
+coverage-build:
+	@mkdir -p $(coverage_bench_dir)
+	@echo "coverage: building $(BENCH_NAME)"
+	@$(coverage_verilate) > $(coverage_bench_dir)/build.log 2>&1 \
+		&& $(MAKE) --no-print-directory -C $(coverage_bench_dir)/obj -f Vtop.mk >> $(coverage_bench_dir)/build.log 2>&1 \
+		|| { tail -n 30 $(coverage_bench_dir)/build.log; echo "coverage: $(BENCH_NAME) did not build, see $(coverage_bench_dir)/build.log"; exit 1; }
+	@printf '%s\n' "module $(BENCH_MODULE)" "toplevel $(BENCH_TOPLEVEL)" "filelist $(BENCH_FILELIST)" "seed $(bench_seed)" \
+		"timeout $(or $(BENCH_TIMEOUT),600)" 'command $(coverage_sim)' > $(coverage_bench_dir)/bench.txt

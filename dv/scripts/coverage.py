@@ -1,0 +1,271 @@
+#!/usr/bin/env python3
+"""Run the benches built for coverage, merge their coverage and hold it against the target."""
+
+import argparse
+import json
+import re
+import subprocess
+import sys
+import time
+from collections import defaultdict
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+import regress
+
+KINDS = ("line", "branch")
+
+
+def read_bench(path):
+    settings = {}
+    for line in path.read_text().splitlines():
+        key, _, value = line.partition(" ")
+        settings[key] = value
+    missing = {"module", "toplevel", "filelist", "seed", "timeout", "command"} - set(settings)
+    if missing:
+        sys.exit(f"coverage: {path} lacks {', '.join(sorted(missing))}")
+    return settings
+
+
+def run_test(build, known, bench, settings, test):
+    started = time.monotonic()
+    folder = build / bench / "tests" / test
+    folder.mkdir(parents=True, exist_ok=True)
+    command = [sys.executable, str(Path(__file__).with_name("regress.py")), "run",
+               "--bench", f"dv/{bench}", "--module", settings["module"],
+               "--toplevel", settings["toplevel"], "--seed", settings["seed"],
+               "--known", known, "--timeout", settings["timeout"], "--testcase", test,
+               "--build", str(folder), "--command", settings["command"]]
+    result = subprocess.run(command, capture_output=True, text=True)
+    outcome = folder / "outcome.json"
+    if result.returncode != 0 or not outcome.exists():
+        return test, None, f"{result.stdout}{result.stderr}".strip()
+    return test, json.loads(outcome.read_text()), time.monotonic() - started
+
+
+def run_benches(args, build):
+    """Run every test of each built bench alone, then gather one outcome per bench."""
+    tasks = []
+    for bench in args.benches:
+        settings_file = build / bench / "bench.txt"
+        if not settings_file.exists():
+            print(f"coverage: {bench} was not built, so none of its tests ran")
+            continue
+        settings = read_bench(settings_file)
+        module_file = Path("dv") / bench / f"{settings['module']}.py"
+        tests = regress.test_functions(module_file)
+        tasks += [(float(settings["timeout"]), bench, settings, test) for test in tests]
+        (build / bench / "outcome.json").unlink(missing_ok=True)
+
+    # Longest benches first, so that the last tests to start are short ones
+    tasks.sort(key=lambda task: -task[0])
+    outcomes = defaultdict(lambda: {"expected": [], "runs": {}, "tests": {}})
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [(bench, pool.submit(run_test, build, args.known, bench, settings, test))
+                   for _, bench, settings, test in tasks]
+        for bench, future in futures:
+            test, outcome, detail = future.result()
+            gathered = outcomes[bench]
+            gathered["expected"].append(test)
+            if outcome is None:
+                gathered["tests"][test] = ["fail", f"the run did not finish: {detail[-200:]}"]
+                continue
+            gathered["runs"][test] = outcome["runs"]
+            gathered["tests"].update(outcome["tests"])
+            failed = sum(state == "fail" for state, _ in outcome["tests"].values())
+            print(f"{bench} {test}: {'failed' if failed else 'passed'} in {detail:.0f} s")
+    for bench, gathered in outcomes.items():
+        (build / bench / "outcome.json").write_text(json.dumps(gathered, indent=1))
+
+
+def read_filelist(path):
+    files = []
+    for line in Path(path).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            files += read_filelist(line[3:].strip())
+        elif not line.startswith(("+", "-")):
+            files.append(line)
+    return files
+
+
+def read_points(path):
+    """Map each coverage point, taken over all instances, to its count."""
+    points = defaultdict(int)
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+        if not match:
+            sys.exit(f"coverage: {path}:{number}: cannot read '{line[:80]}'")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        fields.pop("h", None)
+        points[tuple(sorted(fields.items()))] += int(match.group(2))
+    return {key: count for key, count in points.items()}
+
+
+def read_exclusions(path, design):
+    """Each line is 'file first[-last] reason'; a line without a reason is an error."""
+    exclusions = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = re.fullmatch(r"(\S+)\s+(\d+)(?:-(\d+))?\s+(\S.*)", line)
+        if not match:
+            sys.exit(f"coverage: {path}:{number}: expected 'file first[-last] reason', got '{line}'")
+        file, first, last, reason = match.groups()
+        if file not in design:
+            sys.exit(f"coverage: {path}:{number}: {file} is not a design file")
+        exclusions.append({"where": f"{path}:{number}", "file": file, "first": int(first),
+                           "last": int(last or first), "reason": reason, "points": 0})
+    return exclusions
+
+
+def excluded(exclusions, fields):
+    line = int(fields["l"])
+    for exclusion in exclusions:
+        if exclusion["file"] == fields["f"] and exclusion["first"] <= line <= exclusion["last"]:
+            exclusion["points"] += 1
+            return True
+    return False
+
+
+def tool(command):
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"coverage: '{' '.join(command)}' failed with exit status {result.returncode}\n"
+                 f"{result.stdout}{result.stderr}")
+    return result.stdout
+
+
+def percent(hit, total):
+    return f"{100.0 * hit / total:5.1f}%" if total else "    -"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--design", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--covers", required=True)
+    parser.add_argument("--target", type=float, required=True)
+    parser.add_argument("benches", nargs="+")
+    args = parser.parse_args()
+    build = Path(args.build)
+    status = 0
+
+    run_benches(args, build)
+
+    # Test outcome, read as make test reads it
+    regress.BUILD = build
+    if regress.report(argparse.Namespace(known=args.known, benches=args.benches)):
+        print("coverage: a bench did not build or run, or a test failed")
+        status = 1
+
+    # Merge and annotate
+    data = {bench: sorted((build / bench / "tests").glob("*/*.dat")) for bench in args.benches}
+    for bench, files in data.items():
+        if not files:
+            print(f"coverage: {bench} wrote no coverage data")
+            status = 1
+    inputs = [str(path) for files in data.values() for path in files]
+    if not inputs:
+        print("coverage: no coverage data at all")
+        return 1
+    merged = build / "merged.dat"
+    tool(["verilator_coverage", "--write", str(merged)] + inputs)
+    tool(["verilator_coverage", "--annotate", str(build / "annotated"), "--annotate-min", "1", str(merged)])
+    points = read_points(merged)
+
+    # Design points by file, less the exclusions
+    design = read_filelist(args.design)
+    exclusions = read_exclusions(args.exclusions, set(design))
+    totals = defaultdict(lambda: [0, 0])
+    covers = {}
+    missed = []
+    for key, count in points.items():
+        fields = dict(key)
+        if fields["f"] == args.covers and fields.get("page", "").startswith("v_user"):
+            name = fields.get("o", "")
+            covers[name] = covers.get(name, 0) + count
+            continue
+        if fields["f"] not in design or fields.get("t") not in KINDS:
+            continue
+        if excluded(exclusions, fields):
+            continue
+        tally = totals[(fields["f"], fields["t"])]
+        tally[1] += 1
+        if count > 0:
+            tally[0] += 1
+        else:
+            missed.append(f"{fields['f']}:{fields['l']} {fields['t']} {fields.get('o', '')}")
+
+    unused = [exclusion for exclusion in exclusions if exclusion["points"] == 0]
+    for exclusion in unused:
+        print(f"coverage: {exclusion['where']}: the exclusion removes no coverage point")
+        status = 1
+
+    # Per-unit table
+    print(f"\n{'unit':<28}{'lines':>18}{'branches':>18}")
+    grand = {kind: [0, 0] for kind in KINDS}
+    absent = []
+    built = set()
+    for bench in args.benches:
+        settings_file = build / bench / "bench.txt"
+        if settings_file.exists() and data.get(bench):
+            built.update(read_filelist(read_bench(settings_file)["filelist"]))
+    for file in design:
+        cells = []
+        for kind in KINDS:
+            hit, total = totals.get((file, kind), (0, 0))
+            grand[kind][0] += hit
+            grand[kind][1] += total
+            cells.append(f"{percent(hit, total)} {hit:>4}/{total:<4}")
+        print(f"{Path(file).stem:<28}{cells[0]:>18}{cells[1]:>18}")
+        if file not in built:
+            absent.append(file)
+    hit = sum(grand[kind][0] for kind in KINDS)
+    total = sum(grand[kind][1] for kind in KINDS)
+    cells = [f"{percent(*grand[kind])} {grand[kind][0]:>4}/{grand[kind][1]:<4}" for kind in KINDS]
+    print(f"{'total':<28}{cells[0]:>18}{cells[1]:>18}")
+    print(f"{'lines and branches':<28}{percent(hit, total) + f' {hit:>4}/{total:<4}':>18}"
+          f"   target {args.target:g}%, {sum(e['points'] for e in exclusions)} points excluded")
+    (build / "missed.txt").write_text("".join(line + "\n" for line in sorted(missed)))
+    print(f"uncovered points: {build / 'missed.txt'}, annotated sources: {build / 'annotated'}")
+
+    for file in absent:
+        print(f"coverage: {file} is in no bench that ran")
+        status = 1
+
+    # Cover points of the bound cover module
+    hit_covers = sum(1 for count in covers.values() if count)
+    print(f"\ncover points hit: {hit_covers} of {len(covers)}")
+    for name, count in sorted(covers.items()):
+        print(f"  {'hit ' if count else 'MISS'} {count:>8}  {name}")
+    if not covers:
+        print(f"coverage: no cover point of {args.covers} in the data")
+        status = 1
+    elif hit_covers < len(covers):
+        print(f"coverage: {len(covers) - hit_covers} cover points of the test plan were not hit")
+        status = 1
+
+    # Lines and branches are each held against the target.
+    for kind in KINDS:
+        kind_hit, kind_total = grand[kind]
+        if kind_total == 0:
+            print(f"coverage: no design {kind} point in the data")
+            status = 1
+        elif 100.0 * kind_hit < args.target * kind_total:
+            print(f"coverage: {kind} coverage {percent(kind_hit, kind_total).strip()} is below the target of {args.target:g}%")
+            status = 1
+    print("coverage: " + ("passed" if status == 0 else "failed"))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
