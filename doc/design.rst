@@ -133,6 +133,20 @@ not search for overlapping sizes. Every lookup picks one entry by fixed
 priority: the lowest index in an L1, and in the L2 the superpage array first,
 then the 4 KiB probe's ways in order, then the 64 KiB probe's.
 
+The superpage array is searched in the compare cycle from the registered
+request, beside the SRAM read, and the answer is one one-hot select across
+the superpage hit and the eight SRAM ways. Pseudo-LRU updates and the flop
+fields of a fill (valid, owner, requester, the 64 KiB flag) are applied one
+cycle after the SRAM write. A bypass makes the 64 KiB flag read 1 in that
+cycle, which can only cost a second probe, and a bump checks the owner that
+the entry is about to get.
+
+In the L1s every entry keeps registered context-match bits for V clear and V
+set. A CSR write is seen one cycle later, so a lookup in the cycle after a
+CSR write simply misses and takes a slot. The permission check runs on every
+entry beside the compare, and the fill victims are chosen a cycle ahead from
+registered state.
+
 Miss slots
 ----------
 
@@ -171,6 +185,13 @@ The walk result does not depend on the access type. It is a leaf entry with
 the permissions of both stages and the ownership rights of the requester, or
 a fault with its kind, level, stage, guest physical address and implicit
 flag.
+
+Each walk cache takes one lookup a cycle and answers two cycles later. The
+G-stage cache holds no key index, because the key of a host page depends on
+the check kind and the requester, so every table page still goes through
+``pgo_own``. Only the stage-1 cache carries a key, that of the next table.
+Ownership requests leave the walkers through a two-entry buffer, so the port
+is driven by flops.
 
 Ownership checks
 ----------------
