@@ -1,5 +1,6 @@
 """Acceptance of translation responses against the history of tables, fences and bumps."""
 
+import math
 from collections import Counter
 from dataclasses import dataclass, field
 
@@ -74,12 +75,28 @@ class _FenceRecord:
     done: float | None = None
 
 
-@dataclass
+@dataclass(eq=False)
 class _BumpRecord:
+    """One bump as the monitor asked for it.
+
+    A shootdown's bump (shared) may be served by the same bump as another
+    shootdown of the enclave that waits at the instance at the same time. Until
+    the epoch read back tells how many bumps there were, such a record is not
+    settled. joined names the record whose bump served this one as well.
+    """
     enclave: int
     version: int
     begin: float
     end: float | None = None
+    shared: bool = False
+    settled: bool = True
+    joined: "_BumpRecord | None" = None
+
+    def finish(self):
+        return INFINITY if self.end is None else self.end
+
+    def meets(self, other):
+        return self.begin <= other.finish() and other.begin <= self.finish()
 
 
 @dataclass
@@ -259,23 +276,32 @@ class Model:
         return effective
 
     # Bumps and shootdowns
-    def bump_begin(self, instance, enclave, time=None):
+    def bump_begin(self, instance, enclave, time=None, shared=False):
         now = self._time(time)
-        record = _BumpRecord(enclave, self.memory.version, now)
+        record = _BumpRecord(enclave, self.memory.version, now, shared=shared, settled=not shared)
         self.instances[instance].bumps.append(record)
         return record
 
     def bump_end(self, instance, handle, time=None):
         handle.end = self._time(time)
-        state = self.instances[instance]
-        if not state.counters.bump(handle.enclave):
-            state.errors.append(f"time {handle.end}: bump of enclave {handle.enclave} wrapped the"
-                                f" epoch with {state.counters.previous[handle.enclave]} accesses"
-                                " of older epochs outstanding")
-            state.counters.epoch[handle.enclave] = 0
-            state.counters.previous[handle.enclave] += state.counters.current[handle.enclave]
-            state.counters.current[handle.enclave] = 0
+        if not handle.settled and len(self._cluster(instance, handle)) > 1:
+            return handle
+        handle.settled = True
+        self._count_bumps(instance, handle.enclave, 1, handle.end)
         return handle
+
+    def _count_bumps(self, instance, enclave, count, time):
+        state = self.instances[instance]
+        for _ in range(count):
+            if state.counters.bump(enclave):
+                continue
+            state.errors.append(f"time {time}: bump of enclave {enclave} into epoch"
+                                f" {(state.counters.epoch[enclave] + 1) % EPOCH_MODULUS} with"
+                                f" {state.counters.previous[enclave]} accesses of older epochs"
+                                " outstanding")
+            state.counters.epoch[enclave] = (state.counters.epoch[enclave] + 1) % EPOCH_MODULUS
+            state.counters.previous[enclave] += state.counters.current[enclave]
+            state.counters.current[enclave] = 0
 
     def epoch_bump(self, instance, enclave, time=None):
         """EPOCH_BUMP taken at once."""
@@ -284,13 +310,19 @@ class Model:
     def shootdown_begin(self, enclave, instances=None, time=None):
         """SHOOTDOWN written: every instance in the scope will bump the enclave."""
         instances = range(len(self.instances)) if instances is None else instances
-        handles = [(index, self.bump_begin(index, enclave, time)) for index in instances]
-        self.shootdowns[enclave] = handles
+        handles = [(index, self.bump_begin(index, enclave, time, shared=True))
+                   for index in instances]
+        self.shootdowns.setdefault(enclave, []).append(handles)
         return handles
 
-    def shootdown_done(self, enclave, time=None):
-        """SD_STATUS read DONE: every bump of the shootdown has happened."""
-        for index, handle in self.shootdowns.pop(enclave, []):
+    def shootdown_done(self, enclave, time=None, handles=None):
+        """SD_STATUS read DONE: every bump of the shootdown (the oldest one by default) happened."""
+        running = self.shootdowns.get(enclave, [])
+        if handles is None:
+            handles = running[0] if running else []
+        if handles in running:
+            running.remove(handles)
+        for index, handle in handles:
             if handle.end is None:
                 self.bump_end(index, handle, time)
 
@@ -298,23 +330,116 @@ class Model:
         return [(record.enclave, record.version) for record in self.instances[instance].bumps
                 if record.end is not None and record.end < accepted]
 
+    # Shootdowns of one enclave that wait at an instance at the same time
+    def _cluster(self, instance, handle):
+        """Unsettled shootdown bumps linked to the handle by overlapping waits."""
+        pool = [record for record in self.instances[instance].bumps
+                if record.enclave == handle.enclave and not record.settled]
+        cluster = [handle]
+        grown = True
+        while grown:
+            grown = False
+            for record in pool:
+                if record not in cluster and any(record.meets(member) for member in cluster):
+                    cluster.append(record)
+                    grown = True
+        return cluster
+
+    def _counted(self, instance, enclave):
+        return [record for record in self.instances[instance].bumps
+                if record.enclave == enclave and record.joined is None]
+
+    def _bounds(self, instance, enclave, start, end):
+        """Fewest bumps surely taken before start and most possibly begun by end."""
+        records = [record for record in self.instances[instance].bumps if record.enclave == enclave]
+        spans = {id(record): (record.begin, record.finish()) for record in records
+                 if record.joined is None}
+        for record in records:
+            if record.joined is not None:
+                # A shared bump was taken where every window it served overlaps
+                begin, finish = spans[id(record.joined)]
+                spans[id(record.joined)] = (max(begin, record.begin),
+                                            min(finish, record.finish()))
+        low = high = 0
+        open_ends = []
+        for record in records:
+            if record.joined is not None:
+                continue
+            begin, finish = spans[id(record)]
+            high += begin <= end
+            if record.settled:
+                low += finish < start
+            elif finish < start:
+                open_ends.append((finish, begin))
+        return low + _stabs(open_ends), high
+
+    def epoch_range(self, instance, enclave):
+        """(fewest, most) bumps of the enclave at the instance, every recorded one counted."""
+        counted = self._counted(instance, enclave)
+        settled = sum(1 for record in counted if record.settled)
+        waits = [(record.finish(), record.begin) for record in counted if not record.settled]
+        return settled + _stabs(waits), settled + len(waits)
+
+    def unsettled(self, instance):
+        """Enclaves whose bumps are all done but whose count is not yet known."""
+        records = self.instances[instance].bumps
+        waiting = {record.enclave for record in records if not record.settled}
+        return sorted(enclave for enclave in waiting
+                      if all(record.end is not None for record in records
+                             if record.enclave == enclave))
+
+    def settle(self, instance, enclave, seen):
+        """Learn the count of shootdown bumps from an epoch read back while none is waiting.
+
+        The value is taken only inside the model's bounds. Returns (ok, explanation).
+        """
+        low, high = self.epoch_range(instance, enclave)
+        counts = [count for count in range(low, high + 1) if count % EPOCH_MODULUS == seen]
+        if not counts:
+            return False, (f"instance {instance} enclave {enclave} reads epoch {seen}, the model"
+                           f" allows {sorted({count % EPOCH_MODULUS for count in range(low, high + 1)})}")
+        state = self.instances[instance]
+        pending = [record for record in state.bumps
+                   if record.enclave == enclave and not record.settled]
+        if any(record.end is None for record in state.bumps if record.enclave == enclave):
+            return False, f"instance {instance} enclave {enclave} still has a bump waiting"
+        pending.sort(key=lambda record: record.finish())
+        merges = high - counts[-1]
+        taken = 0
+        while pending:
+            point = pending[0].finish()
+            group = [record for record in pending if record.begin <= point]
+            taken += 1
+            for record in group[1:]:
+                if merges:
+                    record.joined = group[0]
+                    merges -= 1
+                else:
+                    taken += 1
+            for record in group:
+                record.settled = True
+                pending.remove(record)
+        assert not merges
+        self._count_bumps(instance, enclave, taken, self.now)
+
+        # Counters follow the tags of the accesses outstanding
+        counters = state.counters
+        counters.current[enclave] = state.outstanding[(enclave, counters.epoch[enclave])]
+        counters.previous[enclave] = self.outstanding(instance, enclave) - counters.current[enclave]
+        return True, f"instance {instance} enclave {enclave} took {counts[-1]} bumps"
+
     def epochs_between(self, instance, enclave, start, end):
         """Epoch values the enclave may have had at the instance during [start, end]."""
-        bumps = [record for record in self.instances[instance].bumps if record.enclave == enclave]
-        values = set()
-        for position in range(len(bumps) + 1):
-            begin = bumps[position - 1].begin if position else -INFINITY
-            finish = INFINITY
-            if position < len(bumps):
-                finish = bumps[position].end if bumps[position].end is not None else INFINITY
-            if begin <= end and finish >= start:
-                values.add(position % EPOCH_MODULUS)
-        return values
+        low, high = self._bounds(instance, enclave, start, end)
+        return {count % EPOCH_MODULUS for count in range(low, high + 1)}
 
     def epoch(self, instance, enclave):
-        """Epoch after every recorded bump, begun or done."""
-        return sum(1 for record in self.instances[instance].bumps
-                   if record.enclave == enclave) % EPOCH_MODULUS
+        """Epoch after every recorded bump, begun or done; the count must be settled."""
+        low, high = self.epoch_range(instance, enclave)
+        if low != high:
+            raise ValueError(f"instance {instance} enclave {enclave} took between {low} and"
+                             f" {high} bumps, and no epoch read back has settled it")
+        return high % EPOCH_MODULUS
 
     # Acceptable outcomes
     def candidates(self, port, request, time=None):
@@ -427,13 +552,25 @@ class Model:
         instances = range(len(self.instances)) if instances is None else instances
         problems = []
         for index in instances:
-            current = self.epoch(index, enclave)
+            after = math.nextafter(self.now, INFINITY)
+            current = self.epochs_between(index, enclave, after, after)
             for (owner, epoch), count in self.instances[index].outstanding.items():
-                if owner == enclave and epoch != current and count:
+                if owner == enclave and epoch not in current and count:
                     problems.append(f"instance {index} has {count} outstanding under epoch {epoch}")
         if problems:
             return False, f"DONE for enclave {enclave} with " + ", ".join(problems)
         return True, f"no access of enclave {enclave} from an old epoch is outstanding"
+
+
+def _stabs(windows):
+    """Fewest times that fall in every (end, begin) window, each window holding one."""
+    count = 0
+    point = -INFINITY
+    for finish, begin in sorted(windows):
+        if begin > point:
+            count += 1
+            point = finish
+    return count
 
 
 def _merge(accepted):

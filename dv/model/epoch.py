@@ -4,15 +4,19 @@ from .constants import COUNT_MAX, ENCLAVES, EPOCH_MODULUS
 
 OUTSTANDING_LIMIT = 255 - 20
 
+# A bump into either half-way point waits for an empty previous counter, so
+# that no outstanding tag is ever more than half the epoch range behind.
+WAITING_EPOCHS = (0, EPOCH_MODULUS // 2)
+
 
 class EpochCounters:
     """Epoch, current and previous counters of every enclave at one instance.
 
     capture() counts a translation given to the core under its tag (setting the
     sticky overflow past the counter's 8 bits), retire()
-    takes one back, bump() moves to the next epoch. A bump that would wrap the
-    epoch is refused while the previous counter is not zero, and the caller
-    retries it later, as the hardware waits.
+    takes one back, bump() moves to the next epoch. A bump into epoch 0 or 128
+    is refused while the previous counter is not zero, and the caller retries
+    it later, as the hardware waits.
     """
 
     def __init__(self):
@@ -40,7 +44,8 @@ class EpochCounters:
         return True
 
     def can_bump(self, enclave):
-        return self.epoch[enclave] != EPOCH_MODULUS - 1 or self.previous[enclave] == 0
+        following = (self.epoch[enclave] + 1) % EPOCH_MODULUS
+        return following not in WAITING_EPOCHS or self.previous[enclave] == 0
 
     def bump(self, enclave):
         if not self.can_bump(enclave):

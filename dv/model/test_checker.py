@@ -271,6 +271,68 @@ def test_shootdown_done_and_outstanding():
     assert not check(model, ctx, 0x1000, translation(0x9000_0000, 5, 0, 12), accepted=31)[0]
 
 
+
+def crossing_world():
+    model, w, own = ownership_world()
+    ctx = w.context(virt=False, enclave=5)
+    model.now = 10
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 5, 0, 12))[0]
+    first = model.shootdown_begin(5, [0], time=20)
+    second = model.shootdown_begin(5, [0], time=21)
+    return model, ctx, first, second
+
+
+def test_crossing_shootdowns_rise_by_one_or_two():
+    model, ctx, first, second = crossing_world()
+    assert model.epoch_range(0, 5) == (1, 2)
+    assert model.epochs_between(0, 5, 22, 22) == {0, 1, 2}
+    model.shootdown_done(5, time=30, handles=first)
+    assert model.epoch_range(0, 5) == (1, 2)
+    assert model.epochs_between(0, 5, 31, 31) == {1, 2}
+    assert not model.check_done(5)[0]
+    assert model.unsettled(0) == []
+    model.shootdown_done(5, time=31, handles=second)
+    assert model.unsettled(0) == [5]
+    with pytest.raises(ValueError):
+        model.epoch(0, 5)
+
+
+def test_one_bump_serves_both():
+    model, ctx, first, second = crossing_world()
+    model.shootdown_done(5, time=30)
+    model.shootdown_done(5, time=31)
+    assert not model.settle(0, 5, 0)[0] and not model.settle(0, 5, 3)[0]
+    assert model.settle(0, 5, 1)[0]
+    assert model.unsettled(0) == [] and model.epoch(0, 5) == 1
+    assert model.instances[0].counters.readback(5) == 1 | 1 << 16
+    assert model.epochs_between(0, 5, 40, 40) == {1}
+    assert not model.check_done(5)[0]
+    assert model.retire(0, 5, 0)
+    assert model.check_done(5)[0]
+    model.now = 40
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000, 5, 2, 12), accepted=40)[0]
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 5, 1, 12), accepted=40)[0]
+
+
+def test_two_bumps_for_crossing_shootdowns():
+    model, ctx, first, second = crossing_world()
+    model.shootdown_done(5, time=30)
+    model.shootdown_done(5, time=31)
+    assert model.settle(0, 5, 2)[0]
+    assert model.epoch(0, 5) == 2
+    assert model.instances[0].counters.readback(5) == 2 | 1 << 16
+    assert model.epochs_between(0, 5, 40, 40) == {2}
+
+
+def test_shootdowns_one_after_the_other_bump_twice():
+    model, w, own = ownership_world()
+    model.shootdown_begin(5, [0], time=20)
+    model.shootdown_done(5, time=25)
+    model.shootdown_begin(5, [0], time=26)
+    model.shootdown_done(5, time=30)
+    assert model.unsettled(0) == [] and model.epoch_range(0, 5) == (2, 2)
+    assert model.epoch(0, 5) == 2
+
 def test_ownership_enable_without_bump_keeps_old_translation():
     model, w, own = ownership_world()
     model.set_own_config(0, own.config(enable=False))
@@ -324,13 +386,30 @@ def test_epoch_counters():
 
 def test_epoch_wrap_waits_for_previous():
     counters = EpochCounters()
-    for _ in range(255):
+    for _ in range(126):
         assert counters.bump(9)
-    assert counters.epoch[9] == 255
+    counters.capture(9, 126)
+    assert counters.bump(9) and counters.epoch[9] == 127
+    assert not counters.bump(9) and counters.epoch[9] == 127
+    assert counters.retire(9, 126)
+    assert counters.bump(9) and counters.epoch[9] == 128
+    for _ in range(126):
+        assert counters.bump(9)
+    assert counters.epoch[9] == 254
     counters.capture(9, 254)
+    assert counters.bump(9) and counters.epoch[9] == 255
     assert not counters.bump(9)
     assert counters.retire(9, 254)
     assert counters.bump(9) and counters.epoch[9] == 0
+
+
+def test_only_half_way_bumps_wait():
+    counters = EpochCounters()
+    counters.capture(4, 0)
+    for epoch in range(1, 128):
+        assert counters.bump(4) and counters.epoch[4] == epoch
+    assert counters.previous[4] == 1
+    assert not counters.bump(4)
 
 
 def test_outstanding_limit():
@@ -379,8 +458,22 @@ def test_wrap_with_outstanding_is_recorded():
     model.epoch_bump(0, 5)
     assert not model.instances[0].errors
     model.epoch_bump(0, 5)
-    assert model.instances[0].errors and "wrapped" in model.instances[0].errors[0]
+    assert model.instances[0].errors and "into epoch 0" in model.instances[0].errors[0]
     assert model.epoch(0, 5) == 0
+
+
+def test_half_way_bump_with_outstanding_is_recorded():
+    model, w, own = ownership_world()
+    ctx = w.context(virt=False, enclave=5)
+    for _ in range(126):
+        model.epoch_bump(0, 5)
+    model.now += 1
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 5, 126, 12))[0]
+    model.epoch_bump(0, 5)
+    assert not model.instances[0].errors
+    model.epoch_bump(0, 5)
+    assert model.instances[0].errors and "into epoch 128" in model.instances[0].errors[0]
+    assert model.epoch(0, 5) == 128
 
 
 def test_fragment_of_a_superpage():

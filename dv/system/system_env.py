@@ -310,6 +310,7 @@ class SystemEnv(Env):
 
     async def check_epoch(self, node, enclave, what=""):
         """EPOCH_VALUE of an enclave against the model's epochs and counters; returns the fields."""
+        await self.settle_epochs([node])
         seen = await self.epoch_value(node, enclave)
         counters = self.model.instances[node].counters
         wanted = (counters.epoch[enclave], counters.current[enclave], counters.previous[enclave])
@@ -356,10 +357,12 @@ class SystemEnv(Env):
         scope_all = bool(operation["wdata"] & regs.SHOOTDOWN_SCOPE_ALL)
         nodes = [index for index in range(NODES) if self.bench.reset_n[index]] \
             if scope_all else [node]
-        handles = [(index, self.model.bump_begin(index, enclave, time=operation["issue_cycle"]))
+        handles = [(index, self.model.bump_begin(index, enclave, time=operation["issue_cycle"],
+                                                 shared=True))
                    for index in nodes]
         self.shootdowns[node] = {"enclave": enclave, "nodes": nodes, "handles": handles,
-                                 "write_cycle": operation["cycle"], "done_cycle": None}
+                                 "write_cycle": operation["cycle"], "done_cycle": None,
+                                 "initiator": node}
 
     def _live_handles(self, record):
         """Bumps of a shootdown at instances that have not been reset since it was written."""
@@ -389,6 +392,7 @@ class SystemEnv(Env):
                                 f"(SD_STATUS {status:#x}, cycle {transfer['cycle']})")
             if status & regs.SD_DONE:
                 self.done_seen(node, transfer["cycle"])
+                await self.settle_epochs()
                 return record
             if self.bench.cycle - start > limit:
                 self.bench.fail(f"node {node}: shootdown of enclave {record['enclave']} not DONE "
@@ -404,18 +408,7 @@ class SystemEnv(Env):
         for index, handle in live:
             if handle.end is None:
                 self.model.bump_end(index, handle, time=cycle)
-        enclave = record["enclave"]
-        problems = []
-        for index in sorted({index for index, _ in live}):
-            allowed = self.model.epochs_between(index, enclave, cycle + 1, cycle + 1)
-            for request in self.bench.cores[index].unretired:
-                resp = request.resp
-                if resp["tag_enclave"] == enclave and resp["tag_epoch"] not in allowed:
-                    problems.append(request.describe())
-        if problems:
-            self.bench.fail(f"DONE of the enclave {enclave} shootdown from node {node} at cycle "
-                            f"{cycle} with accesses of an old epoch outstanding: "
-                            + "; ".join(problems[:4]))
+        self.done_snapshot(record, sorted({index for index, _ in live}))
 
     async def calibrate_irq(self, node, enclave=63):
         """Cycles from SD_STATUS.done to the interrupt, from two local shootdowns.

@@ -274,6 +274,8 @@ async def crossing_shootdowns_during_gvma(dut):
         guest.gstage.map(gpa, new_pa, PageSize.SIZE_4K, "rwx", user=True)
         for node in (0, 2):
             await env.arm_irq(node)
+        before = [{enclave: env.model.epoch(node, enclave) for enclave in enclaves}
+                  for node in range(NODES)]
         start = bench.cycle + 2
         fences = [env.fence(node, FenceKind.HFENCE_GVMA, asid_or_vmid=3) for node in range(NODES)]
         writes = [env.ports[0].issue(True, regs.SHOOTDOWN, enclaves[0] | SCOPE_ALL, at_cycle=start),
@@ -295,13 +297,16 @@ async def crossing_shootdowns_during_gvma(dut):
             env.require(not request.fault and request.resp["paddr"] == new_pa + 0x80,
                         f"{name}: translation from before hfence.gvma returned after its done: "
                         f"{request.describe()}")
+            # Shootdowns of one enclave that wait together may share a bump
             for enclave in set(enclaves):
                 seen = await env.epoch_value(node, enclave)
                 counters = env.model.instances[node].counters
                 wanted = (counters.epoch[enclave], 0, 0)
-                if seen != wanted:
+                rise = (seen[0] - before[node][enclave]) % 256
+                most = enclaves.count(enclave)
+                if seen != wanted or not 1 <= rise <= most:
                     problems.append(f"{name}: node {node} enclave {enclave} EPOCH_VALUE {seen}, "
-                                    f"expected {wanted}")
+                                    f"expected {wanted} and a rise of 1 to {most}")
     for node in range(NODES):
         env.require(len(env.fence_done_cycles[node]) == len(rounds),
                     f"node {node}: {len(env.fence_done_cycles[node])} fence done pulses for "
@@ -329,6 +334,7 @@ async def dr4_crossing_same_enclave(dut):
         env.hold(range(NODES))
         for node in range(NODES):
             await env.traffic(node, vas, 5)
+        before = [env.model.epoch(node, enclave) for node in range(NODES)]
         start = bench.cycle + 2
         writes = [env.ports[0].issue(True, regs.SHOOTDOWN, enclave | SCOPE_ALL, at_cycle=start),
                   env.ports[2].issue(True, regs.SHOOTDOWN, enclave | SCOPE_ALL,
@@ -341,15 +347,19 @@ async def dr4_crossing_same_enclave(dut):
             env.require(status == regs.SD_BUSY,
                         f"offset {offset}: shootdown from node {node} reads {status:#x} while "
                         f"every token of the old epochs is held")
+        # One bump may serve both shootdowns at a node, so the epoch rises by one or two
         for node in range(NODES):
             seen = await env.epoch_value(node, enclave)
-            wanted = (env.model.epoch(node, enclave), 0, env.model.outstanding(node, enclave))
-            env.require(seen[1:] == wanted[1:],
+            wanted = (0, env.model.outstanding(node, enclave))
+            env.require(seen[1:] == wanted,
                         f"offset {offset}: node {node} counters {seen[1:]} with both shootdowns "
-                        f"waiting, expected {wanted[1:]}")
-            if seen[0] != wanted[0]:
+                        f"waiting, expected {wanted}")
+            low, high = env.model.epoch_range(node, enclave)
+            allowed = sorted({count % 256 for count in range(low, high + 1)})
+            rise = (seen[0] - before[node]) % 256
+            if seen[0] not in allowed or not 1 <= rise <= 2:
                 problems.append(f"offset {offset}: node {node} epoch of enclave {enclave} is "
-                                f"{seen[0]} after two shootdowns, expected {wanted[0]}")
+                                f"{seen[0]} after two shootdowns, expected one of {allowed}")
         for node in range(NODES):
             env.release(node, delay=3 * node)
         for node in (0, 2):

@@ -3,6 +3,7 @@
 import warnings
 
 import cocotb
+from cocotb.triggers import Lock
 
 from model import (Access, Allocator, CsrSelect, Fence, FenceKind, GMode, GuestSpace, HostSpace,
                    Model, OwnConfig, OwnershipTable, PageSize, PageTable, PortContext, Priv,
@@ -117,6 +118,8 @@ class Env:
         self.own_registers = [dict.fromkeys((regs.OWN_BASE_LO, regs.OWN_BASE_HI, regs.OWN_LIMIT,
                                              regs.OWN_CTRL), 0) for _ in range(NODES)]
         self.shootdowns = [None] * NODES
+        self.done_checks = []
+        self.epoch_lock = Lock()
         self.touched = {0}
         self.orphans = []
         self.bump_writes = {}
@@ -267,6 +270,7 @@ class Env:
             if status & regs.SD_DONE:
                 record["status"] = "done"
                 self.shootdown_ended(node, transfer["cycle"])
+                await self.settle_epochs()
                 return record
             if self.bench.cycle - start > limit:
                 self.bench.fail(f"timeout: node {node} shootdown of enclave {record['enclave']}"
@@ -301,7 +305,8 @@ class Env:
                 continue
             epoch, _, _ = await self.read_epoch(index, enclave)
             bumps = self.model.instances[index].bumps
-            if handle in bumps and epoch == self.model.epoch(index, enclave):
+            most = self.model.epoch_range(index, enclave)[1]
+            if handle in bumps and epoch == most % 256:
                 self.model.bump_end(index, handle, time=self.bench.cycle)
             elif handle in bumps:
                 bumps.remove(handle)
@@ -311,6 +316,36 @@ class Env:
         while self.orphans:
             record = self.orphans.pop()
             await self.reconcile(record, self.bench.cycle)
+
+    async def settle_epochs(self, nodes=range(NODES)):
+        """Learn how many bumps crossing shootdowns took, once none of them waits.
+
+        Two shootdowns of one enclave that wait at an instance together may share one bump,
+        so the model knows only a range. The epoch read back must lie in it, and the model
+        then takes that count.
+        """
+        async with self.epoch_lock:
+            for node in nodes:
+                for enclave in self.model.unsettled(node):
+                    if not self.bench.reset_n[node]:
+                        continue
+                    bumps = self.model.instances[node].bumps
+                    known = len(bumps)
+                    epoch, _, _ = await self.read_epoch(node, enclave)
+                    if bumps is not self.model.instances[node].bumps or len(bumps) != known:
+                        continue
+                    ok, why = self.model.settle(node, enclave, epoch)
+                    if not ok:
+                        self.bench.fail(f"node {node}: epoch after crossing shootdowns: {why}")
+        for record in list(self.done_checks):
+            self.check_done_record(record)
+            if not self._waits_for_count(record):
+                self.done_checks.remove(record)
+
+    def _waits_for_count(self, record):
+        return any(not bump.settled for index in record["check_nodes"]
+                   for bump in self.model.instances[index].bumps
+                   if bump.enclave == record["enclave"])
 
     async def read_epoch(self, node, enclave):
         """(epoch, current count, previous count) from EPOCH_VALUE."""
@@ -345,6 +380,9 @@ class Env:
         self.model.fence(node, Fence(FenceKind.SFENCE_VMA, False), time=self.bench.cycle)
         self.model.fence(node, Fence(FenceKind.HFENCE_GVMA, True), time=self.bench.cycle)
         self.own_registers[node] = dict.fromkeys(self.own_registers[node], 0)
+        for waiting in self.done_checks:
+            waiting["check"] = [entry for entry in waiting["check"] if entry[0] != node]
+            waiting["check_nodes"] = [index for index in waiting["check_nodes"] if index != node]
         record = self.shootdowns[node]
         if record is not None and record["done_cycle"] is None:
             record["handles"] = [(index, handle) for index, handle in record["handles"]
@@ -393,7 +431,8 @@ class Env:
                 floor = max(floor, record.version)
         # The tag names an epoch, which began with a bump of the owner: the page must have
         # been allowed at some time since then.
-        owner_bumps = [record for record in bumps if record.enclave == response.tag_enclave]
+        owner_bumps = [record for record in bumps
+                       if record.enclave == response.tag_enclave and record.joined is None]
         count = max((k for k in range(len(owner_bumps) + 1) if k % 256 == response.tag_epoch),
                     default=0)
         if count:
@@ -456,10 +495,11 @@ class Env:
             scope_all = bool(operation["wdata"] & regs.SHOOTDOWN_SCOPE_ALL)
             nodes = [index for index in range(NODES) if self.bench.reset_n[index]] \
                 if scope_all else [node]
-            handles = [(index, self.model.bump_begin(index, enclave, time=operation["issue_cycle"]))
+            handles = [(index, self.model.bump_begin(index, enclave, time=operation["issue_cycle"],
+                                                     shared=True))
                        for index in nodes]
             self.shootdowns[node] = {"enclave": enclave, "nodes": nodes, "handles": handles,
-                                     "write_cycle": cycle, "done_cycle": None}
+                                     "write_cycle": cycle, "done_cycle": None, "initiator": node}
 
     def shootdown_ended(self, node, cycle, check=True):
         """SD_STATUS showed the end: close the bumps and, for DONE, check nothing old is left."""
@@ -470,20 +510,36 @@ class Env:
         for index, handle in record["handles"]:
             if handle.end is None:
                 self.model.bump_end(index, handle, time=cycle)
-        if not check:
-            return
+        if check:
+            self.done_snapshot(record, record["nodes"])
+
+    def done_snapshot(self, record, nodes):
+        """Keep the accesses of the enclave unretired at DONE and check their epochs.
+
+        While crossing shootdowns leave the count of bumps open the check allows every epoch
+        in the model's range, and it is made again once the count is known.
+        """
         enclave = record["enclave"]
+        record["check"] = [(index, request) for index in nodes
+                           for request in self.bench.cores[index].unretired
+                           if request.resp["tag_enclave"] == enclave]
+        record["check_nodes"] = list(nodes)
+        self.check_done_record(record)
+        if self._waits_for_count(record):
+            self.done_checks.append(record)
+
+    def check_done_record(self, record):
+        enclave = record["enclave"]
+        cycle = record["done_cycle"]
         problems = []
-        for index in record["nodes"]:
+        for index, request in record["check"]:
             allowed = self.model.epochs_between(index, enclave, cycle + 1, cycle + 1)
-            for request in self.bench.cores[index].unretired:
-                resp = request.resp
-                if resp["tag_enclave"] == enclave and resp["tag_epoch"] not in allowed:
-                    problems.append(request.describe())
+            if request.resp["tag_epoch"] not in allowed:
+                problems.append(request.describe())
         if problems:
-            self.bench.fail(f"DONE of enclave {enclave} shootdown from node {node} at cycle "
-                            f"{cycle} with accesses of an old epoch outstanding: "
-                            + "; ".join(problems[:4]))
+            self.bench.fail(f"DONE of enclave {enclave} shootdown from node "
+                            f"{record.get('initiator')} at cycle {cycle} with accesses of an old "
+                            f"epoch outstanding: " + "; ".join(problems[:4]))
 
     # Requests
     def fence(self, node, kind, virt=False, addr=None, asid_or_vmid=None, vmid=0):
@@ -518,6 +574,7 @@ class Env:
         """Drain, then compare every touched enclave's epoch and counters with the model."""
         await self.bench.drain(limit)
         await self.reconcile_orphans()
+        await self.settle_epochs()
         for node in range(NODES):
             if not self.bench.reset_n[node]:
                 continue
