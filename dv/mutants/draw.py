@@ -18,7 +18,7 @@ HEADER = """\
 # against that copy, so the design itself never holds them. Rows are drawn once by
 # draw.py and only ever added. The old and new columns hold the whole line without
 # indentation, test is bench:testcase, and status is new, killed, survived, no result,
-# timeout, line gone or "waived: reason".
+# timeout, line gone, "equivalent: proof" or "waived: reason".
 """
 
 # One-line fault operators, in the order they are tried

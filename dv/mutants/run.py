@@ -27,16 +27,21 @@ def read_table():
     return header, [dict(zip(COLUMNS, row)) for row in rows[1:]]
 
 
-def make_copy(row):
-    """Copy rtl/ into build/mutants/<id>/, link the rest of the tree, and apply the fault."""
-    root = BUILD / row["id"]
+def make_tree(name):
+    """Copy rtl/ into build/mutants/<name>/ and link the rest of the tree."""
+    root = BUILD / name
     shutil.rmtree(root, ignore_errors=True)
     root.mkdir(parents=True)
     shutil.copytree("rtl", root / "rtl")
     for entry in Path(".").iterdir():
         if entry.name not in ("rtl", "build", ".git"):
             (root / entry.name).symlink_to(os.path.relpath(entry.resolve(), root))
+    return root
 
+
+def make_copy(row):
+    """Copy the tree into build/mutants/<id>/ and apply the fault."""
+    root = make_tree(row["id"])
     path = root / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
@@ -52,31 +57,55 @@ def make_copy(row):
     return root, f"line {number}"
 
 
-def run_mutant(row, timeout):
-    if row["test"].count(":") != 1:
-        return "no test", "the test column names no bench:testcase"
-    bench, testcase = row["test"].split(":")
-    bench = Path(bench).name
-    root, where = make_copy(row)
-    if root is None:
-        return "line gone", f"{row['file']} no longer holds the old line"
+def split_test(test):
+    bench, testcase = test.split(":")
+    return Path(bench).name, testcase
 
+
+def run_test(root, bench, testcase, timeout):
+    """Run one testcase in a tree; give (status, detail, failed tests)."""
     command = ["make", "--no-print-directory", "-C", str(root), "bench", f"BENCH_NAME={bench}",
                f"TESTCASE={testcase}", f"BENCH_TIMEOUT={timeout}"]
     with (root / "run.log").open("w") as log:
         subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
     outcome_file = root / "build/test" / bench / "outcome.json"
     if not outcome_file.exists():
-        return "no result", f"the bench did not run, see {root}/run.log"
+        return "no result", f"the bench did not run, see {root}/run.log", []
 
     # A failed test is a kill; a build error, a crash without results or a time-out is not.
     outcome = json.loads(outcome_file.read_text())
     ending = outcome["runs"].get("results", {"status": None, "results": False})
     if not ending["results"]:
         if ending["status"] is None:
-            return "timeout", f"no result within {timeout} s"
-        return "no result", f"simulator exit status {ending['status']} without results, see {root}"
+            return "timeout", f"no result within {timeout} s", []
+        return "no result", f"simulator exit status {ending['status']} without results, see {root}", []
     failed = [test for test, (state, _) in outcome["tests"].items() if state == "fail"]
+    return "ran", "", failed
+
+
+def run_baseline(test, timeout):
+    """Run a test on an unmutated copy, so that a kill is counted only where the test passes."""
+    bench, testcase = split_test(test)
+    root = make_tree(Path("baseline") / f"{bench}-{testcase}")
+    status, detail, failed = run_test(root, bench, testcase, timeout)
+    if status != "ran":
+        return f"{test} did not run unmutated: {detail}"
+    if failed:
+        return f"{test} fails without the fault, see {root}"
+    return None
+
+
+def run_mutant(row, timeout):
+    if row["test"].count(":") != 1:
+        return "no test", "the test column names no bench:testcase"
+    bench, testcase = split_test(row["test"])
+    root, where = make_copy(row)
+    if root is None:
+        return "line gone", f"{row['file']} no longer holds the old line"
+
+    status, detail, failed = run_test(root, bench, testcase, timeout)
+    if status != "ran":
+        return status, detail
     if failed:
         return "killed", f"{', '.join(failed)} failed ({where})"
     return "survived", f"{testcase} passed ({where})"
@@ -85,7 +114,8 @@ def run_mutant(row, timeout):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", nargs="*", help="units whose rows run; all rows without")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                        help="mutants and baseline runs at once")
     parser.add_argument("--timeout", type=int, default=900, help="seconds a mutant may run")
     args = parser.parse_args()
 
@@ -94,20 +124,29 @@ def main():
     if not chosen:
         sys.exit(f"no mutant rows for {' '.join(args.units) or 'any unit'} in {TABLE}")
 
+    # Every test also runs on the unmutated design, and a kill counts only where it passes there
+    tests = sorted({row["test"] for row in chosen if row["test"].count(":") == 1})
     with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda row: run_mutant(row, args.timeout), chosen))
+        baseline_runs = [pool.submit(run_baseline, test, args.timeout) for test in tests]
+        mutant_runs = [pool.submit(run_mutant, row, args.timeout) for row in chosen]
+        baseline = {test: run.result() for test, run in zip(tests, baseline_runs)}
+        results = [run.result() for run in mutant_runs]
+    for problem in filter(None, baseline.values()):
+        print(f"baseline: {problem}")
+    results = [("no result", baseline[row["test"]]) if baseline.get(row["test"]) else result
+               for row, result in zip(chosen, results)]
 
     unmet = 0
     for row, (status, detail) in zip(chosen, results):
-        waived = row["status"].startswith("waived")
-        print(f"{row['id']} {row['unit']} {status}: {detail}" + (f" [{row['status']}]" if waived else ""))
-        if not waived:
+        settled = row["status"].startswith(("waived", "equivalent"))
+        print(f"{row['id']} {row['unit']} {status}: {detail}" + (f" [{row['status']}]" if settled else ""))
+        if not settled:
             row["status"] = status
-        unmet += status != "killed" and not waived
+        unmet += status != "killed" and not settled
 
     body = ["\t".join(COLUMNS)] + ["\t".join(row[column] for column in COLUMNS) for row in rows]
     TABLE.write_text("\n".join(header + body) + "\n")
-    print(f"mutants: {len(chosen) - unmet} of {len(chosen)} killed or waived")
+    print(f"mutants: {len(chosen) - unmet} of {len(chosen)} killed, proved equivalent or waived")
     return 1 if unmet else 0
 
 
