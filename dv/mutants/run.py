@@ -11,6 +11,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 TABLE = Path("dv/mutants/mutants.tsv")
+KNOWN = Path("dv/known_issues.txt")
 BUILD = Path("build/mutants")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 
@@ -111,6 +112,16 @@ def run_mutant(row, timeout):
     return "survived", f"{testcase} passed ({where})"
 
 
+def known_survivors():
+    """Mutant ids listed as known issues, one 'mutants <id> <reason>' line each."""
+    ids = set()
+    for line in KNOWN.read_text().splitlines():
+        fields = line.split(None, 2)
+        if len(fields) == 3 and fields[0] == "mutants":
+            ids.add(fields[1])
+    return ids
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", nargs="*", help="units whose rows run; all rows without")
@@ -136,13 +147,19 @@ def main():
     results = [("no result", baseline[row["test"]]) if baseline.get(row["test"]) else result
                for row, result in zip(chosen, results)]
 
+    # A survivor on the known-issues list is reported but does not fail the run
+    known = known_survivors()
     unmet = 0
     for row, (status, detail) in zip(chosen, results):
         settled = row["status"].startswith(("waived", "equivalent"))
-        print(f"{row['id']} {row['unit']} {status}: {detail}" + (f" [{row['status']}]" if settled else ""))
+        listed = row["id"] in known
+        note = f" [{row['status']}]" if settled else (" [known issue]" if listed else "")
+        print(f"{row['id']} {row['unit']} {status}: {detail}{note}")
+        if listed and status == "killed":
+            print(f"{row['id']}: killed now, so its known-issues line can go")
         if not settled:
             row["status"] = status
-        unmet += status != "killed" and not settled
+        unmet += status != "killed" and not settled and not (listed and status == "survived")
 
     body = ["\t".join(COLUMNS)] + ["\t".join(row[column] for column in COLUMNS) for row in rows]
     TABLE.write_text("\n".join(header + body) + "\n")
