@@ -722,8 +722,12 @@ A SHOOTDOWN with scope all sends a command around the ring. At every node that
 it reaches, the initiator included, the command bumps the enclave, waits until
 that enclave's previous counter is zero and then sends an acknowledgment to
 the initiator. The initiator ignores an acknowledgment that does not carry its
-current sequence number. A SHOOTDOWN with scope local does the same at this
-instance alone. EPOCH_BUMP only bumps.
+current sequence number, and also one that arrives before its own command has
+come home. A real acknowledgment always follows the command around the ring,
+so one that arrives earlier is left over from an older shootdown with the
+same sequence number, after timeouts or a reset. For the same reason the
+timeout does not expire while the command is still travelling. A SHOOTDOWN
+with scope local does the same at this instance alone. EPOCH_BUMP only bumps.
 
 A node leaving reset sends an announcement, and every node that sees it drops
 that initiator's pending command and acknowledgment. The node initiates
