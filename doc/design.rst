@@ -1,9 +1,11 @@
 Poggio-MMU design
 =================
 
-This page walks through the microarchitecture for a designer joining the
-block. The ports and registers are specified in the interface specification,
-and the shared types in ``pgo_pkg``.
+Poggio-MMU answers the core's fetch, load and store translations from two
+first-level TLBs, refills them from a shared L2 TLB, and walks page tables with
+four nested walkers that check every page against the ownership table in
+memory. The ports and registers are specified in the interface specification,
+and the shared types are in ``pgo_pkg``.
 
 A request's life
 ----------------
@@ -108,8 +110,9 @@ the L2.
    * - t+2
      - array and slot written from the L2 answer at the end of the cycle,
        ready dropped for the next cycle
-     - SRAM data out (about 5.3 ns at the slow corner), tag and context
-       compare, fixed-priority select, answer driven to the L1
+     - SRAM data out (about 5.3 ns after the clock at the slow corner, from
+       the macro's timing library), tag and context compare, fixed-priority
+       select, answer driven to the L1
    * - t+3
      - response to the core, epoch tag read and counted
      -
@@ -129,9 +132,9 @@ finds the miss queue full waits in its L1 slot until the L2 pulses
 the fills that would free the queue.
 
 Several entries can match one address after a partial fence, because fills do
-not search for overlapping sizes. Every lookup picks one entry by fixed
-priority: the lowest index in an L1, and in the L2 the superpage array first,
-then the 4 KiB probe's ways in order, then the 64 KiB probe's.
+not search for overlapping sizes. Every lookup then picks one entry by fixed
+priority. An L1 takes the lowest index, and the L2 takes the superpage array
+first, then the 4 KiB probe's ways in order, then the 64 KiB probe's.
 
 The superpage array is searched in the compare cycle from the registered
 request, beside the SRAM read, and the answer is one one-hot select across

@@ -1,10 +1,15 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had no part in
-it, working concrete cases through it. A second review of the plan added the
-cases R2-1 to R2-6. Each row gives the failing case, its severity, the fix now
-in the design and the test or run that covers it.
+Before any design work, the architecture was reviewed independently by
+working concrete cases through it. A second review of the architecture added
+the cases R2-1 to R2-6. Each row gives the failing case, its severity, the
+fix now in the design and the test or run that covers it.
+
+A test named as bench: test runs in ``make test``, and alone with ``make bench
+BENCH_NAME=bench TESTCASE=test``. The protocol models run in ``make model``
+and the proofs in ``make formal``. The checkers' assertions run in every
+bench whose file list binds them.
 
 .. list-table::
    :header-rows: 1
@@ -23,7 +28,9 @@ in the design and the test or run that covers it.
      - A bump, a shootdown or an ownership-register write makes every table
        read and check in flight stale. Stale data fills nothing and answers
        nothing, the check is sent again, and nothing merges onto a stale read.
-     - top: dr1_table_read_across_reclaim; system: stale_walk_across_shootdown; formal: pgo_own (14 cycles)
+     - top: dr1_table_read_across_reclaim; system:
+       stale_walk_across_shootdown; ``make formal``: pgo_own, bounded at 14
+       cycles
    * - DR-2
      - Misses merged by page alone give the host the enclave's page and key
        after an enclave exit, or one ASID's page to another.
@@ -35,19 +42,24 @@ in the design and the test or run that covers it.
      - A store denied by a cached read-only entry circles between L1 and L2,
        because the L2 hit refills the same entry.
      - critical
-     - A denied hit carries a force-walk flag that makes the L2 ignore its hits,
+     - A denied hit carries a force-walk flag that makes the L2 ignore its
+       hits,
        the walk result is judged per request, and a fill overwrites a matching
        entry.
-     - top: dr3_store_denied_no_loop; L1 checker: no duplicate entries
+     - top: dr3_store_denied_no_loop; L1 and L2 checkers: no two identical
+       entries in one array
    * - DR-4
      - A second bump of an enclave overwrites the previous counter, so DONE is
        reported with accesses outstanding and later tokens underflow.
      - critical
-     - A bump adds the current counter into the previous one, a bump into
-       epoch 0 or 128 waits for the previous counter to drain (the epoch
-       pipeline model showed that waiting at the wrap alone lets a tag alias), the ports stop before 255 outstanding,
-       and an underflowing token is dropped and flagged.
-     - ring-and-epoch and epoch pipeline models (make model); top: dr4_crossing_shootdowns; system: dr4_bump_then_shootdown, dr4_crossing_same_enclave (known issue), dr4_outstanding_limit, dr4_underflow
+     - A bump adds the current counter into the previous one, and a bump
+       into epoch 0 or 128 waits for the previous counter to drain. The
+       epoch pipeline model showed that waiting at the wrap alone lets a tag
+       alias. The ports stop before 255 outstanding, and an underflowing
+       token is dropped and flagged.
+     - ring-and-epoch and epoch pipeline models (``make model``); top:
+       dr4_crossing_shootdowns; system: dr4_bump_then_shootdown,
+       dr4_crossing_same_enclave, dr4_outstanding_limit, dr4_underflow
    * - DR-5
      - An address fence clears only the fragment of a larger leaf at its
        address, and the other fragments survive.
@@ -63,7 +75,9 @@ in the design and the test or run that covers it.
      - The instance is reset only with its core. It announces itself after
        reset, every node drops its pending command and acknowledgment, and it
        initiates nothing until the announcement returns.
-     - ring-and-epoch model (make model); top: dr6_resets; system: dr6_reset_mid_shootdown, dr6_reset_with_outstanding, dr6_shootdown_first_cycle, dr6_stale_ack_after_initiator_reset
+     - ring-and-epoch model (``make model``); top: dr6_resets; system:
+       dr6_reset_mid_shootdown, dr6_reset_with_outstanding,
+       dr6_shootdown_first_cycle, dr6_stale_ack_after_initiator_reset
    * - DR-7
      - Walkers held to the end of each walk and four PTE read IDs give one
        refill per 20 to 24 cycles.
@@ -79,14 +93,16 @@ in the design and the test or run that covers it.
      - Dual-port macros give two probes a cycle, the lookup comes before a
        miss-queue entry is taken, and a miss that finds the queue full returns
        to its slot.
-     - top: l2_hit_target, dr8_dr10_misses_and_hits; l2tlb: hit_latency_three_channels, hit_latency_queue_full
+     - top: l2_hit_target, dr8_dr10_misses_and_hits; l2tlb:
+       hit_latency_three_channels, hit_latency_queue_full
    * - DR-9
      - An epoch wrap sweeps the L2 array for about 260 cycles and breaks the
        48-cycle shootdown target.
      - critical
      - Each L2 entry's owner is kept in flops, so a bump clears the enclave at
        every level in one cycle. Entries hold no epoch.
-     - top: dr9_epoch_wrap; system: idle_shootdown_target, epoch_wrap_outstanding
+     - top: dr9_epoch_wrap; system: idle_shootdown_target,
+       epoch_wrap_outstanding
    * - DR-10
      - A refilled miss and a later hit need the port's single response slot in
        the same cycle.
@@ -101,7 +117,8 @@ in the design and the test or run that covers it.
      - critical
      - A miss refused by a full queue stays parked in its L1 slot and is sent
        again only after a miss-queue entry has been freed.
-     - l2tlb: hit_latency_queue_full (the parked slot is sent again only after the freed pulse); top: l2_hit_target while the queue is full
+     - l2tlb: hit_latency_queue_full (the parked slot is sent again only after
+       the freed pulse); top: l2_hit_target while the queue is full
    * - R2-2
      - After a partial fence a 4 KiB entry and a newer 2 MiB entry both match
        one address, and an AND-OR hit multiplexer merges their physical
@@ -109,7 +126,8 @@ in the design and the test or run that covers it.
      - critical
      - Every lookup selects exactly one matching entry by fixed priority, in
        the L1s and across the L2 ways, probes and superpage array.
-     - top: partial_fence_overlap (the runs so far always returned the older entry, so the select between two matching entries was not stressed)
+     - top: partial_fence_overlap (the runs so far always returned the older
+       entry, so the select between two matching entries was not stressed)
    * - R2-3
      - A teardown of enclave 5 clears only entries owned by 5, so its entry for
        a host-shared page survives and the next tenant with ID 5 hits it.
@@ -117,7 +135,8 @@ in the design and the test or run that covers it.
      - A bump clears every entry whose owner or requester is the enclave.
        Counting stays by owner, because a reclaim bumps the previous owner,
        whose counter covers every access to its pages.
-     - top: enclave_teardown_shared_page; l2tlb: bump_clears_owner_and_requester
+     - top: enclave_teardown_shared_page; l2tlb:
+       bump_clears_owner_and_requester
    * - R2-4
      - A node released from reset before its neighbours loses its
        announcement in a node still in reset and can never initiate a
@@ -133,11 +152,14 @@ in the design and the test or run that covers it.
      - critical
      - A quiesce input, asserted ahead of the reset, holds the node's ring
        output empty.
-     - top: quiesce_before_reset; system: dr6_quiesce_before_reset (ring output checked empty in every cycle of reset and quiesce). The metastability itself is not visible in RTL simulation.
+     - top: quiesce_before_reset; system: dr6_quiesce_before_reset (ring output
+       checked empty in every cycle of reset and quiesce). The metastability
+       itself is not visible in RTL simulation.
    * - R2-6
      - Three simultaneous misses that hit 64 KiB entries need six probes, and
        the third L1 refill lands in t+5.
      - major
      - The L1 is written directly from the L2 compare, so the third lookup,
        compared in t+4, refills by the end of t+4.
-     - top: l2_hit_target (three ports missing in one cycle, answered by t+5); l2tlb: hit_latency_three_channels
+     - top: l2_hit_target (three ports missing in one cycle, answered by t+5);
+       l2tlb: hit_latency_three_channels

@@ -22,8 +22,8 @@ on its rising edge. ``rst_ni`` is an active-low reset, asserted asynchronously
 and released synchronously outside the block. It is asserted only together
 with the reset of the instance's core.
 
-While ``rst_ni`` is low the block drives no valid and no ready on any port:
-the translation ports, the fence port, AXI and the ring are idle and APB
+While ``rst_ni`` is low the block drives no valid and no ready on any port.
+The translation ports, the fence port, AXI and the ring are idle, and APB
 answers nothing (``apb_pready_o`` low). After reset every TLB, walk cache and
 ownership cache is empty, every epoch and counter is zero, ownership checking
 is disabled and the context CSR copies are zero (both translation stages Bare,
@@ -38,6 +38,9 @@ before the reset is outstanding after it.
 
 Ports
 -----
+
+The parameter ``RING_NODES`` (4 by default) gives the number of instances on
+the ring.
 
 .. list-table::
    :header-rows: 1
@@ -298,7 +301,7 @@ physical address wider than 40 bits, and an ownership denial, whether of a
 page-table page or of the data page. Page faults take priority over
 guest-page faults, and those over access faults on the data page.
 
-Permissions follow the privileged architecture: a user page needs U at
+Permissions follow the privileged architecture. A user page needs U at
 stage 1 for a user request, and a supervisor request to a user page needs SUM
 and is never an execute. MXR in vsstatus makes executable pages readable at
 the VS stage and MXR in mstatus at both stages. HLVX takes read permission
@@ -346,9 +349,9 @@ read in flight stale. A stale walk finishes its outstanding read, installs
 nothing and restarts, so a translation given out after the bump is always
 made from memory as it was after the bump. A bump into epoch 0 or epoch 128
 waits until E's previous counter is zero. Waiting only at the wrap is not
-enough: after a wrap the previous counter can still hold accesses of epoch
-255, and 255 quick bumps later a token of that epoch would be taken for the
-current one. Waiting at both half-way points keeps every outstanding tag
+enough, because after a wrap the previous counter can still hold accesses of
+epoch 255, and 255 quick bumps later a token of that epoch would be taken for
+the current one. Waiting at both half-way points keeps every outstanding tag
 within 128 bumps of the current epoch. Retire tokens are registered on entry
 and applied one cycle after they arrive.
 
@@ -449,9 +452,9 @@ The APB4 completer has 32-bit registers at word offsets. ``pstrb`` and
 completes in its access phase without wait states, except a write to
 EPOCH_BUMP, which holds ``apb_pready_o`` low until the bump is taken (at most
 until the enclave's previous counter is zero, when the bump is into epoch 0
-or 128). An access
-to an unmapped offset, a write to a read-only register and a refused
-SHOOTDOWN answer PSLVERR and change nothing.
+or 128). An access to an unmapped offset, a write to a read-only register and
+a refused SHOOTDOWN answer PSLVERR and change nothing. A read of a write-only
+register returns zero without an error.
 
 .. list-table::
    :header-rows: 1
@@ -488,8 +491,8 @@ SHOOTDOWN answer PSLVERR and change nothing.
    * - 0x020
      - EPOCH_BUMP
      - WO
-     - [5:0] enclave to bump at this instance; the bump takes effect in the
-       cycle after the write completes
+     - [5:0] enclave to bump at this instance. The bump takes effect in the
+       cycle after the write completes.
    * - 0x024
      - EPOCH_SELECT
      - RW
@@ -537,8 +540,9 @@ SHOOTDOWN answer PSLVERR and change nothing.
    * - 0x060
      - IRQ_STATUS
      - RW1C
-     - [0] log not empty (follows head and tail), [1] log write error,
-       [2] counter underflow, [3] shootdown done, [4] shootdown timeout
+     - [0] log not empty (follows head and tail, ignores writes), [1] log
+       write error, [2] counter underflow, [3] shootdown done, [4] shootdown
+       timeout
    * - 0x064
      - IRQ_ENABLE
      - RW
@@ -548,10 +552,11 @@ SHOOTDOWN answer PSLVERR and change nothing.
      - RW1C
      - [0] counter underflow, [1] log write error
 
-``irq_o`` is registered and is high from the cycle after any enabled
-IRQ_STATUS bit is set. A write to
-OWN_BASE_LO, OWN_BASE_HI, OWN_LIMIT or OWN_CTRL flushes the ownership cache
-and makes every ownership read and check in flight stale.
+Bits 1 to 4 of IRQ_STATUS and both ERROR bits are set on the rising edge of
+their event. ``irq_o`` is registered and is high from the cycle after any
+enabled IRQ_STATUS bit is set. A write to OWN_BASE_LO, OWN_BASE_HI, OWN_LIMIT
+or OWN_CTRL flushes the ownership cache and makes every ownership read and
+check in flight stale.
 
 SHOOTDOWN starts a shootdown of the enclave. It is refused while a shootdown
 started at this instance is busy, and also until the cycle after this
@@ -585,8 +590,8 @@ regions at or beyond the limit are free.
      - bits [31:16] hold one page entry for all 512 pages
    * - 2
      - table
-     - bits [39:12] hold PA[39:12] of an array of 512 16-bit page entries;
-       the entry of page i is at array + 2i, four to a 64-bit word
+     - bits [39:12] hold PA[39:12] of an array of 512 16-bit page entries.
+       The entry of page i is at array + 2i, four to a 64-bit word.
    * - 3
      - reserved
      - every page of the region is free
@@ -687,15 +692,42 @@ ownership-table word.
 
 Log records are written as one four-beat INCR burst of 64-bit beats with all
 strobes set and AWUSER 0, with one burst outstanding. A write answered with an
-error sets the sticky error bit and the interrupt status. While the instance is
-in reset it drives no valid and no ready, and the interconnect drops its reads
-in flight.
+error sets the sticky error bit and the interrupt status. On both address
+channels AxLOCK and AxQOS are 0, AxCACHE is 0010b (normal, non-cacheable,
+non-bufferable) and AxPROT is 001b (privileged, secure, data). While the
+instance is in reset it drives no valid and no ready, and the interconnect
+drops its reads in flight.
 
 Shootdown ring
 --------------
 
 Each instance sends one ``ring_msg_t`` a cycle to its successor and receives
-one from its predecessor, with no backpressure. ``kind`` 0 is an empty slot.
+one from its predecessor, with no backpressure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - field
+     - width
+     - meaning
+   * - ``kind``
+     - 2
+     - 0 empty slot, 1 command, 2 acknowledgment, 3 announcement
+   * - ``initiator``
+     - 2
+     - node that started the shootdown or sent the announcement
+   * - ``responder``
+     - 2
+     - node that sends the acknowledgment
+   * - ``seq``
+     - 4
+     - sequence number of the initiator's shootdown
+   * - ``enclave``
+     - 6
+     - enclave to bump
+
+A node ignores the fields that a message's kind does not use.
 
 .. list-table::
    :header-rows: 1
@@ -784,7 +816,9 @@ Requests that meet
 Targets
 -------
 
-The specification's targets, each measured by ``make test`` as stated.
+These are the specification's targets. ``make test`` measures the first
+five as stated, and ``make synth`` times the full design at the slow corner
+before layout.
 
 .. list-table::
    :header-rows: 1

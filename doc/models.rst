@@ -14,9 +14,9 @@ previous counters, the registered bump broadcast and the flag for a bump in
 the previous cycle), two L1 ports with their response registers, one TLB
 entry, one miss slot with its L2 lookup or walk, the accesses held by the
 core, and the bump requester of the ring node. Port 0 can miss and then waits
-in the slot; port 1 only hits. In every cycle the model chooses freely which
-ports take a request, whether an L2 answer arrives, whether a finished slot
-answers, whether a bump or a shootdown's bump is requested, and which
+in the slot, and port 1 only hits. In every cycle the model chooses freely
+which ports take a request, whether an L2 answer arrives, whether a finished
+slot answers, whether a bump or a shootdown's bump is requested, and which
 accesses retire on the three token channels.
 
 Ghost fields tell the model what is old. An access, response or slot answer
@@ -98,8 +98,11 @@ Results
      - under 1 s
      - tag aliases the current epoch
 
-The runs after the first were made on copies with one constant or one line
-changed, to see that each rule is needed and that the checks can fail.
+``make model`` runs the first row. The other rows were run by hand on copies
+of the model with one constant or one line changed, to see that each rule is
+needed and that the checks can fail, and no make target repeats them. A
+failing run stops at its first error, so its state count varies with thread
+timing.
 
 What the model found
 ~~~~~~~~~~~~~~~~~~~~
@@ -138,7 +141,7 @@ Decisions
 - The outstanding limit compares the counters alone. Up to two responses
   being counted and two requests taken in the same cycle can still be added,
   which sets the model's core capacity at the limit plus three. In the
-  design the same margin is 16.
+  design the same margin is 20.
 
 Ring and epochs
 ---------------
@@ -193,12 +196,14 @@ checks the following:
      - 64
    * - announcement resend interval
      - 4 edges
-     - at least one ring round trip
+     - 64 cycles
 
 Results
 ~~~~~~~
 
-The time is on eight threads. As committed the run takes 87 s on two.
+``make model`` runs the first row, and the other rows were run by hand on
+copies of the model with one budget or one rule changed. Times are on eight
+threads. Built for two threads, the first row takes about two minutes.
 
 .. list-table::
    :header-rows: 1
@@ -280,7 +285,8 @@ An earlier version of this model also checked that an undisturbed shootdown
 ends within a fixed number of edges. On the three-node ring it took more than
 12 edges when announcements and the other initiator's messages held the slots
 that the command and the acknowledgments needed. That check made the model too
-large, and the bound is measured in the ring node's testbench instead.
+large, and the bound is measured by ``make test`` in the ring node's
+testbench instead (sdn: idle_target_across_wraps).
 
 Decisions
 ~~~~~~~~~

@@ -80,6 +80,7 @@
 #define PGO_DESC_INVALID         0x0ull
 #define PGO_DESC_UNIFORM         0x1ull
 #define PGO_DESC_TABLE           0x2ull
+#define PGO_DESC_RESERVED        0x3ull
 #define PGO_DESC_UNIFORM_SHIFT   16
 #define PGO_DESC_TABLE_MASK      0x000000FFFFFFF000ull
 
@@ -98,6 +99,7 @@
 #define PGO_STATE_PRIVATE        0u
 #define PGO_STATE_SHARED_READ    1u
 #define PGO_STATE_SHARED_WRITE   2u
+#define PGO_STATE_RESERVED       3u
 
 #define PGO_PAGE_ENTRY(owner, state, key) \
   ((uint16_t)(PGO_ENTRY_OWNED | (((owner) & PGO_ENTRY_OWNER_MASK) << PGO_ENTRY_OWNER_SHIFT) | \
