@@ -12,7 +12,7 @@
 
 const
   EPOCHS: 4;          -- epoch modulus, 256 in the design
-  LIMIT: 2;           -- total at which the ports stop, 239 in the design
+  LIMIT: 2;           -- total at which the ports stop, 235 in the design
   -- Below the limit at most four more can be counted: two responses being
   -- counted and two requests taken (one may wait in the slot).
   ACCESSES: LIMIT + 3;

@@ -28,7 +28,7 @@ const
   BUMPER: 0;          -- the node whose monitor writes EPOCH_BUMP
   WALKER: 2;          -- the node that runs a walk
   QUIET: 1;           -- the node whose core makes no accesses
-  HALF_WRAP: true;    -- false gives the wrap rule of the plan
+  HALF_WRAP: true;    -- false: only a bump into epoch 0 waits
   HOME_FIRST: true;   -- acknowledgments count only once the command is home
 
 type
@@ -124,7 +124,7 @@ var
   bumps_left: 0..BUMPS;
   translations_left: 0..TRANSLATIONS;
 
--- helpers
+-- functions
 
 function is_initiator(n: node_t): boolean;
 begin

@@ -1,4 +1,4 @@
-"""Monitor port, ring watcher and shootdown helpers on top of the four-instance environment."""
+"""Monitor port, ring watcher and shootdown routines on top of the four-instance environment."""
 
 import sys
 from collections import deque
