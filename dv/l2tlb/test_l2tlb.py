@@ -678,3 +678,56 @@ async def bump_clears_owner_and_requester(dut):
         assert h.slot(0, 2).answers[-1][1] == expected, f"vpn {vpn:#x} enclave {ctx['enclave']} owner {entry['owner']}"
         await h.settle()
     h.summary()
+
+
+@cocotb.test()
+async def fill_beside_lone_lookups(dut):
+    """A fill takes the port that a stream of one-probe lookups leaves free, and no lookup waits for it."""
+    h = Harness(dut, 71)
+    await h.reset()
+    ctx = CONTEXTS[0]
+    h.tables.fault_share = 0.0
+
+    # Hit pages in sets 0x40 to 0x43, the miss in set 0x25, no 64 KiB entries
+    pages = []
+    for index in range(4):
+        vpn = ((index + 1) << 12) | 0x40 | index
+        h.tables.force_size(ctx, vpn, SIZE_4K, SIZE_4K)
+        pages.append(vpn)
+    miss = (0x9 << 12) | 0x25
+    h.tables.force_size(ctx, miss, SIZE_4K, SIZE_4K)
+    await fill_pages(h, [(vpn, ctx) for vpn in pages], dtlb=0)
+
+    # Channel 0 alone: an ITLB slot always waits to send, so a request is valid every cycle.
+    # The missed page is asked for again 16 cycles after its walk answered, still inside
+    # the stream, so its fill must have taken the free port beside the lookups. 16 cycles
+    # is the refill interval of the walk throughput target.
+    h.walk_delay = (6, 6)
+    h.request(0, 0, miss, ctx)
+    turn = 0
+    stream = 60
+    again = None
+    for cycle in range(stream):
+        miss_slot = h.slot(0, 0)
+        if again is None and miss_slot.state == "idle":
+            assert miss_slot.answers[-1][1] == "walk", "the miss was not answered by its walk"
+            again = cycle + 16
+            assert again < stream - 4, f"the walk answered only in stream cycle {cycle}"
+        if cycle == again:
+            h.request(0, 0, miss, ctx)
+        for slot in h.itlb[1:]:
+            if slot.state == "idle":
+                h.request(0, slot.index, pages[turn % len(pages)], ctx)
+                turn += 1
+        await h.step()
+    assert again is not None, "the miss was not answered within the stream"
+    refill = h.slot(0, 0).answers[-1]
+    assert refill[1] == "hit", f"the filled page answered {refill[1]} beside the lookups"
+
+    # A lone one-probe lookup is arbitrated in the cycle it is offered and answered in the next
+    hits = [answer for slot in h.itlb for answer in slot.answers if answer[1] == "hit"]
+    assert len(hits) > 30, f"only {len(hits)} hits"
+    late = [(cycle, latency) for cycle, _, latency, _ in hits if latency != 1]
+    assert not late, f"lookups held beside the fill, (cycle, latency): {late[:4]}"
+    await h.settle()
+    h.summary()
