@@ -1,0 +1,533 @@
+"""Liveness and stress tests of four instances on one ring."""
+
+from bisect import bisect_right
+
+import cocotb
+
+from stress_env import (FETCH, KB4, LOAD, MB2, NODES, STORE, StressEnv, Traffic,
+                        ready_bits)
+
+from model import OUTSTANDING_LIMIT, FenceKind, GMode, OwnState, PageSize, S1Mode
+
+import tb_regs as regs
+
+COUNT_CAP = 255
+
+
+async def begin(dut, seed, watchdog, name):
+    env = StressEnv(dut, seed=seed, name=name)
+    await env.start(watchdog)
+    return env
+
+
+def memory_settings(env, settings):
+    for read, setting in zip(env.bench.reads, settings):
+        read.latency = setting.get("latency", 40)
+        read.jitter = setting.get("jitter", 0)
+        read.stall = setting.get("stall", 0.0)
+
+
+async def answered(env, requests, limit):
+    for request in requests:
+        await env.bench.wait_request(request, limit)
+        env.require(request.resp is not None, f"no answer to {request.describe()}")
+
+
+# Retried L2 misses in sets flagged for 64 KiB entries
+
+NAPOT_BASE = 0x10_0000_0000
+MISS_BASE = 0x20_0000_0000
+SETS = range(1, 13)
+
+
+@cocotb.test()
+async def retried_misses_napot_sets(dut):
+    env = await begin(dut, 401, 40000, "retried_misses_napot_sets")
+    bench = env.bench
+    # Latency 40, latency 200, and each with read address backpressure and jitter
+    settings = [{"latency": 40}, {"latency": 200},
+                {"latency": 40, "stall": 0.5, "jitter": 30},
+                {"latency": 200, "stall": 0.3, "jitter": 60}]
+
+    # A 64 KiB page in every set that the misses use. The 4 KiB probe reads set VPN[7:0]
+    # and the 64 KiB probe set VPN[11:4], so VPN[11:0] = n * 0x111 puts a miss in set
+    # n * 0x11 for both, the set that holds the 64 KiB page at VPN[11:0] = n * 0x110.
+    spaces = []
+    napot = []
+    for node in range(NODES):
+        space = env.space(0, S1Mode.SV39, GMode.BARE, asid=20 + node)
+        pages = []
+        for n in SETS:
+            va = NAPOT_BASE + ((n * 0x110) << 12)
+            pa = env.data(PageSize.SIZE_64K)
+            env.own_page(pa & ~(MB2 - 1), MB2, 0, key=node + 1)
+            space.map(va, pa, PageSize.SIZE_64K, "rwx")
+            pages.append(va)
+        spaces.append(space)
+        napot.append(pages)
+    await env.flush_ownership()
+    for node in range(NODES):
+        await env.select(node, spaces[node])
+        for va in napot[node]:
+            request = await env.access(node, LOAD, va + 0x18, priv=1)
+            env.require(not request.fault, f"64 KiB page did not translate: {request.describe()}")
+
+    # The 64 KiB entries sit in the L2: a fetch elsewhere in such a page reads no memory
+    for node in range(NODES):
+        read = bench.reads[node]
+        before = len(read.log)
+        request = await env.access(node, FETCH, napot[node][3] + 0x9040, priv=1)
+        env.require(not request.fault and len(read.log) == before,
+                    f"node {node}: fetch in a walked 64 KiB page read {len(read.log) - before} "
+                    f"words, so no 64 KiB entry was installed: {request.describe()}")
+
+    memory_settings(env, settings)
+    finished = []
+    for wave in range(3):
+        # Uniform ownership in the first wave, page entries (two table reads) after it
+        plans = []
+        for node in range(NODES):
+            block = env.data(PageSize.SIZE_2M)
+            if wave == 0:
+                env.own_page(block, MB2, 0, key=node + 1)
+            pages = []
+            for n in SETS:
+                va = MISS_BASE + wave * 0x1000_0000 + ((n * 0x111) << 12)
+                pa = block + n * KB4
+                if wave:
+                    env.own_page(pa, KB4, 0, key=node + 1, uniform=False)
+                spaces[node].map(va, pa, PageSize.SIZE_4K, "rwx")
+                pages.append(va)
+            plans.append(pages)
+        await env.flush_ownership()
+        start = bench.cycle + 4
+        first = {}
+        rest = []
+        for node in range(NODES):
+            core = bench.cores[node]
+            pages = plans[node]
+            batch = [core.fetch(va + 0x40, at_cycle=start) for va in pages[:4]]
+            batch += [core.load(va + 0x80, at_cycle=start) for va in pages[4:8]]
+            batch += [core.store(va + 0xC0, at_cycle=start) for va in pages[8:]]
+            first[node] = batch
+            # Behind them: the same pages again, and lookups in the 64 KiB sets
+            for index, va in enumerate(pages):
+                port = (core.fetch, core.load, core.store)[index % 3]
+                rest.append(port(va + 0x100 + 8 * index, at_cycle=start))
+            for index, va in enumerate(napot[node][:6]):
+                rest.append(core.fetch(va + ((index + 5) << 12), at_cycle=start))
+        # In the last wave every walk goes stale twice while four misses are parked: a fence,
+        # then a bump of the host that also flushes the walk and ownership caches
+        if wave == 2:
+            await bench.until(start + 30)
+            for node in range(NODES):
+                env.fence(node, FenceKind.SFENCE_VMA)
+            env.counts["fences"] += NODES
+            await bench.until(start + 90)
+            bumps = [cocotb.start_soon(env.epoch_bump(node, 0)) for node in range(NODES)]
+            for task in bumps:
+                await task
+            env.counts["bumps"] += NODES
+        for node in range(NODES):
+            await answered(env, first[node], 10000)
+        await answered(env, rest, 10000)
+        for node in range(NODES):
+            batch = first[node]
+            last_accept = max(request.accept_cycle for request in batch)
+            first_answer = min(request.resp_cycle for request in batch)
+            env.require(last_accept < first_answer,
+                        f"wave {wave} node {node}: the twelve misses were not all held at once "
+                        f"(last accepted {last_accept}, first answered {first_answer})")
+            faults = [request.describe() for request in batch if request.fault]
+            env.require(not faults, f"wave {wave} node {node}: misses faulted: {faults[:3]}")
+            span = max(request.resp_cycle for request in batch) - start
+            finished.append(span)
+            bench.log.info("wave %d node %d (%s): twelve misses answered within %d cycles",
+                           wave, node, settings[node], span)
+    env.require(all(len(core.fences_done) == 1 for core in bench.cores),
+                "scenario: the fence of the last wave did not complete at every instance")
+    memory_settings(env, [{"latency": 40}] * NODES)
+    await env.finish(miss_spans="/".join(str(span) for span in finished))
+
+
+# Outstanding limit on every instance
+
+@cocotb.test()
+async def outstanding_limit_all_instances(dut):
+    env = await begin(dut, 402, 30000, "outstanding_limit_all_instances")
+    bench = env.bench
+    sharer = 9
+    plans = []
+    for node in range(NODES):
+        space = env.space(0, S1Mode.SV39, GMode.BARE, asid=30 + node)
+        host, _ = env.enclave_pages(space, 0, 4, 0x30_0000_0000, key=node)
+        shared_block = env.data(PageSize.SIZE_2M)
+        env.own_page(shared_block, MB2, sharer, key=sharer, state=OwnState.SHARED_WRITE)
+        shared = []
+        for index in range(4):
+            va = 0x31_0000_0000 + index * KB4
+            space.map(va, shared_block + index * KB4, PageSize.SIZE_4K, "rwx")
+            shared.append(va)
+        cold_block = env.data(PageSize.SIZE_2M)
+        env.own_page(cold_block, MB2, 0, key=node)
+        cold = []
+        for index in range(24):
+            va = 0x32_0000_0000 + index * 5 * KB4
+            space.map(va, cold_block + index * KB4, PageSize.SIZE_4K, "rwx")
+            cold.append(va)
+        plans.append((space, [va for va, _ in host], shared, cold))
+    for node, (space, host, shared, _) in enumerate(plans):
+        await env.select(node, space)
+        await env.warm(node, host + shared, ports=(LOAD, STORE))
+        await env.warm(node, host, ports=(FETCH,))
+    await bench.drain()
+
+    # Every response and token from here on, per instance
+    resp_cycles = [[] for _ in range(NODES)]
+    token_cycles = [[] for _ in range(NODES)]
+    ready_problems = []
+    peak = [0] * NODES
+
+    def on_response(request):
+        resp_cycles[request.node].append(request.resp_cycle)
+
+    def on_retire(request):
+        token_cycles[request.node].append(request.retire_cycle)
+
+    def watch(cycle):
+        for node in range(NODES):
+            held = (bisect_right(resp_cycles[node], cycle)
+                    - bisect_right(token_cycles[node], cycle))
+            peak[node] = max(peak[node], held)
+            # Ready needs fewer than the limit counted; a response may go uncounted for one
+            # cycle and a token is applied a cycle after it arrives, so this is a lower bound
+            counted = (bisect_right(resp_cycles[node], cycle - 2)
+                       - bisect_right(token_cycles[node], cycle))
+            if counted >= OUTSTANDING_LIMIT and any(ready_bits(bench, node)):
+                ready_problems.append(f"node {node} cycle {cycle}: ready "
+                                      f"{ready_bits(bench, node)} with {counted} counted")
+
+    bench.response_hooks.append(on_response)
+    bench.retire_hooks.append(on_retire)
+    bench.sample_hooks.append(watch)
+
+    # Every instance takes requests with no token returned, a third of them misses
+    requests = [[] for _ in range(NODES)]
+    start = bench.cycle + 2
+    for node, (_, host, shared, cold) in enumerate(plans):
+        core = bench.cores[node]
+        core.hold_tokens()
+        rng = env.random
+        for index in range(110):
+            for port in (FETCH, LOAD, STORE):
+                choice = rng.random()
+                if choice < 0.3:
+                    va = rng.choice(cold)
+                elif choice < 0.55 and port != FETCH:
+                    va = rng.choice(shared)
+                else:
+                    va = rng.choice(host)
+                requests[node].append(core.request(port, va + 8 * rng.randrange(512), priv=1,
+                                                   at_cycle=start))
+
+    def accepted(node):
+        return sum(request.accept_cycle is not None for request in requests[node])
+
+    # Wait until no port takes a request and every accepted one is answered
+    still = 0
+    previous = [accepted(node) for node in range(NODES)]
+    while still < 150:
+        await bench.cycles(10)
+        now = [accepted(node) for node in range(NODES)]
+        pending = sum(len(port.outstanding) for core in bench.cores for port in core.ports)
+        still = still + 10 if now == previous and not pending else 0
+        previous = now
+        env.require(bench.cycle - start < 6000, "the ports never stalled at the limit")
+    stall_cycle = bench.cycle
+    for node in range(NODES):
+        env.require(OUTSTANDING_LIMIT <= peak[node] <= COUNT_CAP,
+                    f"node {node}: ports stopped with {peak[node]} unretired responses, "
+                    f"expected at least {OUTSTANDING_LIMIT} and never more than {COUNT_CAP}")
+        env.require(accepted(node) < len(requests[node]),
+                    f"node {node}: every request was taken, so the limit was never met")
+        counts = 0
+        for enclave in (0, sharer):
+            _, current, previous_count = await env.check_epoch(node, enclave, "at the limit")
+            counts += current + previous_count
+        held = len(bench.cores[node].unretired)
+        env.require(counts == held, f"node {node}: EPOCH_VALUE counts {counts} with {held} "
+                                    f"tokens held")
+
+    # Ready stays low while nothing retires
+    await bench.cycles(300)
+    for node in range(NODES):
+        env.require(accepted(node) == previous[node],
+                    f"node {node}: {accepted(node) - previous[node]} requests taken at the limit")
+    env.require(not ready_problems, "ready at the limit: " + "; ".join(ready_problems[:4]))
+
+    # Fetch tokens alone bring every instance below the limit
+    resumed = []
+    for node in range(NODES):
+        fetch_held = len(bench.cores[node].ports[FETCH].held)
+        env.require(fetch_held > peak[node] - OUTSTANDING_LIMIT,
+                    f"node {node}: only {fetch_held} fetch tokens held for {peak[node]} "
+                    f"outstanding")
+        env.release(node, predicate=lambda request: request.port == FETCH)
+    release = bench.cycle + 1
+    for node in range(NODES):
+        needed = peak[node] - OUTSTANDING_LIMIT + 1
+        limit = needed + 64
+        await bench.wait_for(lambda node=node: accepted(node) > previous[node],
+                             release + limit - bench.cycle, f"node {node} traffic after tokens")
+        first = min(request.accept_cycle for request in requests[node]
+                    if request.accept_cycle is not None and request.accept_cycle > stall_cycle)
+        resumed.append(first - release)
+
+    # Then the load and store tokens, three channels at once
+    await bench.cycles(200)
+    for node in range(NODES):
+        env.release(node)
+    for node in range(NODES):
+        await answered(env, requests[node], 6000)
+    env.require(not ready_problems, "ready at the limit: " + "; ".join(ready_problems[:4]))
+    await env.check_no_errors(what="after the limit")
+    await env.finish(peaks="/".join(map(str, peak)), resumed_after="/".join(map(str, resumed)))
+
+
+# Random traffic with every kind of event
+
+async def random_mix(dut, seed, settings, cycles=8000):
+    env = await begin(dut, seed, cycles + 30000, f"random_mix_{seed}")
+    memory_settings(env, settings)
+    traffic = Traffic(env, gap=(1500, 2100))
+    traffic.build()
+    await traffic.start()
+    await traffic.run(cycles)
+    await env.bench.drain(limit=8000)
+    env.require(env.translations > 200, f"only {env.translations} translations")
+    env.require(env.counts["fences"] and env.counts["bumps"] + env.counts["shootdowns"],
+                f"scenario: events {env.counts}")
+    await env.check_no_errors(what="after random traffic")
+    await env.finish()
+
+
+@cocotb.test()
+async def random_mix_seed_a(dut):
+    await random_mix(dut, 403, [{"latency": 12, "jitter": 20}] * NODES)
+
+
+@cocotb.test()
+async def random_mix_seed_b(dut):
+    await random_mix(dut, 404, [{"latency": 40, "jitter": 10, "stall": 0.3}] * NODES)
+
+
+@cocotb.test()
+async def random_mix_seed_c(dut):
+    await random_mix(dut, 405, [{"latency": 5, "jitter": 60}, {"latency": 30},
+                                {"latency": 12, "stall": 0.5}, {"latency": 60, "jitter": 5}])
+
+
+# Reset of one instance in the middle of random traffic
+
+@cocotb.test()
+async def reset_mid_random_traffic(dut):
+    env = await begin(dut, 406, 40000, "reset_mid_random_traffic")
+    bench = env.bench
+    rng = env.random
+    memory_settings(env, [{"latency": 12, "jitter": 20}] * NODES)
+    traffic = Traffic(env, gap=(1500, 2100))
+    traffic.build()
+    await traffic.start()
+    runner = cocotb.start_soon(traffic.run(7000))
+    problems = []
+    resets = []
+    for _ in range(3):
+        await bench.cycles(rng.randint(900, 1400))
+        node = rng.randrange(NODES)
+
+        # A shootdown waiting for an instance in reset only times out, so none is running,
+        # and the instance starts no event of its own; its requests keep coming until reset
+        traffic.shootdowns_allowed = False
+        traffic.holds_allowed = False
+        traffic.quiet.add(node)
+        await traffic.settle_tasks()
+        await bench.cycles(20)
+        answers = [sum(port.answered for port in core.ports) for core in bench.cores]
+        caught = {}
+
+        def frozen(node=node):
+            traffic.paused.add(node)
+            caught["in_flight"] = env.lost_in_reset[node]
+
+        lost_before = env.lost_in_reset[node]
+        release = await env.reset_instance(node, quiesce=rng.randint(2, 8),
+                                           cycles=rng.randint(3, 9), on_reset=frozen)
+        in_flight = caught["in_flight"] - lost_before
+
+        # Bare translations, a fence and a register read in the first cycle after reset
+        core = bench.cores[node]
+        bare = env.data() + 0x2A8
+        first = [core.fetch(bare, priv=1, at_cycle=release),
+                 core.load(bare + 8, priv=1, at_cycle=release),
+                 core.store(bare + 16, priv=1, at_cycle=release)]
+        fence = env.fence(node, FenceKind.SFENCE_VMA)
+        status = env.ports[node].issue(False, regs.SD_STATUS, at_cycle=release)
+        await answered(env, first, 600)
+        for request in first:
+            if request.accept_cycle != release:
+                problems.append(f"node {node}: {request.describe()}, but the first cycle after "
+                                f"reset is {release}")
+            env.require(not request.fault and request.resp["paddr"] == request.vaddr
+                        and request.resp["key"] == 0,
+                        f"node {node}: bare access after reset answered {request.describe()}")
+        await bench.wait_event(fence["done"], 600, f"node {node} fence after reset")
+        if fence["accept_cycle"] != release:
+            problems.append(f"node {node}: fence accepted at {fence['accept_cycle']}, first "
+                            f"cycle after reset is {release}")
+        await env.ports[node].wait(status, 600)
+        env.require(status["data"] == 0, f"node {node}: SD_STATUS reads {status['data']} "
+                                         f"after reset")
+
+        # Back into its space once the announcement is home; the others never stopped
+        await env.wait_announced([node])
+        await env.enable_ownership([node])
+        await traffic.enter(node, traffic.plans[node][0], wait=True)
+        def moved():
+            return [sum(port.answered for port in core.ports) - answers[index]
+                    for index, core in enumerate(bench.cores)]
+
+        # A cold nested walk after a shootdown takes over a thousand cycles at this latency
+        await bench.wait_for(lambda: all(moved()[other] for other in range(NODES)
+                                         if other != node),
+                             3000, f"answers at the other instances across the reset of node "
+                                   f"{node}")
+        traffic.holds_allowed = True
+        traffic.paused.discard(node)
+        traffic.quiet.discard(node)
+        traffic.shootdowns_allowed = True
+        resets.append(f"{node}@{release}:{in_flight}")
+        bench.log.info("node %d reset with %d requests in flight, released at %d", node,
+                       in_flight, release)
+    await runner
+    await bench.drain(limit=8000)
+    env.require(not problems, "requests in the first cycle after reset: " + "; ".join(problems))
+    env.require(any(int(item.split(":")[1]) for item in resets),
+                f"scenario: no reset found requests in flight ({resets})")
+
+    # The ring still completes shootdowns from every instance
+    for node in range(NODES):
+        await env.shootdown(node, rng.choice([0, 5, 6]))
+    await env.check_no_errors(what="after the resets")
+    await env.finish(reset_points=",".join(resets))
+
+
+# Fence bursts while nested walks are in flight
+
+@cocotb.test()
+async def fence_bursts_during_walks(dut):
+    env = await begin(dut, 407, 30000, "fence_bursts_during_walks")
+    bench = env.bench
+    rng = env.random
+    gap = (1600, 2000)
+    bursts = [[] for _ in range(NODES)]
+    spaces = []
+    blocks = []
+    for node in range(NODES):
+        space = env.space(0, S1Mode.SV48, GMode.SV48X4, asid=40 + node, vmid=40 + node)
+        block = env.data(PageSize.SIZE_2M)
+        spare = env.data(PageSize.SIZE_2M)
+        env.own_page(block, MB2, 0, key=node + 3)
+        env.own_page(spare, MB2, 0, key=node + 3)
+        spaces.append(space)
+        blocks.append({"base": block, "next": 0, "pages": [], "spare": spare, "spares": 0})
+    await env.flush_ownership()
+    for node in range(NODES):
+        await env.select(node, spaces[node])
+
+    def fresh_page(node):
+        """A page in a new 1 GiB region, so its walk needs new tables at both stages."""
+        plan = blocks[node]
+        index = plan["next"]
+        plan["next"] += 1
+        va = 0x10_0000_0000 + index * (1 << 30) + (index % 8) * KB4
+        pa = plan["base"] + index * KB4
+        spaces[node].map(va, pa, PageSize.SIZE_4K, "rwx")
+        plan["pages"].append(va)
+        return va
+
+    requests = []
+    running = {"on": True}
+
+    async def stream(node, port):
+        core = bench.cores[node]
+        while running["on"]:
+            if rng.random() < 0.7 or not blocks[node]["pages"]:
+                va = fresh_page(node)
+            else:
+                va = rng.choice(blocks[node]["pages"])
+            request = core.request(port, va + 8 * rng.randrange(512), priv=1, virt=1)
+            requests.append(request)
+            await bench.wait_request(request, 12000)
+
+    async def fences(node):
+        space = spaces[node]
+        await bench.cycles(rng.randrange(200, 1200))
+        while running["on"]:
+            cycle = bench.cycle
+            burst = []
+            remapped = None
+            if blocks[node]["pages"]:
+                va = rng.choice(blocks[node]["pages"])
+                pa = blocks[node]["spare"] + blocks[node]["spares"] * KB4
+                blocks[node]["spares"] += 1
+                space.map(va, pa, PageSize.SIZE_4K, "rwx")
+                remapped = (va, pa)
+                env.counts["remaps"] += 1
+                burst.append(env.fence(node, FenceKind.HFENCE_VVMA, vmid=space.vmid))
+            for _ in range(rng.randint(2, 5)):
+                kind = rng.choice(list(FenceKind))
+                operands = {"vmid": space.vmid}
+                if kind in (FenceKind.SFENCE_VMA, FenceKind.SINVAL_VMA):
+                    operands["virt"] = True
+                if kind in (FenceKind.HFENCE_GVMA, FenceKind.HINVAL_GVMA):
+                    operands["asid_or_vmid"] = rng.choice([space.vmid, None])
+                burst.append(env.fence(node, kind, **operands))
+            if rng.random() < 0.5:
+                burst = [env.fence(node, FenceKind.W_INVAL)] + burst
+                burst.append(env.fence(node, FenceKind.HINVAL_VVMA, vmid=space.vmid))
+                burst.append(env.fence(node, FenceKind.INVAL_IR))
+            env.counts["fences"] += len(burst)
+            for fence in burst:
+                await bench.wait_event(fence["done"], 3000, f"node {node} fence in a burst")
+            bursts[node].append((cycle, bench.cycle))
+            if remapped is not None:
+                va, pa = remapped
+                request = await env.access(node, LOAD, va + 0x30, priv=1, virt=1)
+                env.require(not request.fault and request.resp["paddr"] >> 12 == pa >> 12,
+                            f"node {node}: remapped page after the fences: {request.describe()}")
+            resume = cycle + rng.randrange(*gap)
+            while running["on"] and bench.cycle < resume:
+                await bench.cycles(50)
+
+    workers = [cocotb.start_soon(stream(node, port)) for node in range(NODES)
+               for port in (FETCH, LOAD, STORE)]
+    fencers = [cocotb.start_soon(fences(node)) for node in range(NODES)]
+    await bench.cycles(9000)
+    running["on"] = False
+    for task in workers + fencers:
+        await task
+    await bench.drain(limit=12000)
+
+    # Walks that a burst caught in flight, and they all finished
+    caught = 0
+    for request in requests:
+        spans = bursts[request.node]
+        if any(request.accept_cycle < begin_cycle < request.resp_cycle
+               for begin_cycle, _ in spans):
+            caught += 1
+    longest = max(request.latency for request in requests)
+    env.require(caught >= 8, f"scenario: only {caught} requests were in flight across a burst")
+    env.require(all(len(spans) >= 3 for spans in bursts),
+                f"scenario: bursts per node {[len(spans) for spans in bursts]}")
+    await env.finish(bursts="/".join(str(len(spans)) for spans in bursts), caught=caught,
+                     longest_latency=longest)
