@@ -1,0 +1,3 @@
+-f rtl/pgo.f
+-f rtl/pgo_checkers.f
+dv/top/pgo_tb_ring.sv
