@@ -115,15 +115,18 @@ package pgo_ptw_pkg;
     pbmt_e              pbmt;
   } s1_leaf_t;
 
-  // Fault found by a walker
+  // Fault found by a walker; the owner fields are those of a denied table page
   typedef struct packed {
-    walk_status_e       status;
-    logic               implicit;
-    logic               own_denied;
-    logic               g_stage;
-    logic [LEVEL_W-1:0] level;
-    logic [GPA_W-1:0]   gpa;
-    logic [PPN_W-1:0]   table_ppn;
+    walk_status_e         status;
+    logic                 implicit;
+    logic                 own_denied;
+    logic                 g_stage;
+    logic [LEVEL_W-1:0]   level;
+    logic [GPA_W-1:0]     gpa;
+    logic [PPN_W-1:0]     table_ppn;
+    logic [ENCLAVE_W-1:0] owner;
+    logic                 owned;
+    own_state_e           own_state;
   } walk_fault_t;
 
   // Walk handed from a walker to its completion slot
@@ -260,6 +263,11 @@ package pgo_ptw_pkg;
       result.level      = walk.fault_info.level;
       result.gpa        = walk.fault_info.gpa;
       result.table_ppn  = walk.fault_info.table_ppn;
+
+      // The L1 logs a table-page denial with these, as it does a data-page denial
+      result.entry.owner     = walk.fault_info.owner;
+      result.entry.owned     = walk.fault_info.owned;
+      result.entry.own_state = walk.fault_info.own_state;
     end else begin
       s1_limit = (ctx.s1_mode == S1_BARE) ? SIZE_512G : walk.s1_leaf.size;
       g_limit = (ctx.g_mode == G_BARE) ? SIZE_512G : walk.g_leaf.size;

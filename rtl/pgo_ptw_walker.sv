@@ -148,6 +148,7 @@ module pgo_ptw_walker
                                              logic g_stage, logic [LEVEL_W-1:0] level,
                                              logic [GPA_W-1:0] gpa, logic [PPN_W-1:0] table_ppn);
     walk_fault_t fault;
+    fault            = '0;
     fault.status     = status;
     fault.implicit   = implicit;
     fault.own_denied = own_denied;
@@ -155,6 +156,19 @@ module pgo_ptw_walker
     fault.level      = level;
     fault.gpa        = gpa;
     fault.table_ppn  = table_ppn;
+    return fault;
+  endfunction
+
+  // Table-page denial, with the owner fields of the entry that denied it for the violation log
+  function automatic walk_fault_t denial(logic implicit, logic g_stage, logic [LEVEL_W-1:0] level,
+                                         logic [GPA_W-1:0] gpa, logic [PPN_W-1:0] table_ppn,
+                                         logic [ENCLAVE_W-1:0] owner, logic owned,
+                                         own_state_e own_state);
+    walk_fault_t fault;
+    fault           = make_fault(WALK_ACCESS_FAULT, implicit, 1'b1, g_stage, level, gpa, table_ppn);
+    fault.owner     = owner;
+    fault.owned     = owned;
+    fault.own_state = own_state;
     return fault;
   endfunction
 
@@ -203,7 +217,9 @@ module pgo_ptw_walker
   );
   assign s1_output = leaf_ppn(pte_q, s1_level_q, PTE_PPN_W'(req_q.vpn));
   assign g_output = leaf_ppn(pte_q, g_level_q, PTE_PPN_W'(g_target_q[GPA_W-1:OFFSET_W]));
-  assign table_readable = g_leaf_q.read || (ctx.mxr_g && g_leaf_q.execute);
+
+  // MXR covers explicit loads only, so the implicit read of a VS-stage table needs R
+  assign table_readable = g_leaf_q.read;
 
   always_comb begin
     s1_bare_leaf         = '0;
@@ -371,8 +387,9 @@ module pgo_ptw_walker
                   own_walker_resp_i.entry, CHECK_S1_TABLE, ctx.enclave
               )) begin
             fault_d = 1'b1;
-            fault_info_d =
-                make_fault(WALK_ACCESS_FAULT, 1'b0, 1'b1, 1'b0, s1_level_q, '0, s1_host_q);
+            fault_info_d = denial(1'b0, 1'b0, s1_level_q, '0, s1_host_q,
+                                  own_walker_resp_i.entry.owner, own_walker_resp_i.entry.owned,
+                                  own_walker_resp_i.entry.state);
             state_d = WALK_HANDOVER;
           end else begin
             s1_key_d                   = own_walker_resp_i.entry.key;
@@ -513,8 +530,9 @@ module pgo_ptw_walker
                   own_walker_resp_i.entry, CHECK_G_TABLE, ctx.enclave
               )) begin
             fault_d = 1'b1;
-            fault_info_d = make_fault(WALK_ACCESS_FAULT, !g_final_q, 1'b1, 1'b1, g_level_q,
-                                      g_target_q, g_table_q);
+            fault_info_d = denial(!g_final_q, 1'b1, g_level_q, g_target_q, g_table_q,
+                                  own_walker_resp_i.entry.owner, own_walker_resp_i.entry.owned,
+                                  own_walker_resp_i.entry.state);
             state_d = WALK_HANDOVER;
           end else begin
             g_key_d = own_walker_resp_i.entry.key;
@@ -576,7 +594,7 @@ module pgo_ptw_walker
           g_leaf_d.execute = pte_q.execute;
           g_leaf_d.dirty   = pte_q.dirty;
           g_leaf_d.pbmt    = pte_q.pbmt;
-          if (!g_final_q && !pte_q.read && !(ctx.mxr_g && pte_q.execute)) begin
+          if (!g_final_q && !pte_q.read) begin
             fault_d = 1'b1;
             fault_info_d =
                 make_fault(WALK_GUEST_FAULT, 1'b1, 1'b0, 1'b1, g_level_q, g_target_q, g_table_q);
@@ -749,11 +767,11 @@ module pgo_ptw_walker
     walker_slot_o.g_leaf     = g_leaf_q;
   end
 
-  // Response tags are matched by pgo_ptw; privilege, SUM and MXR of stage 1 are the L1's
+  // Response tags are matched by pgo_ptw; privilege, SUM and both MXR bits are the L1's
   logic unused_fields;
 
   assign unused_fields = ^{pwc_walker_resp_i.walker, own_walker_resp_i.tag,
                            own_walker_resp_i.granule, read_walker_resp_i.tag, ctx.priv, ctx.sum,
-                           ctx.mxr_s1, own_walker_resp_i.entry.reserved};
+                           ctx.mxr_s1, ctx.mxr_g, own_walker_resp_i.entry.reserved};
 
 endmodule

@@ -296,6 +296,7 @@ class PtwEnv:
         self.compare = True
         self.answers = []
         self.reads = 0
+        self.read_addresses = []
         self.checks = 0
         self.stale_cycles = set()
         self.current_req = None
@@ -470,6 +471,7 @@ class PtwEnv:
                 due = self.cycle + self.read_latency + self.rng.randint(0, self.read_jitter)
                 self.read_pending.append((due, tag, self.memory.get(addr), int(addr in self.read_errors)))
                 self.reads += 1
+                self.read_addresses.append(addr)
                 if addr & 7:
                     self.errors.append(f"cycle {self.cycle}: unaligned PTE read {addr:#x}")
                 # A table page is read with the key index of its ownership entry

@@ -1,5 +1,7 @@
 """Walker tests: walks in every mode pair and page size, faults, read errors, staleness, throughput."""
 
+from dataclasses import replace
+
 import cocotb
 from cocotb.triggers import FallingEdge
 
@@ -316,7 +318,10 @@ def g_cases():
         ("table leaf execute-only", S1_SV48, G_SV48X4, lambda c: c.update(
             table(c, 0, 0), clear_bits=PTE_R | PTE_W), WALK_GUEST_FAULT, 1),
         ("table leaf execute-only with MXR", S1_SV39, G_SV39X4, lambda c: (c.update(
-            table(c, 2, 0), clear_bits=PTE_R | PTE_W), setattr(c.ctx, "mxr_g", 1)), WALK_LEAF, 0),
+            table(c, 2, 0), clear_bits=PTE_R | PTE_W), setattr(c.ctx, "mxr_g", 1)), WALK_GUEST_FAULT, 1),
+        ("data leaf execute-only with MXR", S1_SV48, G_SV48X4, lambda c: (c.update(
+            final(c, 0), set_bits=PTE_X, clear_bits=PTE_R | PTE_W), setattr(c.ctx, "mxr_g", 1)),
+         WALK_LEAF, 0),
         ("data page unmapped", S1_SV39, G_SV48X4, lambda c: c.update(final(c, 0), clear_bits=PTE_V),
          WALK_GUEST_FAULT, 0),
         ("leaf GPA too wide", S1_SV39, G_SV39X4, lambda c: c.set_ppn(c.s1_addr(0), c.target | (1 << 30)),
@@ -450,6 +455,53 @@ async def test_fault_after_leaf(dut):
             problems.append(f"{name}: got {got}, intended {want}")
         if load == WALK_GUEST_FAULT and result["gpa"] != (case.vpn if s1_mode == S1_BARE else case.target) << 12:
             problems.append(f"{name}: gpa {result['gpa']:#x} is not the final guest page")
+    assert not problems, "; ".join(problems)
+
+
+@cocotb.test()
+async def test_table_read_ignores_mxr(dut):
+    """An execute-only G-stage leaf over a VS-stage table page ends the walk with an implicit
+    guest-page fault although mstatus.MXR is set, whether the leaf is read or found in the G-stage
+    walk cache. A load of the same guest page as data still passes through MXR."""
+    env = PtwEnv(dut, seed=20)
+    await env.start()
+    problems = []
+    plans = ((S1_SV39, G_SV39X4, False), (S1_SV39, G_SV39X4, True), (S1_SV48, G_SV48X4, True))
+    for number, (s1_mode, g_mode, cached) in enumerate(plans):
+        name = f"{MODE_NAMES[(s1_mode, g_mode)]} {'cached' if cached else 'read'}"
+        case = FaultCase(env, s1_mode, g_mode, 0x60 + number, mxr_g=1)
+        guest = case.s1_table_guest(0)
+        leaf = case.g_addr(guest, 0)
+        case.update(leaf, clear_bits=PTE_R | PTE_W)
+
+        # The table's guest page walked as data with a bare stage 1 leaves its leaf in the cache
+        if cached:
+            data_ctx = replace(case.ctx, s1_mode=S1_BARE, s1_root=0)
+            first = len(env.responses)
+            await run_walks(env, [(data_ctx, guest)])
+            result = env.responses[first][3]
+            got = (result["status"], result["entry"]["g_read"], result["entry"]["g_execute"],
+                   result_check(result, ACCESS_LOAD, 0, data_ctx))
+            if got != (WALK_LEAF, 0, 1, WALK_LEAF):
+                problems.append(f"{name}: data walk of the table page gives status, g_read, "
+                                f"g_execute, load answer {got}")
+
+        reads = len(env.read_addresses)
+        first = len(env.responses)
+        await run_walks(env, [(case.ctx, case.vpn)])
+        result = env.responses[first][3]
+        table_gpa = guest * 4096 + (case.vpn & 0x1FF) * 8
+        got = (result["status"], result["implicit"], result["g_stage"], result["gpa"],
+               result_check(result, ACCESS_LOAD, 0, case.ctx))
+        want = (WALK_GUEST_FAULT, 1, 1, table_gpa, WALK_GUEST_FAULT)
+        dut._log.info(f"{name}: status {result['status']} implicit {result['implicit']} "
+                      f"gpa {result['gpa']:#x}")
+        if got != want:
+            problems.append(f"{name}: status, implicit, g_stage, gpa, load answer {got}, "
+                            f"expected {want}")
+        if (leaf in env.read_addresses[reads:]) == cached:
+            problems.append(f"{name}: the G-stage leaf of the table page was "
+                            f"{'read' if cached else 'not read'}")
     assert not problems, "; ".join(problems)
 
 

@@ -85,10 +85,12 @@ class Result:
 
 
 class Fault(Exception):
-    def __init__(self, status, g_stage, level, gpa=0, implicit=0, own_denied=0, table_ppn=0):
+    def __init__(self, status, g_stage, level, gpa=0, implicit=0, own_denied=0, table_ppn=0, own=None):
         super().__init__(STATUS_NAMES[status])
         self.result = Result(status=status, implicit=implicit, own_denied=own_denied, g_stage=g_stage,
                              level=level, gpa=gpa, table_ppn=table_ppn)
+        # Entry of a denied table page, which the violation log reports
+        self.own = own
 
 
 def own_rights(entry, requester):
@@ -219,7 +221,7 @@ class WalkModel:
             entry, _, error = self.own(addr >> 12)
             if not own_table_ok(entry, CHECK_G_TABLE, ctx.enclave, error):
                 raise Fault(WALK_ACCESS_FAULT, 1, level, gpa=gpa, implicit=implicit, own_denied=1,
-                            table_ppn=table_ppn)
+                            table_ppn=table_ppn, own=entry)
             if self.read_error(addr):
                 raise Fault(WALK_ACCESS_FAULT, 1, level, gpa=gpa, implicit=implicit, table_ppn=table_ppn)
             pte = self.read_pte(addr)
@@ -232,8 +234,8 @@ class WalkModel:
                     raise Fault(WALK_ACCESS_FAULT, 1, level, gpa=gpa, implicit=implicit,
                                 table_ppn=table & ((1 << PPN_BITS) - 1))
                 continue
-            # VS-stage table reads are loads at the G-stage
-            if implicit and not (pte & PTE_R or (ctx.mxr_g and pte & PTE_X)):
+            # VS-stage table reads are implicit loads at the G-stage, which MXR does not cover
+            if implicit and not pte & PTE_R:
                 raise Fault(WALK_GUEST_FAULT, 1, level, gpa=gpa, implicit=implicit)
             low = 9 * level if level else (4 if pte & PTE_N else 0)
             ppn = (pte_ppn(pte) & ~((1 << low) - 1)) | ((gpa >> 12) & ((1 << low) - 1))
@@ -267,6 +269,8 @@ class WalkModel:
                 g = progress["g"]
                 result.entry.update(g_read=g["read"], g_write=g["write"], g_execute=g["execute"],
                                     g_dirty=g["dirty"])
+            if fault.own is not None:
+                result.entry.update(owner=fault.own.owner, owned=fault.own.owned, own_state=fault.own.state)
             return result
 
     def _walk(self, ctx, vpn, progress, access, hlvx):
@@ -301,7 +305,7 @@ class WalkModel:
                     host_ppn = table
                 entry, _, error = self.own(host_ppn)
                 if not own_table_ok(entry, CHECK_S1_TABLE, ctx.enclave, error):
-                    raise Fault(WALK_ACCESS_FAULT, 0, level, own_denied=1, table_ppn=host_ppn)
+                    raise Fault(WALK_ACCESS_FAULT, 0, level, own_denied=1, table_ppn=host_ppn, own=entry)
                 addr = host_ppn * 4096 + index * 8
                 if self.read_error(addr):
                     raise Fault(WALK_ACCESS_FAULT, 0, level, table_ppn=host_ppn)
