@@ -304,9 +304,11 @@ guest-page faults, and those over access faults on the data page.
 Permissions follow the privileged architecture. A user page needs U at
 stage 1 for a user request, and a supervisor request to a user page needs SUM
 and is never an execute. MXR in vsstatus makes executable pages readable at
-the VS stage and MXR in mstatus at both stages. HLVX takes read permission
-from execute permission at both stages. Every G-stage access is checked as a
-user access.
+the VS stage and MXR in mstatus at both stages, for explicit loads only. The
+G-stage check of an implicit read of a VS-stage page-table page needs R and
+ignores both MXR bits, as the privileged architecture's hypervisor chapter
+limits MXR to explicit loads. HLVX takes read permission from execute
+permission at both stages. Every G-stage access is checked as a user access.
 
 Installed size
 ~~~~~~~~~~~~~~

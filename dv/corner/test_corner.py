@@ -891,3 +891,69 @@ async def table_page_denial_records(dut):
                             f"page {table:#x}")
     require(env, not problems, "; ".join(problems))
     await env.finish()
+
+
+# MXR and the implicit G-stage read of a VS table page
+
+@cocotb.test()
+async def mxr_implicit_table_read(dut):
+    env = await begin(dut, 312, watchdog=80000)
+    node = 2
+    guest = env.space(0, S1Mode.SV39, GMode.SV39X4, asid=7, vmid=9)
+    await env.select(node, guest)
+    windows = {"va": 0x5000_0000}
+
+    def fresh(table_perms=None, perms="rwx", g_perms="rwx"):
+        """A data page in a 2 MiB window of its own, so that its VS leaf table page is its own."""
+        va = windows["va"]
+        windows["va"] += MB2
+        pa = env.data()
+        env.own_page(pa, KB4, 0, key=7, uniform=False)
+        guest.map(va, pa, PageSize.SIZE_4K, perms, g_perms=g_perms)
+        entry = guest.stage1.pte_address(va, 0)
+        if table_perms is not None:
+            table = entry & ~(KB4 - 1)
+            host = guest.stage1.space.backing[table]
+            guest.gstage.set_pte(table, 0, leaf_pte(host, table_perms, user=True))
+        return va + 0x48, entry
+
+    def expect(va, access, kind, implicit=False, gpa=None, name=""):
+        outcome = predict(env, node, va, access, virt=True)
+        good = outcome.fault == kind and outcome.implicit == implicit
+        if gpa is not None:
+            good = good and outcome.gpa == gpa
+        require(env, good, f"case '{name}' {access.name} gives {outcome.describe()} in the model")
+        return (access, va, {"virt": True, "note": name})
+
+    tally = Counter()
+    for m_mxr, vs_mxr in ((True, True), (True, False), (False, True)):
+        setting = f"mstatus.MXR {int(m_mxr)} vsstatus.MXR {int(vs_mxr)}"
+        await write_csrs(env, node, [(CsrSelect.VSSTATUS, status_word(False, vs_mxr)),
+                                     (CsrSelect.MSTATUS, status_word(False, m_mxr))])
+        items = []
+
+        # VS leaf table page behind an execute-only G-stage leaf
+        va, entry = fresh("x")
+        for access in (Access.LOAD, Access.STORE, Access.EXEC):
+            items.append(expect(va, access, FaultKind.GUEST_PAGE, True, entry,
+                                f"execute-only table page, {setting}"))
+
+        # Control with a readable G-stage leaf
+        va, _ = fresh("rx")
+        for access in (Access.LOAD, Access.STORE, Access.EXEC):
+            items.append(expect(va, access, FaultKind.NONE, name=f"readable table page, {setting}"))
+
+        # Explicit load from an execute-only page at both stages
+        va, _ = fresh(perms="x", g_perms="x")
+        kind, gpa = FaultKind.NONE, None
+        if not m_mxr:
+            kind, gpa = FaultKind.GUEST_PAGE, guest.stage1.lookup(va)
+        items.append(expect(va, Access.LOAD, kind, gpa=gpa,
+                            name=f"execute-only data page, {setting}"))
+
+        requests = await batch(env, node, items)
+        tally += check_latest(env, requests, setting)
+    dut._log.info("MXR outcomes %s", dict(tally))
+    require(env, tally["NONE"] == 11 and tally["GUEST_PAGE"] == 10,
+            f"the cases gave {dict(tally)}")
+    await env.finish()

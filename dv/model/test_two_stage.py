@@ -4,8 +4,8 @@ import dataclasses
 
 import pytest
 
-from . import (Access, Cause, FaultKind, GMode, PageSize, Pbmt, Priv, Request, S1Mode,
-               leaf_pte, make_pte, table_pte, translate)
+from . import (Access, Cause, CsrSelect, Csrs, FaultKind, GMode, PageSize, Pbmt, Priv, Request,
+               S1Mode, leaf_pte, make_pte, satp_value, table_pte, translate)
 
 VA = 0x4000_5123
 GPA_PAGE = 0x2_0000_3000
@@ -206,25 +206,81 @@ def test_implicit_read_only_table_serves_store(world):
     assert run(w, w.context(), VA, Access.STORE).ok
 
 
-@pytest.mark.parametrize("perms, user, accessed, mxr_g, ok", [
-    ("x", True, True, False, False),
-    ("x", True, True, True, True),
-    ("r", False, True, False, False),
-    ("r", True, False, False, False),
-    ("w", True, True, False, False),
+def status_context(world, mstatus_mxr=False, vsstatus_mxr=False):
+    """Guest context built from CSR writes, so that each MXR bit reaches its own stages."""
+    csrs = Csrs()
+    csrs.write(CsrSelect.VSATP, satp_value(world.s1_mode, 0, world.stage1.root_ppn))
+    csrs.write(CsrSelect.HGATP, satp_value(world.g_mode, 0, world.gstage.root_ppn))
+    csrs.write(CsrSelect.MSTATUS, int(mstatus_mxr) << 19)
+    csrs.write(CsrSelect.VSSTATUS, int(vsstatus_mxr) << 19)
+    return csrs.context(True, Priv.S)
+
+
+@pytest.mark.parametrize("perms, user, accessed, mstatus_mxr, vsstatus_mxr, ok", [
+    ("x", True, True, False, False, False),
+    ("x", True, True, True, False, False),
+    ("x", True, True, False, True, False),
+    ("x", True, True, True, True, False),
+    ("rx", True, True, True, True, True),
+    ("r", True, True, False, False, True),
+    ("r", False, True, False, False, False),
+    ("r", False, True, True, True, False),
+    ("r", True, False, False, False, False),
+    ("w", True, True, False, False, False),
 ])
-def test_implicit_permissions(world, perms, user, accessed, mxr_g, ok):
+def test_implicit_permissions(world, perms, user, accessed, mstatus_mxr, vsstatus_mxr, ok):
     w = build(world, S1Mode.SV39, GMode.SV39X4)
     root = w.stage1.root
     host = w.gstage.lookup(root)
     w.gstage.set_pte(root, 0, leaf_pte(host, perms, user=user, accessed=accessed)
                      if perms != "w" else make_pte(host >> 12, w=True, u=True, a=True))
-    result = run(w, w.context(mxr_g=mxr_g), VA, Access.STORE)
+    result = run(w, status_context(w, mstatus_mxr, vsstatus_mxr), VA, Access.STORE)
     if ok:
-        assert result.ok
+        assert result.ok, result.describe()
+        assert result.paddr == PA_PAGE | 0x123
     else:
-        assert result.cause == Cause.STORE_GUEST_PAGE and result.implicit
+        assert result.cause == Cause.STORE_GUEST_PAGE and result.implicit, result.describe()
         assert result.gpa == root + 8 * ((VA >> 30) & 0x1FF)
+        assert result.stage == "g" and result.tval == VA
+
+
+@pytest.mark.parametrize("mstatus_mxr, vsstatus_mxr", [(True, False), (False, True), (True, True)])
+@pytest.mark.parametrize("level", [2, 1, 0])
+@pytest.mark.parametrize("access, cause", [
+    (Access.LOAD, Cause.LOAD_GUEST_PAGE),
+    (Access.STORE, Cause.STORE_GUEST_PAGE),
+    (Access.AMO, Cause.STORE_GUEST_PAGE),
+    (Access.EXEC, Cause.FETCH_GUEST_PAGE),
+])
+def test_implicit_read_ignores_mxr(world, mstatus_mxr, vsstatus_mxr, level, access, cause):
+    w = build(world, S1Mode.SV39, GMode.SV39X4)
+    entry = w.stage1.pte_address(VA, level)
+    table = entry & ~0xFFF
+    host = w.gstage.lookup(table)
+    w.gstage.set_pte(table, 0, leaf_pte(host, "x", user=True))
+    ctx = status_context(w, mstatus_mxr, vsstatus_mxr)
+    assert ctx.mxr_s1 and ctx.mxr_g == mstatus_mxr
+    result = run(w, ctx, VA, access)
+    assert result.fault == FaultKind.GUEST_PAGE and result.cause == cause, result.describe()
+    assert result.implicit and result.stage == "g"
+    assert result.gpa == entry and result.tval == VA
+
+    # Control: the same table page readable at the G-stage
+    w.gstage.set_pte(table, 0, leaf_pte(host, "rx", user=True))
+    result = run(w, ctx, VA, access)
+    assert result.ok and result.paddr == PA_PAGE | 0x123, result.describe()
+
+
+@pytest.mark.parametrize("mstatus_mxr, vsstatus_mxr, ok", [
+    (False, False, False), (True, False, True), (False, True, False), (True, True, True)])
+def test_explicit_load_keeps_mxr(world, mstatus_mxr, vsstatus_mxr, ok):
+    w = build(world, S1Mode.SV39, GMode.SV39X4, s1_perms="r", g_perms="x")
+    result = run(w, status_context(w, mstatus_mxr, vsstatus_mxr), VA)
+    if ok:
+        assert result.ok and result.paddr == PA_PAGE | 0x123, result.describe()
+    else:
+        assert result.cause == Cause.LOAD_GUEST_PAGE and not result.implicit, result.describe()
+        assert result.gpa == GPA_PAGE | 0x123
 
 
 def test_vs_table_gpa_beyond_width(world):

@@ -313,14 +313,18 @@ class Walker:
 
         if not pte & PTE_U:
             fail(f"G-stage leaf {pte:#x} is not a user page")
-        if access == Access.EXEC:
+        # MXR covers explicit loads only, never a VS table read
+        if implicit:
+            allowed = pte & PTE_R
+        elif access == Access.EXEC:
             allowed = pte & PTE_X
         elif access == Access.LOAD:
             allowed = pte & PTE_X if hlvx else (pte & PTE_R or (ctx.mxr_g and pte & PTE_X))
         else:
             allowed = pte & PTE_W
         if not allowed:
-            fail(f"G-stage leaf {pte:#x} does not allow {Access(access).name.lower()}")
+            what = "an implicit read" if implicit else Access(access).name.lower()
+            fail(f"G-stage leaf {pte:#x} does not allow {what}")
         if not pte & PTE_A:
             fail(f"G-stage leaf {pte:#x} has A clear")
         if access in (Access.STORE, Access.AMO) and not pte & PTE_D:
