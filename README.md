@@ -97,7 +97,7 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | not met: worst setup slack -3.18 ns | `make synth` |
 | Protocol models | no error | no error (2,330,729 and 5,632 states) | `make model` |
 | Formal proofs (AXI ID pool unbounded, ownership staleness 14 cycles, miss queue 8 cycles) | pass | pass | `make formal` |
-| Reference model against QEMU | agree | 730 of 733 accesses agree, 3 are QEMU departures from the privileged specification | `make iss` |
+| Reference model against QEMU | agree | 729 of 733 accesses agree, 4 are QEMU departures from the privileged specification | `make iss` |
 
 `make synth` reports 627,863 cells, 72,899 registers and 10.6 mm2 for the
 full design before layout. Layout (`make pnr`) and the equivalence check have
