@@ -245,7 +245,8 @@ module pgo_own
     end else if ((p1_carry_q == CARRY_NONE) && !p1_desc_hit) begin
       p1_step = STEP_DESC_MISS;
     end else begin
-      unique case (p1_desc_kind)
+      // Every kind is listed, and an idle stage holds an unknown descriptor, so no unique
+      case (p1_desc_kind)
         REGION_INVALID: p1_entry = ENTRY_FREE;
         REGION_UNIFORM: p1_entry = own_page_entry_t'(p1_desc[DESC_ENTRY_LSB+:ENTRY_W]);
         REGION_TABLE: begin
