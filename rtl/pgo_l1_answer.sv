@@ -73,9 +73,9 @@ module pgo_l1_answer
     return column;
   endfunction
 
-  // Answer of a slot to a result, for its own access. The L2 may hand an out-of-range address
-  // the walk of its in-range alias, so the slot raises the range fault itself whatever came
-  // back. A denial found on an L2 hit never gets here, because the slot sends it again.
+  // Answer of a slot to a result, for its own access. An out-of-range request never goes to
+  // the L2 and has no result, so its range fault is coded from the request and context alone.
+  // A denial found on an L2 hit never gets here, because the slot sends it again.
   function automatic answer_t answer_of(walk_result_t outcome, logic [VA_W-1:0] vaddr,
                                         access_e access, logic hlvx, xlate_ctx_t ctx,
                                         logic out_of_range);

@@ -105,7 +105,7 @@ module pgo_l1_slots
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       slot_free[s] = state_q[s] == SLOT_FREE;
-      slot_send[s] = state_q[s] == SLOT_SEND;
+      slot_send[s] = (state_q[s] == SLOT_SEND) && !out_of_range_q[s];
       slot_done[s] = state_q[s] == SLOT_DONE;
       slot_walk[s] = state_q[s] == SLOT_WALK;
     end
@@ -400,7 +400,11 @@ module pgo_l1_slots
 
       case (state_q[s])
         SLOT_SEND: begin
-          if (sent[s]) begin
+          // An out-of-range request is never shown to the L2. Its slot answers the range fault
+          // from the registered request, so it takes no L2 lookup and no miss-queue entry.
+          if (out_of_range_q[s]) begin
+            state_d[s] = SLOT_DONE;
+          end else if (sent[s]) begin
             state_d[s] = SLOT_LOOKUP;
           end
         end
@@ -428,8 +432,9 @@ module pgo_l1_slots
         SLOT_DONE: begin
           if (answered[s]) begin
             state_d[s] = SLOT_FREE;
-          end else if (stale_i) begin
-            // A finished answer that has not left by a bump or invalidation is fetched again
+          end else if (stale_i && !out_of_range_q[s]) begin
+            // A finished answer that has not left by a bump or invalidation is fetched again.
+            // A range fault reads no entry, so it stays.
             state_d[s] = SLOT_SEND;
           end
         end
