@@ -1665,3 +1665,176 @@ async def random_traffic_all(dut):
     await random_traffic(env, 7000)
     require(env, env.translations > 300, f"only {env.translations} translations in random traffic")
     await env.finish(limit=8000)
+
+
+# A fault installs nothing in the L1
+
+@cocotb.test()
+async def fault_keeps_l1_entries(dut):
+    env = await begin(dut, 140)
+    node = 3
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=7)
+    await env.select(node, space)
+
+    # Fill all 48 data TLB entries
+    pages = []
+    for index in range(48):
+        pa = env.data()
+        own_for(env, pa & ~(MB2 - 1), MB2, 0, key=3)
+        va = 0x3000_0000 + index * KB4
+        space.map(va, pa, PageSize.SIZE_4K, "rwx")
+        pages.append(va)
+    await warm(env, node, pages, (LOAD,))
+
+    # Loads of unmapped pages fault after a walk
+    for index in range(8):
+        va = 0x3800_0000 + index * KB4 + 0x20
+        outcome = expected(env, node, va, Access.LOAD)
+        require(env, outcome.fault != FaultKind.NONE, f"model translates {va:#x}, expected a fault")
+        await faulted(env, node, LOAD, va)
+
+    # Every warm page still answers as an L1 hit
+    missed = []
+    for va in pages:
+        request = await translated(env, node, LOAD, va + 0x18)
+        if request.latency != 1:
+            missed.append(f"{va:#x} latency {request.latency}")
+    require(env, not missed, f"warm pages left the data TLB after faults: {', '.join(missed)}")
+    await env.finish()
+
+
+# Ownership reads merge while in flight
+
+from model import own_lookup
+
+
+@cocotb.test()
+async def own_reads_merge_in_flight(dut):
+    env = await begin(dut, 131)
+    node = 1
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=6)
+    await env.select(node, space)
+
+    # Six data pages in one table region, so their checks share the descriptor and entry words
+    pages = []
+    for index in range(6):
+        pa = env.data()
+        env.own_page(pa, KB4, 0, key=5, uniform=False)
+        va = 0x6000_0000 + index * KB4
+        space.map(va, pa, PageSize.SIZE_4K, "rwx")
+        pages.append((va, pa))
+    await env.flush_ownership()
+
+    # Cold misses on all three ports at once
+    config = env.model.own_config(node)
+    words = {word for _, pa in pages for word in own_lookup(env.memory, config, pa).reads}
+    reads = env.bench.reads[node]
+    mark = len(reads.log)
+    core = env.bench.cores[node]
+    start = env.bench.cycle + 2
+    batch = []
+    for index, (va, _) in enumerate(pages):
+        port = (core.fetch, core.load, core.store)[index % 3]
+        batch.append(port(va + 0x10, at_cycle=start))
+    for request in batch:
+        await env.bench.wait_request(request, 4000)
+        require(env, not request.fault, f"expected a translation: {request.describe()}")
+
+    # With no flush in between, a word is never read twice at once
+    table_reads = [item for item in reads.log[mark:] if item["addr"] & ~7 in words]
+    require(env, table_reads, f"no ownership word of {sorted(hex(w) for w in words)} was read")
+    overlaps = []
+    for word in words:
+        seen = sorted((item for item in table_reads if item["addr"] & ~7 == word),
+                      key=lambda item: item["cycle"])
+        for first, second in zip(seen, seen[1:]):
+            if first.get("resp_cycle") is None or second["cycle"] <= first["resp_cycle"]:
+                overlaps.append(f"{word:#x} at cycles {first['cycle']} and {second['cycle']}")
+    require(env, not overlaps, f"ownership word read twice in flight: {', '.join(overlaps)}")
+    await env.finish()
+
+
+# Out-of-range requests answer from their own L1 slot
+
+@cocotb.test()
+async def out_of_range_skips_l2(dut):
+    env = await begin(dut, 141)
+    bench = env.bench
+    node = 2
+    core = bench.cores[node]
+
+    # The block has no port that shows an L2 lookup, so the test probes the L2 request valids
+    # of the three L1 channels inside pgo_top. Any bit that is not a clean 0 counts as a request.
+    l2_valid = dut.g_node[node].u_mmu.tlb_l2_req_valid
+    shown = []
+
+    def watch(cycle):
+        bits = str(l2_valid.value)
+        if bits.strip("0"):
+            shown.append((cycle, bits))
+
+    bench.sample_hooks.append(watch)
+
+    # Each context with addresses just outside its range, and the fault the model gives them
+    contexts = [
+        (env.space(0, S1Mode.SV39, GMode.BARE, asid=3), FaultKind.PAGE,
+         [0x0000_0040_0000_0A48, 0xFFFF_FFBF_FFFF_FA48, 0x8000_0000_0000_0A48]),
+        (env.space(0, S1Mode.SV48, GMode.BARE, asid=4), FaultKind.PAGE,
+         [0x0000_8000_0000_1230, 0xFFFF_7FFF_FFFF_F230, 0x0100_0000_0000_1230]),
+        (env.space(0, S1Mode.SV39, GMode.SV39X4, asid=5, vmid=5, virt=True), FaultKind.PAGE,
+         [0x0000_0040_0000_0C18, 0xF000_0000_0000_0C18]),
+        (env.space(0, S1Mode.BARE, GMode.SV39X4, vmid=6, virt=True), FaultKind.GUEST_PAGE,
+         [0x0000_0200_0000_0310, 0x0003_0000_0000_0310, 0xFFFF_FFFF_FFFF_F310]),
+        (env.space(0, S1Mode.BARE, GMode.SV48X4, vmid=7, virt=True), FaultKind.GUEST_PAGE,
+         [0x0004_0000_0000_0578, 0x0010_0000_0000_0578]),
+        (env.space(0, S1Mode.BARE, GMode.BARE, virt=False), FaultKind.ACCESS,
+         [0x0000_0100_0000_0650, 0x8000_0000_0000_0650]),
+    ]
+    kinds = [(FETCH, Access.EXEC), (LOAD, Access.LOAD), (STORE, Access.STORE),
+             (STORE, Access.AMO)]
+
+    def check(request, space, kind):
+        outcome = expected(env, node, request.vaddr, Access(request.access), virt=space.virt)
+        require(env, outcome.fault == kind,
+                f"scenario gives {outcome.describe()} in the model, not {kind.name}")
+        env.expect(request, fault=1, cause=outcome.cause, tval=outcome.tval,
+                   gpa_valid=int(outcome.gpa is not None), gpa=outcome.gpa or 0)
+        require(env, not shown, f"an L2 request went out for {request.describe()}: "
+                                f"channel valids {shown}")
+
+    for space, kind, vas in contexts:
+        await env.select(node, space)
+
+        # An in-range miss first, so that the probe is seen to catch a lookup
+        pa = env.data()
+        own_for(env, pa, KB4, 0, key=9, uniform=False)
+        page = pa if space.s1_mode == S1Mode.BARE else 0x4000_0000
+        space.map(page, pa, PageSize.SIZE_4K, "rwx")
+        shown.clear()
+        await translated(env, node, LOAD, page + 0x40, space)
+        require(env, shown, f"no L2 request seen for the in-range miss at {page + 0x40:#x}")
+        await bench.cycles(8)
+        shown.clear()
+
+        # One port at a time
+        for va in vas:
+            for port, access_type in kinds:
+                request = await faulted(env, node, port, va, space, access=access_type)
+                await bench.cycles(4)
+                check(request, space, kind)
+
+        # All three ports in one cycle
+        start = bench.cycle + 2
+        triple = [core.request(port, vas[0], at_cycle=start, virt=int(space.virt))
+                  for port in (FETCH, LOAD, STORE)]
+        for request in triple:
+            await bench.wait_request(request)
+        require(env, len({request.accept_cycle for request in triple}) == 1,
+                "the three out-of-range requests were not accepted in one cycle: "
+                + "; ".join(request.describe() for request in triple))
+        await bench.cycles(4)
+        for request in triple:
+            check(request, space, kind)
+        dut._log.info("%s/%s: %d out-of-range requests answered without an L2 lookup",
+                      space.s1_mode.name, space.g_mode.name, 4 * len(vas) + 3)
+    await env.finish()
