@@ -25,8 +25,12 @@ define synth_run
 	if grep -q 'SDC-002' $(SYNTH_DIR)/$(1)/synth.log; then grep 'SDC-002' $(SYNTH_DIR)/$(1)/synth.log; \
 		echo "synth $(1): a constraint was not applied"; exit 1; fi; \
 	awk -v top=$(1) '/^cells /{c=$$2} /^registers /{r=$$2} /^area /{a=$$2} /^worst slack /{s=$$3} \
-		END {printf "%-10s worst setup slack %s ns, %s cells (%s registers), area %s um2\n", top, s, c, r, a}' \
-		$(SYNTH_DIR)/$(1)/synth.log | tee $(SYNTH_DIR)/$(1)/summary.txt
+		/\[FLOW-040\]/ {e=$$0; sub(/.*; /, "", e); sub(/, by an estimate.*/, "", e)} \
+		END {if (s == "" || e == "") {print "synth " top ": no slack or layout estimate in the report"; exit 1} \
+		printf "%-10s worst setup slack %s ns before repair, %s cells (%s registers), area %s um2\n", top, s, c, r, a; \
+		printf "%-10s layout estimate: %s\n", top, e}' \
+		$(SYNTH_DIR)/$(1)/synth.log > $(SYNTH_DIR)/$(1)/summary.txt; status=$$?; \
+		cat $(SYNTH_DIR)/$(1)/summary.txt; exit $$status
 endef
 
 # Full design from the design file list

@@ -49,7 +49,7 @@ set_tie_cells -high {sg13g2_tiehi L_HI} -low {sg13g2_tielo L_LO}
 link_design $top
 read_sdc $sdc_file
 
-synthesize -effort medium
+synthesize -effort high
 
 write_verilog $out_dir/$top.v
 
