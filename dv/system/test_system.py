@@ -2,9 +2,10 @@
 
 import cocotb
 
-from model import Access, FaultKind, FenceKind, GMode, PageSize, S1Mode, owned_by
+from model import (Access, CsrSelect, FaultKind, FenceKind, GMode, PageSize, S1Mode, owned_by,
+                   satp_value, table_pte)
 
-from system_env import FETCH, KB4, LOAD, PORT_ACCESS, STORE, SystemEnv
+from system_env import FETCH, KB4, LOAD, MB2, PORT_ACCESS, STORE, SystemEnv
 
 import tb_regs as regs
 from tb_types import NODES, RING_ANNOUNCE, RING_COMMAND
@@ -1352,4 +1353,391 @@ async def dr4_underflow(dut):
     env.release(node)
     await bench.drain()
     await env.check_epoch(node, enclave, "after the real tokens")
+    await env.finish()
+
+
+# Ownership cache past its size, and a region with an invalid descriptor
+
+OWN_CACHE_WORDS = 64
+
+
+def agrees(request, outcome):
+    """A response gives what the model's tables give for its request."""
+    if outcome.ok:
+        return not request.fault and request.resp["paddr"] == outcome.paddr \
+            and request.resp["key"] == outcome.key
+    return request.fault and request.resp["cause"] == outcome.cause
+
+
+@cocotb.test()
+async def own_cache_wrap_and_invalid_region(dut):
+    env = await begin(dut, 222, watchdog=60000)
+    bench = env.bench
+    node = 1
+    reads = bench.reads[node]
+    reads.latency = 12
+    reads.jitter = 24
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=4)
+
+    # One uniform region per superpage, each with its own key, so that a word taken from the
+    # wrong cache entry shows in the key
+    regions = OWN_CACHE_WORDS + 8
+    pages = []
+    for index in range(regions):
+        block = env.data(PageSize.SIZE_2M)
+        env.own_page(block, MB2, 0, key=index % 64)
+        va = VA_BASE + index * MB2
+        space.map(va, block, PageSize.SIZE_2M, "rwx")
+        pages.append((va, block))
+
+    # A region below OWN_LIMIT whose descriptor was never written reads as invalid
+    loose = env.data(PageSize.SIZE_2M)
+    loose_va = VA_BASE + regions * MB2
+    space.map(loose_va, loose, PageSize.SIZE_2M, "rwx")
+    await env.flush_ownership()
+    await env.select(node, space)
+
+    # Every superpage in one burst, with no flush until the last answer, and more of them on
+    # the load and store ports than the data TLB holds
+    core = bench.cores[node]
+    first = [core.request((LOAD, STORE, FETCH, LOAD)[index % 4], va + 0x40, priv=1)
+             for index, (va, _) in enumerate(pages)]
+    for request in first:
+        await bench.wait_request(request, 6000)
+    wrong = []
+    for request in first:
+        outcome = env.expected(node, request.vaddr, PORT_ACCESS[request.port])
+        env.require(outcome.ok, f"scenario: the model denies {request.vaddr:#x}: "
+                                f"{outcome.describe()}")
+        if not agrees(request, outcome):
+            wrong.append(f"{request.describe()}, the model gives {outcome.describe()}")
+    env.require(not wrong, f"{len(wrong)} of {len(first)} superpages answered wrongly with "
+                           f"{regions} ownership words read: " + "; ".join(wrong[:4]))
+
+    # By now the earliest words have been replaced, and their regions must still check right
+    fence = await env.fence_wait(node, FenceKind.SFENCE_VMA)
+    bench.log.info("sfence.vma done at %d before the second pass", fence["done_cycle"])
+    second = [core.request(LOAD, va + 0x1_2340, priv=1) for va, _ in pages[:16]]
+    for request in second:
+        await bench.wait_request(request, 4000)
+        outcome = env.expected(node, request.vaddr, Access.LOAD)
+        env.require(agrees(request, outcome),
+                    f"second pass: {request.describe()}, the model gives {outcome.describe()}")
+
+    for port in (FETCH, LOAD, STORE):
+        outcome = env.expected(node, loose_va + 0x80, PORT_ACCESS[port])
+        env.require(outcome.fault == FaultKind.ACCESS,
+                    f"scenario: the model grants a page of an invalid region: "
+                    f"{outcome.describe()}")
+        request = await env.access(node, port, loose_va + 0x80, priv=1)
+        env.require(agrees(request, outcome),
+                    f"page of a region with an invalid descriptor: {request.describe()}, "
+                    f"expected cause {outcome.cause}")
+    await env.finish()
+
+
+# Context CSR writes with an unsupported MODE
+
+SATP_MODE_SV57 = 10
+SATP_MODE_SV64 = 11
+
+
+@cocotb.test()
+async def csr_unsupported_modes(dut):
+    env = await begin(dut, 223, watchdog=30000)
+    node = 2
+    host = env.space(0, S1Mode.SV39, GMode.BARE, asid=6)
+    host_pages, _ = env.enclave_pages(host, 0, 4, VA_BASE, key=3)
+    guest = env.space(0, S1Mode.SV39, GMode.SV39X4, asid=7, vmid=3, virt=True)
+    guest_pages, _ = env.enclave_pages(guest, 0, 4, 0x4000_0000, key=5)
+
+    async def translated(va, virt, what):
+        outcome = env.expected(node, va, Access.LOAD, virt=virt)
+        env.require(outcome.ok, f"scenario {what}: the model gives {outcome.describe()}")
+        request = await env.access(node, LOAD, va, priv=1, virt=int(virt))
+        env.require(agrees(request, outcome),
+                    f"{what}: {request.describe()}, the model gives {outcome.describe()}")
+        return request
+
+    # satp: the write is dropped whole, so the old root, ASID and mode stay
+    await env.select(node, host)
+    await translated(host_pages[0][0] + 0x10, False, "before the satp writes")
+    for mode in (SATP_MODE_SV57, SATP_MODE_SV64):
+        await env.write_csr(node, CsrSelect.SATP, mode << 60 | 9 << 44)
+    ctx = env.model.context(node, False, 1)
+    env.require(ctx.s1_mode == S1Mode.SV39 and ctx.asid == 6
+                and ctx.s1_root == host.stage1.root_ppn,
+                f"scenario: the model took a satp write of an unsupported MODE ({ctx})")
+    await translated(host_pages[1][0] + 0x18, False, "after satp writes of MODE 10 and 11")
+
+    # vsatp: dropped whole as well
+    await env.select(node, guest)
+    await translated(guest_pages[0][0] + 0x20, True, "before the vsatp write")
+    await env.write_csr(node, CsrSelect.VSATP, SATP_MODE_SV57 << 60 | 11 << 44)
+    await translated(guest_pages[1][0] + 0x28, True, "after a vsatp write of MODE 10")
+
+    # hgatp: WARL, so the mode stays Sv39x4 while VMID and PPN are written, PPN[1:0] as zero
+    root = guest.gstage.root_ppn
+    await env.write_csr(node, CsrSelect.HGATP, SATP_MODE_SV57 << 60 | 5 << 44 | root | 3)
+    ctx = env.model.context(node, True, 1)
+    env.require(ctx.g_mode == GMode.SV39X4 and ctx.vmid == 5 and ctx.g_root == root,
+                f"scenario: the model's hgatp after the write is {ctx}")
+    va = guest_pages[2][0] + 0x30
+    gpa = guest.stage1.lookup(va)
+    request = await translated(va, True, "after an hgatp write of MODE 10")
+    env.require(request.resp["paddr"] != gpa,
+                f"the hgatp write of MODE 10 left the G-stage Bare: {request.describe()}")
+    await env.fence_wait(node, FenceKind.HFENCE_GVMA, asid_or_vmid=5)
+    await translated(guest_pages[3][0] + 0x38, True, "after hfence.gvma of the new VMID")
+    await env.finish()
+
+
+# Requests that share a walk which ends past the G-stage leaf
+
+@cocotb.test()
+async def shared_walk_past_gstage_leaf(dut):
+    env = await begin(dut, 224, watchdog=30000)
+    bench = env.bench
+    node = 0
+    core = bench.cores[node]
+    guest = env.space(0, S1Mode.SV39, GMode.SV39X4, asid=2, vmid=4, virt=True)
+    await env.select(node, guest)
+
+    # The G-stage leaf allows reads alone and points past the 40-bit physical space, so a
+    # load ends in an access fault and a fetch or store sharing its walk in a guest-page fault
+    wide = 1 << 40
+    cases = []
+    for index, g_perms in enumerate(("r", "rx", "rw")):
+        va = 0x5000_0000 + index * KB4
+        guest.map(va, wide + index * KB4, PageSize.SIZE_4K, "rwx", g_perms=g_perms)
+        cases.append((va, g_perms))
+    await env.flush_ownership()
+
+    problems = []
+    for va, g_perms in cases:
+        start = bench.cycle + 2
+        requests = [core.request(port, va + 8 * port, priv=1, virt=1, at_cycle=start)
+                    for port in (FETCH, LOAD, STORE)]
+        for request in requests:
+            await bench.wait_request(request, 3000)
+        accepted = {request.accept_cycle for request in requests}
+        env.require(len(accepted) == 1, f"scenario: the three requests were accepted at "
+                                        f"{sorted(accepted)}, not in one cycle")
+        kinds = []
+        for request in requests:
+            outcome = env.expected(node, request.vaddr, PORT_ACCESS[request.port], virt=True)
+            kinds.append(outcome.fault)
+            if not agrees(request, outcome):
+                problems.append(f"G-stage leaf {g_perms}: {request.describe()}, the model "
+                                f"gives {outcome.describe()}")
+        env.require(FaultKind.GUEST_PAGE in kinds and FaultKind.ACCESS in kinds,
+                    f"scenario: G-stage leaf {g_perms} gives fault kinds {kinds}")
+    env.require(not problems, "; ".join(problems))
+    await env.finish()
+
+
+# Violation log overflow count
+
+OVERFLOW_MAX = 0xFFFF
+
+
+@cocotb.test()
+async def log_overflow_saturates(dut):
+    env = await begin(dut, 225, watchdog=400000)
+    bench = env.bench
+    node = 3
+    port = env.ports[node]
+    bench.reads[node].latency = 4
+    core = bench.cores[node]
+
+    # LOG_SIZE 1 leaves the ring full for good (LOG_HEAD + 1 wraps to LOG_TAIL), so every
+    # record is dropped and counted
+    log_base = 0x7100_0000
+    await port.write(regs.LOG_BASE_LO, log_base & 0xFFFFFFE0)
+    await port.write(regs.LOG_BASE_HI, log_base >> 32)
+    await port.write(regs.LOG_SIZE, 1)
+    await port.write(regs.LOG_TAIL, 0)
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=5)
+    block = env.data(PageSize.SIZE_2M)
+    env.own_page(block, MB2, 12, key=12)
+    vas = []
+    for index in range(8):
+        va = VA_BASE + 0x20_0000 + index * KB4
+        space.map(va, block + index * KB4, PageSize.SIZE_4K, "rwx")
+        vas.append(va)
+    await env.select(node, space)
+    await env.flush_ownership()
+    for request_port in (FETCH, LOAD, STORE):
+        outcome = env.expected(node, vas[0], PORT_ACCESS[request_port])
+        env.require(outcome.fault == FaultKind.ACCESS,
+                    f"scenario: the model does not deny the page: {outcome.describe()}")
+    writes_before = sum(1 for write in bench.memory.writes if write[0] == node)
+    denied = 0
+
+    async def deny(count):
+        nonlocal denied
+        issued = 0
+        while issued < count:
+            burst = min(96, count - issued)
+            requests = [core.request(index % 3, vas[index % 8] + 8 * (index % 64), priv=1)
+                        for index in range(issued, issued + burst)]
+            for request in requests:
+                await bench.wait_request(request, 4000)
+            wrong = [request for request in requests
+                     if not agrees(request, env.expected(node, request.vaddr,
+                                                         PORT_ACCESS[request.port]))]
+            env.require(not wrong, f"{len(wrong)} requests to a denied page answered wrongly, "
+                                   f"the first {wrong[0].describe() if wrong else ''}")
+            issued += burst
+            denied += burst
+            if denied % 8192 < burst:
+                bench.log.info("%d denials at cycle %d", denied, bench.cycle)
+        await bench.cycles(16)
+
+    async def overflow():
+        return await port.read(regs.LOG_OVERFLOW)
+
+    await deny(960)
+    seen = await overflow()
+    env.require(seen == denied, f"LOG_OVERFLOW {seen} after {denied} denials with the ring full")
+    await deny(OVERFLOW_MAX - 1 - denied)
+    seen = await overflow()
+    env.require(seen == OVERFLOW_MAX - 1, f"LOG_OVERFLOW {seen} after {denied} denials")
+    await deny(3)
+    seen = await overflow()
+    env.require(seen == OVERFLOW_MAX, f"LOG_OVERFLOW {seen} after {denied} denials, expected "
+                                      f"it to stop at {OVERFLOW_MAX:#x}")
+    await deny(96)
+    seen = await overflow()
+    env.require(seen == OVERFLOW_MAX, f"LOG_OVERFLOW {seen} after {denied} denials, expected "
+                                      f"it to stay at {OVERFLOW_MAX:#x}")
+
+    head = await port.read(regs.LOG_HEAD)
+    status = await port.read(regs.IRQ_STATUS)
+    written = sum(1 for write in bench.memory.writes if write[0] == node) - writes_before
+    env.require(head == 0 and not status & regs.IRQ_LOG_NOT_EMPTY and written == 0,
+                f"with the ring full: LOG_HEAD {head}, IRQ_STATUS {status:#x}, {written} log "
+                f"beats written")
+    await env.finish()
+
+
+# Walk faults spread over every walker
+
+@cocotb.test()
+async def walk_faults_on_every_walker(dut):
+    env = await begin(dut, 226, watchdog=60000)
+    bench = env.bench
+    node = 2
+    core = bench.cores[node]
+    copies = 4
+    wide = 1 << 40
+    wide_gpa = 1 << 42
+
+    # Host Sv39: a non-canonical address, a leaf past 40 bits, a pointer past 40 bits and a
+    # leaf table page that answers reads with SLVERR, each in its own 2 MiB so no two share
+    # a walk or a table page
+    host = env.space(0, S1Mode.SV39, GMode.BARE, asid=3)
+    host_cases = []
+    for index in range(copies):
+        host_cases.append(("non-canonical", 0x80_0000_0000 + index * MB2, False, index))
+        va = VA_BASE + index * MB2
+        host.map(va, wide + index * KB4, PageSize.SIZE_4K, "rwx")
+        host_cases.append(("leaf past 40 bits", va, False, index))
+        va = VA_BASE + 0x100_0000 + index * MB2
+        host.stage1.set_pte(va, 1, table_pte(wide + index * KB4))
+        host_cases.append(("pointer past 40 bits", va, False, index))
+        va = VA_BASE + 0x200_0000 + index * MB2
+        pa = env.data()
+        env.own_page(pa, KB4, 0)
+        host.map(va, pa, PageSize.SIZE_4K, "rwx")
+        bench.memory.set_error(host.stage1.host_pte_address(va, 0))
+        host_cases.append(("leaf PTE read error", va, False, index))
+
+    # Guest Sv39 over Sv39x4: a leaf and a pointer to guest physical addresses past 41 bits
+    guest = env.space(0, S1Mode.SV39, GMode.SV39X4, asid=2, vmid=6, virt=True)
+    guest_cases = []
+    for index in range(copies):
+        va = 0x4000_0000 + index * MB2
+        guest.stage1.map(va, wide_gpa + index * KB4, PageSize.SIZE_4K, "rwx")
+        guest_cases.append(("guest leaf past 41 bits", va, True, index))
+        va = 0x6000_0000 + index * MB2
+        guest.stage1.set_pte(va, 1, table_pte(wide_gpa + index * KB4))
+        guest_cases.append(("guest pointer past 41 bits", va, True, index))
+
+    # Guest contexts with a Bare VS stage
+    g_only = env.space(0, S1Mode.BARE, GMode.SV39X4, asid=0, vmid=7, virt=True)
+    both_bare = env.space(0, S1Mode.BARE, GMode.BARE, asid=0, vmid=8, virt=True)
+    g_only_cases = [("G-stage input past 41 bits", wide_gpa + index * MB2, True, index)
+                    for index in range(copies)]
+    bare_cases = [("Bare address past 40 bits", wide + index * MB2, True, index)
+                  for index in range(copies)]
+    root_cases = [("hgatp root past 40 bits", 0x2000_0000 + index * MB2, True, index)
+                  for index in range(copies)]
+    await env.flush_ownership()
+
+    expected_kind = {"non-canonical": FaultKind.PAGE, "leaf past 40 bits": FaultKind.ACCESS,
+                     "pointer past 40 bits": FaultKind.ACCESS,
+                     "leaf PTE read error": FaultKind.ACCESS,
+                     "guest leaf past 41 bits": FaultKind.GUEST_PAGE,
+                     "guest pointer past 41 bits": FaultKind.GUEST_PAGE,
+                     "G-stage input past 41 bits": FaultKind.GUEST_PAGE,
+                     "Bare address past 40 bits": FaultKind.ACCESS,
+                     "hgatp root past 40 bits": FaultKind.ACCESS}
+    problems = []
+
+    # Walks go to the lowest idle walker. The leaf PTE reads of a few blocker walks are held,
+    # so that each faulting walk of a round runs on the walker above them.
+    reads = bench.reads[node]
+    blockers = []
+    for index in range(3 * copies * 4):
+        va = VA_BASE + 0x400_0000 + index * KB4
+        pa = env.data()
+        env.own_page(pa, KB4, 0)
+        host.map(va, pa, PageSize.SIZE_4K, "rwx")
+        blockers.append((va, host.stage1.host_pte_address(va, 0)))
+    await env.flush_ownership()
+    held_addresses = set()
+    reads.hold = lambda item: item["addr"] in held_addresses
+
+    async def burst(cases, what):
+        for walker in range(copies):
+            taken = [blockers.pop() for _ in range(walker)]
+            held_addresses.update(address & ~7 for _, address in taken)
+            blocking = [core.request(LOAD, va + 0x10, priv=1) for va, _ in taken]
+            await bench.wait_for(lambda walker=walker: len(reads.held) == walker, 2000,
+                                 f"{walker} blocker walks held at their leaf PTE read")
+            chosen = [case for case in cases if case[3] == walker]
+            for index, (name, va, virt, _) in enumerate(chosen):
+                port = (LOAD, STORE, FETCH)[index % 3]
+                outcome = env.expected(node, va + 0x48, PORT_ACCESS[port], virt=virt)
+                env.require(outcome.fault == expected_kind[name],
+                            f"scenario {what}: the model gives {outcome.describe()} for {name}")
+                request = core.request(port, va + 0x48, priv=1, virt=int(virt))
+                await bench.wait_request(request, 4000)
+                if not agrees(request, outcome):
+                    problems.append(f"{what}, {name} beside {walker} blocked walks: "
+                                    f"{request.describe()}, the model gives "
+                                    f"{outcome.describe()}")
+            held_addresses.clear()
+            reads.release()
+            for request in blocking:
+                await bench.wait_request(request, 2000)
+                outcome = env.expected(node, request.vaddr, Access.LOAD)
+                env.require(agrees(request, outcome),
+                            f"blocker walk: {request.describe()}, the model gives "
+                            f"{outcome.describe()}")
+        bench.log.info("%s: faulting walks on every walker done by cycle %d", what, bench.cycle)
+
+    await env.select(node, host)
+    await env.select(node, guest)
+    await burst(host_cases + guest_cases, "Sv39 host and guest")
+    await env.select(node, g_only)
+    await burst(host_cases + g_only_cases, "Bare VS stage over Sv39x4")
+    await env.select(node, both_bare)
+    await burst(host_cases + bare_cases, "both stages Bare")
+    await env.write_csr(node, CsrSelect.HGATP, satp_value(GMode.SV39X4, 9, wide >> 12))
+    await bench.cycles(1)
+    await burst(host_cases + root_cases, "hgatp root past 40 bits")
+    env.require(not problems, f"{len(problems)} faulting walks answered wrongly: "
+                              + "; ".join(problems[:4]))
     await env.finish()
