@@ -443,7 +443,7 @@ async def dr4_outstanding_limit(dut):
             break
         progress = answered
     outstanding = env.model.outstanding(node)
-    limit = 255 - 16
+    limit = 235
 
     # A translation is counted in its response cycle, so an acceptance in cycle a sees the
     # responses of cycles before a; every token is held, so none of them has retired.
