@@ -2,6 +2,7 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/equiv.mk
 include formal/formal.mk
 
 TOP := pgo_top
