@@ -9,6 +9,7 @@ TOP := pgo_top
 DESIGN_FILES := rtl/pgo.f
 CHECKER_FILES := rtl/pgo_checkers.f
 
+.DEFAULT_GOAL := test
 .PHONY: lint elab test bench model mutants iss
 
 # Lint
