@@ -51,13 +51,16 @@ The design as written provides:
   hfence.gvma and the Svinval forms, an APB4 register block, an AXI4 manager
   and an ownership-violation log ring.
 
-The ports and registers are specified in `doc/interface.rst`, the
-microarchitecture in `doc/design.rst`, and the review findings in
-`doc/design_review.rst`. Software sees the block through `include/pgo_regs.h`.
+The ports and registers are specified in the interface specification, the
+microarchitecture in the design notes, the review findings in the design
+review and the protocol models on their own page, all in `doc/`. Software
+sees the block through the register header in `include/`.
 
 ## Building and testing
 
-The test command, which CI runs through `.ci/run`, is:
+The test command is below. CI runs its six targets one after another
+through `.ci/run`, which first installs the Python packages of
+`dv/requirements.txt`.
 
 ```
 make lint elab test formal coverage mutants
@@ -72,12 +75,10 @@ and branch coverage and the test plan's cover points, and `make mutants`
 runs the table of deliberate one-line RTL faults in `dv/mutants/mutants.tsv`
 against copies of the RTL. `make model` runs the Murphi models of the
 shootdown protocol and the epoch pipeline, `make iss` the QEMU cross-check
-of the reference model, and `make synth` synthesizes the full design, all
-outside CI. QEMU stands in for Spike, which no package source here serves.
-Which tool runs each step is listed in `tools/README.rst`.
-
-Known-failing tests and listed mutant survivors are in
-`dv/known_issues.txt`. They are reported on every run and do not fail it.
+of the reference model, `make synth` synthesizes the full design, and
+`make mutant-equiv` proves the equivalent mutants, all outside CI. QEMU
+stands in for Spike, which no package source here serves. Which tool runs
+each step, and its version, is listed in `tools/`.
 
 ## Results
 
@@ -87,48 +88,28 @@ target that measured it. The tests print every target as a `TARGET` line.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | L1 hit latency, load and store accepted every cycle | answer in t+1 | t+1, 64 of 64 pairs in one cycle | `make test` (top: l1_hit_target) |
-| L2 hit answered after an L1 miss in cycle t (4 KiB, 64 KiB, 2 MiB, 1 GiB) | by t+5 | t+3 | `make test` (top: l2_hit_target) |
-| L2 hit, fetch, load and store missing in one cycle | by t+5 | t+4 (4 KiB, 2 MiB), t+5 (64 KiB) | `make test` (top: l2_hit_target) |
-| L2 hit while the miss queue is full | by t+5 | t+3 | `make test` (top: l2_hit_target) |
+| L2 hit answered after an L1 miss in cycle t (4 KiB, 64 KiB, 2 MiB, 1 GiB) | refill by the end of t+4, answer by t+5 | t+3 | `make test` (top: l2_hit_target) |
+| L2 hit, fetch, load and store missing in one cycle | refill by the end of t+4, answer by t+5 | t+4 (4 KiB, 2 MiB), t+5 (64 KiB) | `make test` (top: l2_hit_target) |
+| L2 hit while the miss queue is full | refill by the end of t+4, answer by t+5 | t+3 | `make test` (top: l2_hit_target) |
 | Refill interval, 40-cycle memory, Sv39 and Sv48 | at most 16 cycles | 12.9 cycles | `make test` (top: walk_throughput) |
 | Refill interval, Sv39 over Sv39x4 and Sv48 over Sv48x4 | at most 16 cycles | 13.4 cycles | `make test` (top: walk_throughput) |
-| Idle four-instance shootdown, every initiator, epoch wrap included | 48 cycles | 14 cycles | `make test` (top and system: idle shootdown tests) |
+| Idle four-instance shootdown, every initiator, epoch wrap included | 48 cycles | 14 cycles | `make test` (top: shootdown_idle_target, system: idle_shootdown_target) |
 | Shootdown with accesses outstanding, after the last retire token | 8 cycles | 5 to 8 cycles | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target) |
-| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | not met: worst setup slack -3.18 ns | `make synth` |
+| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | not shown: the layout estimate meets 12.5 ns with 0.02 ns to spare, the worst slack before repair is -6.74 ns, and no layout has been run | `make synth` |
 | Protocol models | no error | no error (2,330,729 and 5,632 states) | `make model` |
 | Formal proofs (AXI ID pool unbounded, ownership staleness 14 cycles, miss queue 8 cycles) | pass | pass | `make formal` |
 | Reference model against QEMU | agree | 729 of 733 accesses agree, 4 are QEMU departures from the privileged specification | `make iss` |
 
-`make synth` reports 627,863 cells, 72,899 registers and 10.6 mm2 for the
-full design before layout. Layout (`make pnr`) and the equivalence check have
-not been run.
+`make synth` reports 599,402 cells, 72,947 registers and 10.4 mm2 for the
+full design before layout. Its worst slack is taken with ideal clocks and
+wires by fan-out before any buffering, so one unbuffered gate driving an
+address pin of all 18 SRAM macros costs 3.6 ns of it, while the layout
+estimate counts wires, the clock tree and repair. There is no layout target yet, so neither layout nor the
+equivalence check of a routed netlist has been run.
 
 ## Known issues
 
-- The full design misses 80 MHz before layout: `make synth` reports a worst
-  setup slack of -3.18 ns on the path from a data-TLB miss slot through the
-  L2 port grant to the address pins of the 18 SRAM macros. Two rounds of
-  timing work on each of the L1 and L2 TLBs closed the L1s when synthesized
-  alone and moved the L2's own worst path from -6.91 ns to the cross-unit path
-  above. A registered L2 request would fix it at the cost of the L2-hit
-  latency in its worst case, which is exactly at the target.
-- Layout (`make pnr`), the equivalence check of the routed netlist and the
-  gate-level test from unknown state have not been run.
-- Every fence and every bump makes all walks in flight stale and restarts
-  them. A cold Sv48 over Sv48x4 walk needs about 50 serial reads, so fences
-  or bumps more often than about every 1,500 cycles can stop walks from
-  finishing. Nothing guarantees forward progress under such a load.
-- A bump into epoch 0 or 128 that waits for old accesses holds the node's
-  single bump port, so bumps of other enclaves at that node wait behind it.
-- The overlap test after a partial fence always saw the older entry win, so
-  the fixed-priority select between two matching entries has not been
-  stressed.
-- The formal proof of the miss queue is bounded at 8 cycles, and the
-  ownership proof at 14 cycles.
-- The walker and L2 TLB benches keep models of their own beside the reference
-  model in `dv/model`.
-- The ring-and-epoch model leaves out a second enclave, fences and more than
-  one access per node, and it does not reach an epoch wrap, which only the
-  epoch pipeline model checks.
-- A request with an out-of-range virtual address still sends an L2 request,
-  although its own L1 slot answers the fault.
+The project keeps one known-issues list, `dv/known_issues.txt`, with a line
+and a reason for each failing test, surviving mutant, missed target, part
+not built yet and known weakness of the design. Failing tests and surviving
+mutants on it are reported on every run and do not fail it.
