@@ -187,7 +187,16 @@ ownership word).
 The walk result does not depend on the access type. It is a leaf entry with
 the permissions of both stages and the ownership rights of the requester, or
 a fault with its kind, level, stage, guest physical address and implicit
-flag.
+flag. A fault from an ownership denial of a table page also carries that
+page's owner, owned flag and state, which the L1 puts into the violation-log
+record. The implicit read of a VS-stage table page needs R in its G-stage
+leaf, because MXR only covers explicit loads, so the walker never looks at
+either MXR bit.
+
+A request whose virtual address is out of range never leaves its L1 slot.
+The slot codes the range fault from the registered request and context, so it
+takes no L2 lookup and no miss-queue entry, and answers three cycles after it
+was accepted.
 
 Each walk cache takes one lookup a cycle and answers two cycles later. The
 G-stage cache holds no key index, because the key of a host page depends on
