@@ -601,7 +601,7 @@ package pgo_pkg;
     return cause;
   endfunction
 
-  // Virtual address fits the request's translation mode; otherwise the walker raises the fault
+  // Virtual address fits the request's translation mode; otherwise the L1 slot answers the range fault
   function automatic logic vaddr_in_range(logic [VA_W-1:0] vaddr, xlate_ctx_t ctx);
     logic in_range;
     case (ctx.s1_mode)
