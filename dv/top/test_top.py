@@ -1838,3 +1838,92 @@ async def out_of_range_skips_l2(dut):
         dut._log.info("%s/%s: %d out-of-range requests answered without an L2 lookup",
                       space.s1_mode.name, space.g_mode.name, 4 * len(vas) + 3)
     await env.finish()
+
+
+# Out-of-range aliases of mapped pages, beside in-range requests and bumps
+
+async def answered_all(env, requests, limit=3000):
+    for request in requests:
+        await env.bench.wait_request(request, limit)
+
+
+@cocotb.test()
+async def alias_after_out_of_range(dut):
+    env = await begin(dut, 211)
+    bench = env.bench
+    node = 1
+    core = bench.cores[node]
+    cases = [
+        (env.space(0, S1Mode.SV39, GMode.BARE, asid=3), 0x4000_0000, 0x0100_0000_0000_0000),
+        (env.space(0, S1Mode.SV48, GMode.BARE, asid=4), 0x4000_0000, 0x0002_0000_0000_0000),
+        (env.space(0, S1Mode.BARE, GMode.SV39X4, vmid=6, virt=True), None, 0x0002_0000_0000_0000),
+        (env.space(0, S1Mode.BARE, GMode.BARE, virt=False), None, 0x0001_0000_0000_0000),
+    ]
+    for space, va_base, alias_bits in cases:
+        await env.select(node, space)
+        virt = int(space.virt)
+        for trial in range(6):
+            pa = env.data(PageSize.SIZE_2M)
+            own_for(env, pa, 1 << 21, space.enclave, key=5)
+            va = pa if va_base is None else va_base + trial * KB4
+            space.map(va, pa, PageSize.SIZE_4K, "rwx")
+            bad = va | alias_bits
+            # Orders of an out-of-range alias and its in-range page, one per trial
+            start = bench.cycle + 3
+            if trial == 0:
+                reqs = [core.request(LOAD, bad + 8, at_cycle=start, virt=virt),
+                        core.request(LOAD, va + 16, at_cycle=start + 1, virt=virt)]
+            elif trial == 1:
+                reqs = [core.request(LOAD, va + 8, at_cycle=start, virt=virt),
+                        core.request(LOAD, bad + 16, at_cycle=start + 1, virt=virt)]
+            elif trial == 2:
+                reqs = [core.request(LOAD, bad + 8, at_cycle=start, virt=virt),
+                        core.request(STORE, va + 16, at_cycle=start, virt=virt)]
+            elif trial == 3:
+                reqs = [core.request(LOAD, va + 8, at_cycle=start, virt=virt),
+                        core.request(STORE, bad + 16, at_cycle=start, virt=virt)]
+            elif trial == 4:
+                reqs = [core.request(FETCH, bad + 8, at_cycle=start, virt=virt),
+                        core.request(FETCH, va + 16, at_cycle=start + 2, virt=virt)]
+            else:
+                reqs = [core.request(LOAD, bad + 8 * k, at_cycle=start + k, virt=virt)
+                        for k in range(3)]
+                reqs += [core.request(LOAD, va + 64, at_cycle=start + 3, virt=virt),
+                         core.request(STORE, va + 72, at_cycle=start + 3, virt=virt)]
+            await answered_all(env, reqs)
+            for request in reqs:
+                in_range = (request.vaddr & alias_bits) == 0
+                require(env, bool(request.fault) != in_range,
+                        f"{space.s1_mode.name}/{space.g_mode.name} trial {trial}: "
+                        f"{request.describe()}")
+            dut._log.info("trial %d %s/%s: %s", trial, space.s1_mode.name, space.g_mode.name,
+                          "; ".join(request.describe() for request in reqs))
+    await env.finish()
+
+
+@cocotb.test()
+async def out_of_range_across_bumps(dut):
+    env = await begin(dut, 212)
+    bench = env.bench
+    node = 2
+    core = bench.cores[node]
+    space = env.space(4, S1Mode.SV39, GMode.BARE, asid=7)
+    await env.select(node, space)
+    pa = env.data()
+    own_for(env, pa, KB4, 4, key=5, uniform=False)
+    space.map(0x4000_0000, pa, PageSize.SIZE_4K, "rwx")
+    await translated(env, node, LOAD, 0x4000_0000)
+    for offset in range(12):
+        start = bench.cycle + 4
+        reqs = []
+        for k in range(10):
+            reqs.append(core.request(k % 3, 0x0100_0000_4000_0000 + 8 * k,
+                                     at_cycle=start + k, access=None))
+            if k % 2:
+                reqs.append(core.request(LOAD, 0x4000_0000 + 8 * k, at_cycle=start + k))
+        await bench.cycles(offset)
+        await bench.monitors[node].write(regs.EPOCH_BUMP, 4)
+        await answered_all(env, reqs)
+        for request in reqs:
+            require(env, bool(request.fault) == bool(request.vaddr >> 56), request.describe())
+    await env.finish()

@@ -94,7 +94,7 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Refill interval, 40-cycle memory, Sv39 and Sv48 | at most 16 cycles | 12.9 cycles | `make test` (top: walk_throughput) |
 | Refill interval, Sv39 over Sv39x4 and Sv48 over Sv48x4 | at most 16 cycles | 13.4 cycles | `make test` (top: walk_throughput) |
 | Idle four-instance shootdown, every initiator, epoch wrap included | 48 cycles | 14 cycles | `make test` (top: shootdown_idle_target, system: idle_shootdown_target) |
-| Shootdown with accesses outstanding, after the last retire token | 8 cycles | 5 to 8 cycles | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target) |
+| Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target) |
 | Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | not shown: the layout estimate meets 12.5 ns with 0.02 ns to spare, the worst slack before repair is -6.74 ns, and no layout has been run | `make synth` |
 | Protocol models | no error | no error (2,330,729 and 5,632 states) | `make model` |
 | Formal proofs (AXI ID pool unbounded, ownership staleness 14 cycles, miss queue 8 cycles) | pass | pass | `make formal` |
