@@ -3,7 +3,9 @@
 include tools/tools.mk
 include tools/synth.mk
 include tools/equiv.mk
+include tools/equiv_l1.mk
 include formal/formal.mk
+include formal/mutants/mutants.mk
 
 TOP := pgo_top
 DESIGN_FILES := rtl/pgo.f

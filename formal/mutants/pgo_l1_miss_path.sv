@@ -1,0 +1,138 @@
+// Miss slots and fill ports of a first-level TLB, joined as pgo_l1_tlb joins them
+//
+// The sent, walk and slot outputs of the slots reach only the fill ports, so this pair is
+// the smallest part of the TLB that holds every reader of the mutated lines. The array and
+// the lookup stage around it are the same in both designs and stay outside.
+
+module pgo_l1_miss_path
+  import pgo_pkg::*;
+#(
+    parameter  int unsigned SLOTS    = 4,
+    parameter  int unsigned PORTS    = 1,
+    parameter  int unsigned CHANNELS = 1,
+    parameter  int unsigned WRITES   = 1,
+    parameter  bit          IS_DTLB  = 1'b0,
+    localparam int unsigned PROBES   = CHANNELS + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic        [PORTS-1:0]                alloc_valid_i,
+    input  xlate_req_t  [PORTS-1:0]                alloc_req_i,
+    input  xlate_ctx_t  [PORTS-1:0]                alloc_ctx_i,
+    input  logic        [PORTS-1:0]                alloc_force_walk_i,
+    input  logic        [PORTS-1:0]                alloc_out_of_range_i,
+    input  logic        [PORTS-1:0]                port_accept_i,
+    output logic        [PORTS-1:0]                port_slot_free_o,
+    output logic        [PORTS-1:0]                port_answer_due_o,
+    output logic        [PORTS-1:0]                answer_valid_o,
+    output xlate_resp_t [PORTS-1:0]                answer_o,
+    output logic        [PORTS-1:0][ENCLAVE_W-1:0] answer_enclave_o,
+    output logic        [PORTS-1:0]                answer_log_valid_o,
+    output log_record_t [PORTS-1:0]                answer_log_o,
+
+    output logic            [CHANNELS-1:0] l2_req_valid_o,
+    input  logic            [CHANNELS-1:0] l2_req_ready_i,
+    output l2_req_t         [CHANNELS-1:0] l2_req_o,
+    input  logic            [         1:0] l2_lookup_valid_i,
+    input  l2_lookup_resp_t [         1:0] l2_lookup_resp_i,
+    input  logic                           l2_walk_valid_i,
+    input  l2_walk_resp_t                  l2_walk_resp_i,
+    input  logic                           l2_queue_freed_i,
+    input  logic                           stale_i,
+
+    output logic       [  PROBES-1:0]             probe_load_o,
+    output logic       [  PROBES-1:0][VPN_W-1:0]  probe_vpn_o,
+    output xlate_ctx_t [  PROBES-1:0]             probe_ctx_o,
+    output logic       [  WRITES-1:0]             write_load_o,
+    output logic       [  WRITES-1:0]             write_valid_o,
+    output tlb_entry_t [  WRITES-1:0]             write_entry_o,
+    output logic       [  WRITES-1:0][PROBES-1:0] write_source_o
+);
+
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+
+  logic       [CHANNELS-1:0]             sent_valid;
+  logic       [CHANNELS-1:0][SLOT_W-1:0] sent_slot;
+  logic       [   SLOTS-1:0]             walk_slots;
+  logic       [   SLOTS-1:0][ VPN_W-1:0] slot_vpn;
+  xlate_ctx_t [   SLOTS-1:0]             slot_ctx;
+
+  pgo_l1_slots #(
+      .SLOTS   (SLOTS),
+      .PORTS   (PORTS),
+      .CHANNELS(CHANNELS),
+      .IS_DTLB (IS_DTLB)
+  ) u_slots (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .alloc_valid_i       (alloc_valid_i),
+      .alloc_req_i         (alloc_req_i),
+      .alloc_ctx_i         (alloc_ctx_i),
+      .alloc_force_walk_i  (alloc_force_walk_i),
+      .alloc_out_of_range_i(alloc_out_of_range_i),
+      .port_accept_i       (port_accept_i),
+      .port_slot_free_o    (port_slot_free_o),
+      .port_answer_due_o   (port_answer_due_o),
+      .answer_valid_o      (answer_valid_o),
+      .answer_o            (answer_o),
+      .answer_enclave_o    (answer_enclave_o),
+      .answer_log_valid_o  (answer_log_valid_o),
+      .answer_log_o        (answer_log_o),
+      .l2_req_valid_o      (l2_req_valid_o),
+      .l2_req_ready_i      (l2_req_ready_i),
+      .l2_req_o            (l2_req_o),
+      .l2_lookup_valid_i   (l2_lookup_valid_i),
+      .l2_lookup_resp_i    (l2_lookup_resp_i),
+      .l2_walk_valid_i     (l2_walk_valid_i),
+      .l2_walk_resp_i      (l2_walk_resp_i),
+      .l2_queue_freed_i    (l2_queue_freed_i),
+      .stale_i             (stale_i),
+      .sent_valid_o        (sent_valid),
+      .sent_slot_o         (sent_slot),
+      .walk_slots_o        (walk_slots),
+      .slot_vpn_o          (slot_vpn),
+      .slot_ctx_o          (slot_ctx)
+  );
+
+  logic       [CHANNELS-1:0][VPN_W-1:0] request_vpn;
+  xlate_ctx_t [CHANNELS-1:0]            request_ctx;
+
+  always_comb begin
+    for (int k = 0; k < CHANNELS; k++) begin
+      request_vpn[k] = l2_req_o[k].vpn;
+      request_ctx[k] = l2_req_o[k].ctx;
+    end
+  end
+
+  pgo_l1_fill #(
+      .SLOTS   (SLOTS),
+      .CHANNELS(CHANNELS),
+      .WRITES  (WRITES),
+      .IS_DTLB (IS_DTLB)
+  ) u_fill (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .l2_lookup_valid_i(l2_lookup_valid_i),
+      .l2_lookup_resp_i (l2_lookup_resp_i),
+      .l2_walk_valid_i  (l2_walk_valid_i),
+      .l2_walk_leaf_i   (l2_walk_resp_i.result.status == WALK_LEAF),
+      .l2_walk_entry_i  (l2_walk_resp_i.result.entry),
+      .request_vpn_i    (request_vpn),
+      .request_ctx_i    (request_ctx),
+      .sent_valid_i     (sent_valid),
+      .sent_slot_i      (sent_slot),
+      .walk_slots_i     (walk_slots),
+      .slot_vpn_i       (slot_vpn),
+      .slot_ctx_i       (slot_ctx),
+      .stale_i          (stale_i),
+      .probe_load_o     (probe_load_o),
+      .probe_vpn_o      (probe_vpn_o),
+      .probe_ctx_o      (probe_ctx_o),
+      .write_load_o     (write_load_o),
+      .write_valid_o    (write_valid_o),
+      .write_entry_o    (write_entry_o),
+      .write_source_o   (write_source_o)
+  );
+
+endmodule
