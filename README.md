@@ -76,7 +76,8 @@ runs the table of deliberate one-line RTL faults in `dv/mutants/mutants.tsv`
 against copies of the RTL. `make model` runs the Murphi models of the
 shootdown protocol and the epoch pipeline, `make iss` the QEMU cross-check
 of the reference model, `make synth` synthesizes the full design, and
-`make mutant-equiv` proves the equivalent mutants, all outside CI. QEMU
+`make mutant-equiv` and `make mutant-proofs` prove the equivalent mutants,
+all outside CI. QEMU
 stands in for Spike, which no package source here serves. Which tool runs
 each step, and its version, is listed in `tools/`.
 
