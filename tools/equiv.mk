@@ -10,6 +10,11 @@ equiv_cells := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 equiv_lib := $(equiv_cells)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 equiv_sources = $(synth_packages) $(synth_modules)
 
+# A mutant may set its own sources, threads and wall-clock budget
+equiv_files = $(or $(equiv_sources_$(1)),$(equiv_sources))
+equiv_threads = $(or $(equiv_threads_$(1)),$(EQUIV_THREADS))
+equiv_wall = $(or $(equiv_wall_$(1)),$(EQUIV_WALL))
+
 # Unit of each mutant and the submodules left as black boxes
 # The boxes are the same in both designs and are compared at their pins, so a
 # proof holds whatever they do. Only the miss queue and the sweep stay in for
@@ -45,19 +50,19 @@ define equiv_run
 @$(call equiv_copy,$(1))
 @mkdir -p $(EQUIV_DIR)/$(1)/check/in
 @gatesyn ref --top $(equiv_top_$(1)) --lib $(equiv_lib) $(call equiv_boxes,$(1)) \
-	--findings $(EQUIV_DIR)/$(1)/check/in/ref.findings -o $(EQUIV_DIR)/$(1)/check/in/ref.v $(equiv_sources) \
+	--findings $(EQUIV_DIR)/$(1)/check/in/ref.findings -o $(EQUIV_DIR)/$(1)/check/in/ref.v $(call equiv_files,$(1)) \
 	> $(EQUIV_DIR)/$(1)/check/ref.log 2>&1 || \
 	{ echo "mutant-equiv $(1): the reference was not written, see $(EQUIV_DIR)/$(1)/check/ref.log"; exit 1; }
 @gatesyn --top $(equiv_top_$(1)) --lib $(equiv_lib) \
 	--lef $(equiv_cells)/lef/sg13g2_tech.lef --lef $(equiv_cells)/lef/sg13g2_stdcell.lef \
 	--dont-use sg13g2_lgcp_1 --dont-use sg13g2_sighold --dont-use sg13g2_slgcp_1 --dont-use sg13g2_dfrbp_2 \
 	--tie-cells sg13g2_tielo L_LO sg13g2_tiehi L_HI --reset rst_ni --same-polarity --sdc $(SYNTH_SDC) \
-	$(call equiv_boxes,$(1)) --threads $(EQUIV_THREADS) --stages $(EQUIV_DIR)/$(1)/check/in/stages \
-	-o $(EQUIV_DIR)/$(1)/check/in/net.v $(addprefix $(EQUIV_DIR)/$(1)/,$(equiv_sources)) \
+	$(call equiv_boxes,$(1)) --threads $(call equiv_threads,$(1)) --stages $(EQUIV_DIR)/$(1)/check/in/stages \
+	-o $(EQUIV_DIR)/$(1)/check/in/net.v $(addprefix $(EQUIV_DIR)/$(1)/,$(call equiv_files,$(1))) \
 	> $(EQUIV_DIR)/$(1)/check/synth.log 2>&1 || \
 	{ echo "mutant-equiv $(1): synthesis failed, see $(EQUIV_DIR)/$(1)/check/synth.log"; exit 1; }
-@sed -e 's|@TOP@|$(equiv_top_$(1))|' -e 's|@LIB@|$(equiv_lib)|' -e 's|@WALL@|$(EQUIV_WALL)|' \
-	-e 's|@THREADS@|$(EQUIV_THREADS)|' tools/equiv/job.yaml > $(EQUIV_DIR)/$(1)/check/job.yaml
+@sed -e 's|@TOP@|$(equiv_top_$(1))|' -e 's|@LIB@|$(equiv_lib)|' -e 's|@WALL@|$(call equiv_wall,$(1))|' \
+	-e 's|@THREADS@|$(call equiv_threads,$(1))|' tools/equiv/job.yaml > $(EQUIV_DIR)/$(1)/check/job.yaml
 @cd $(EQUIV_DIR)/$(1)/check && eqcheck --config job.yaml > eqcheck.out 2>&1; status=$$?; \
 	grep -o 'Verdict: .*' eqcheck.out; \
 	if [ $$status -ne $(3) ] || ! grep -q 'Verdict: $(2) ' eqcheck.out; then \
