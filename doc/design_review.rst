@@ -118,7 +118,9 @@ bench whose file list binds them.
      - A miss refused by a full queue stays parked in its L1 slot and is sent
        again only after a miss-queue entry has been freed.
      - l2tlb: hit_latency_queue_full (the parked slot is sent again only after
-       the freed pulse); top: l2_hit_target while the queue is full
+       the freed pulse); top: l2_hit_target while the queue is full; stress:
+       retried_misses_napot_sets (twelve misses in 64 KiB-flagged sets with the
+       queue full, at 40 and 200 cycles and under read backpressure)
    * - R2-2
      - After a partial fence a 4 KiB entry and a newer 2 MiB entry both match
        one address, and an AND-OR hit multiplexer merges their physical
@@ -126,8 +128,10 @@ bench whose file list binds them.
      - critical
      - Every lookup selects exactly one matching entry by fixed priority, in
        the L1s and across the L2 ways, probes and superpage array.
-     - top: partial_fence_overlap (the runs so far always returned the older
-       entry, so the select between two matching entries was not stressed)
+     - top: partial_fence_overlap; corner: overlap_l1_partial_fence and
+       overlap_l2_partial_fence (both the older and the newer entry answered,
+       never a mix; which entry position each one takes is varied by the fill
+       order and not observed)
    * - R2-3
      - A teardown of enclave 5 clears only entries owned by 5, so its entry for
        a host-shared page survives and the next tenant with ID 5 hits it.
