@@ -97,6 +97,8 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Idle four-instance shootdown, every initiator, epoch wrap included | 48 cycles | 14 cycles | `make test` (top: shootdown_idle_target, system: idle_shootdown_target) |
 | Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target) |
 | Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | not shown: the layout estimate meets 12.5 ns with 0.02 ns to spare, the worst slack before repair is -6.74 ns, and no layout has been run | `make synth` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 96.3% of lines, 97.9% of branches, no exclusions, 21 of 21 cover points | `make coverage` |
+| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 30 rows: 23 killed, 6 proved equivalent, 1 waived | `make mutants`, `make mutant-equiv`, `make mutant-proofs` |
 | Protocol models | no error | no error (2,330,729 and 5,632 states) | `make model` |
 | Formal proofs (AXI ID pool unbounded, ownership staleness 14 cycles, miss queue 8 cycles) | pass | pass | `make formal` |
 | Reference model against QEMU | agree | 729 of 733 accesses agree, 4 are QEMU departures from the privileged specification | `make iss` |
