@@ -77,9 +77,8 @@ against copies of the RTL. `make model` runs the Murphi models of the
 shootdown protocol and the epoch pipeline, `make iss` the QEMU cross-check
 of the reference model, `make synth` synthesizes the full design, and
 `make mutant-equiv` and `make mutant-proofs` prove the equivalent mutants,
-all outside CI. QEMU
-stands in for Spike, which no package source here serves. Which tool runs
-each step, and its version, is listed in `tools/`.
+all outside CI. QEMU stands in for Spike, which no package source here
+serves. Which tool runs each step, and its version, is listed in `tools/`.
 
 ## Results
 
@@ -107,8 +106,9 @@ target that measured it. The tests print every target as a `TARGET` line.
 full design before layout. Its worst slack is taken with ideal clocks and
 wires by fan-out before any buffering, so one unbuffered gate driving an
 address pin of all 18 SRAM macros costs 3.6 ns of it, while the layout
-estimate counts wires, the clock tree and repair. There is no layout target yet, so neither layout nor the
-equivalence check of a routed netlist has been run.
+estimate counts wires, the clock tree and repair. There is no layout target
+yet, so neither layout nor the equivalence check of a routed netlist has been
+run.
 
 ## Known issues
 
