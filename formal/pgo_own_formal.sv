@@ -68,7 +68,9 @@ module pgo_own_formal
       .axi_own_resp_i      (axi_own_resp),
       .regs_own_config_i   (regs_own_config_i),
       .regs_own_flush_i    (regs_own_flush_i),
-      .epoch_bump_valid_i  (epoch_bump_valid_i)
+      .epoch_bump_valid_i  (epoch_bump_valid_i),
+      .epoch_own_hold_i    (1'b0),
+      .own_epoch_busy_o    ()
   );
 
   // Flush count, the marker of the current data

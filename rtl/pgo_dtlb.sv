@@ -47,8 +47,14 @@ module pgo_dtlb
 
     // Violation log: load, store
     output logic        [1:0] dtlb_fault_log_valid_o,
-    output log_record_t [1:0] dtlb_fault_log_o
+    output log_record_t [1:0] dtlb_fault_log_o,
+
+    // Walk results in the miss slots not yet answered
+    output logic dtlb_epoch_busy_o
 );
+
+  // Placeholder until the bump wait is built
+  assign dtlb_epoch_busy_o = 1'b0;
 
   logic        [1:0] core_valid;
   logic        [1:0] core_ready;

@@ -30,8 +30,17 @@ module pgo_epoch
     // Register read-back
     input  logic            [ENCLAVE_W-1:0]                regs_epoch_enclave_i,
     output epoch_readback_t                                epoch_regs_readback_o,
-    output logic                                           epoch_regs_underflow_o
+    output logic                                           epoch_regs_underflow_o,
+    // Bump wait: checks in progress and checked results on their way to the core
+    input  logic                                           own_epoch_busy_i,
+    input  logic                                           ptw_epoch_busy_i,
+    input  logic                                           l2_epoch_busy_i,
+    input  logic            [                 1:0]         tlb_epoch_busy_i,
+    output logic                                           epoch_own_hold_o
 );
+
+  // Placeholder until the bump wait is built
+  assign epoch_own_hold_o = 1'b0;
 
   localparam int unsigned TOTAL_W = COUNT_W + 1;
   localparam logic [TOTAL_W-1:0] TOTAL_LIMIT = TOTAL_W'(OUTSTANDING_LIMIT);

@@ -40,8 +40,14 @@ module pgo_itlb
 
     // Violation log
     output logic        itlb_fault_log_valid_o,
-    output log_record_t itlb_fault_log_o
+    output log_record_t itlb_fault_log_o,
+
+    // Walk results in the miss slots not yet answered
+    output logic itlb_epoch_busy_o
 );
+
+  // Placeholder until the bump wait is built
+  assign itlb_epoch_busy_o = 1'b0;
 
   pgo_l1_tlb #(
       .ENTRIES (ITLB_ENTRIES),

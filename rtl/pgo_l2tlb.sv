@@ -32,8 +32,14 @@ module pgo_l2tlb
     input  logic                              sdn_inval_valid_i,
     input  inval_t                            sdn_inval_i,
     output logic                              l2_sdn_inval_ready_o,
-    output logic                              l2_sdn_inval_busy_o
+    output logic                              l2_sdn_inval_busy_o,
+
+    // Walk results not yet delivered to the L1 slots
+    output logic l2_epoch_busy_o
 );
+
+  // Placeholder until the bump wait is built
+  assign l2_epoch_busy_o = 1'b0;
 
   localparam int unsigned CHANNEL_W = $clog2(L2_CHANNELS);
   localparam int unsigned PORT_W = $clog2(L2_PORTS);

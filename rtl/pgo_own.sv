@@ -29,8 +29,15 @@ module pgo_own
 
     input own_config_t regs_own_config_i,
     input logic        regs_own_flush_i,
-    input logic        epoch_bump_valid_i
+    input logic        epoch_bump_valid_i,
+
+    // Bump wait: no new check while held, checks in progress reported
+    input  logic epoch_own_hold_i,
+    output logic own_epoch_busy_o
 );
+
+  // Placeholder until the bump wait is built
+  assign own_epoch_busy_o = 1'b0;
 
   localparam int unsigned SLOTS = 8;
   localparam int unsigned SLOT_W = $clog2(SLOTS);

@@ -581,6 +581,23 @@ package pgo_pkg;
     return (entry.owner == bump.enclave) || (entry.enclave == bump.enclave);
   endfunction
 
+  // Walk, completion or refill context covered by an invalidation; the address is ignored
+  function automatic logic inval_covers_ctx(xlate_ctx_t ctx, inval_t inval);
+    logic asid_hit;
+    logic vmid_hit;
+    asid_hit = !inval.asid_valid || (ctx.asid == inval.asid);
+    vmid_hit = !inval.vmid_valid || (ctx.vmid == inval.vmid);
+    if (inval.g_stage) begin
+      return ctx.virt && vmid_hit;
+    end
+    return (ctx.virt == inval.virt) && (!inval.virt || vmid_hit) && asid_hit;
+  endfunction
+
+  // Walk context made stale by a bump; a host bump makes nothing stale
+  function automatic logic bump_covers_ctx(xlate_ctx_t ctx, bump_t bump);
+    return (bump.enclave != '0) && (ctx.enclave == bump.enclave);
+  endfunction
+
   // Exception code of a fault kind for an access type
   function automatic logic [CAUSE_W-1:0] fault_cause(walk_status_e status, access_e access);
     logic [CAUSE_W-1:0] cause;

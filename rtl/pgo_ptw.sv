@@ -39,8 +39,14 @@ module pgo_ptw
     input bump_t  epoch_bump_i,
     input logic   sdn_inval_valid_i,
     input inval_t sdn_inval_i,
-    input logic   l2_sdn_inval_ready_i
+    input logic   l2_sdn_inval_ready_i,
+
+    // Checked results not yet handed to the miss queue
+    output logic ptw_epoch_busy_o
 );
+
+  // Placeholder until the bump wait is built
+  assign ptw_epoch_busy_o = 1'b0;
 
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned OWN_W = $clog2(OWN_REQUESTERS);

@@ -140,6 +140,13 @@ module pgo_top
   epoch_readback_t      epoch_regs_readback;
   logic                 epoch_regs_underflow;
 
+  // Bump wait
+  logic                 epoch_own_hold;
+  logic                 own_epoch_busy;
+  logic                 ptw_epoch_busy;
+  logic                 l2_epoch_busy;
+  logic [1:0]           tlb_epoch_busy;
+
   // Invalidations
   logic   sdn_inval_valid;
   inval_t sdn_inval;
@@ -258,7 +265,8 @@ module pgo_top
     .l2_tlb_walk_resp_i        (l2_tlb_walk_resp),
     .l2_tlb_queue_freed_i      (l2_tlb_queue_freed),
     .itlb_fault_log_valid_o    (tlb_fault_log_valid[0]),
-    .itlb_fault_log_o          (tlb_fault_log[0])
+    .itlb_fault_log_o          (tlb_fault_log[0]),
+    .itlb_epoch_busy_o         (tlb_epoch_busy[0])
   );
 
   // Data TLB
@@ -294,7 +302,8 @@ module pgo_top
     .l2_tlb_walk_resp_i          (l2_tlb_walk_resp),
     .l2_tlb_queue_freed_i        (l2_tlb_queue_freed),
     .dtlb_fault_log_valid_o      (tlb_fault_log_valid[2:1]),
-    .dtlb_fault_log_o            (tlb_fault_log[2:1])
+    .dtlb_fault_log_o            (tlb_fault_log[2:1]),
+    .dtlb_epoch_busy_o           (tlb_epoch_busy[1])
   );
 
   // Second-level TLB and miss queue
@@ -319,7 +328,8 @@ module pgo_top
     .sdn_inval_valid_i    (sdn_inval_valid),
     .sdn_inval_i          (sdn_inval),
     .l2_sdn_inval_ready_o (l2_sdn_inval_ready),
-    .l2_sdn_inval_busy_o  (l2_sdn_inval_busy)
+    .l2_sdn_inval_busy_o  (l2_sdn_inval_busy),
+    .l2_epoch_busy_o      (l2_epoch_busy)
   );
 
   // Nested walkers with their walk caches
@@ -345,7 +355,8 @@ module pgo_top
     .epoch_bump_i        (epoch_bump),
     .sdn_inval_valid_i   (sdn_inval_valid),
     .sdn_inval_i         (sdn_inval),
-    .l2_sdn_inval_ready_i(l2_sdn_inval_ready)
+    .l2_sdn_inval_ready_i(l2_sdn_inval_ready),
+    .ptw_epoch_busy_o    (ptw_epoch_busy)
   );
 
   // Ownership checker
@@ -364,7 +375,9 @@ module pgo_top
     .axi_own_resp_i      (axi_own_resp),
     .regs_own_config_i   (regs_own_config),
     .regs_own_flush_i    (regs_own_flush),
-    .epoch_bump_valid_i  (epoch_bump_valid)
+    .epoch_bump_valid_i  (epoch_bump_valid),
+    .epoch_own_hold_i    (epoch_own_hold),
+    .own_epoch_busy_o    (own_epoch_busy)
   );
 
   // Epochs and outstanding counters
@@ -385,7 +398,12 @@ module pgo_top
     .core_retire_tag_i          (core_retire_tag_i),
     .regs_epoch_enclave_i       (regs_epoch_enclave),
     .epoch_regs_readback_o      (epoch_regs_readback),
-    .epoch_regs_underflow_o     (epoch_regs_underflow)
+    .epoch_regs_underflow_o     (epoch_regs_underflow),
+    .own_epoch_busy_i           (own_epoch_busy),
+    .ptw_epoch_busy_i           (ptw_epoch_busy),
+    .l2_epoch_busy_i            (l2_epoch_busy),
+    .tlb_epoch_busy_i           (tlb_epoch_busy),
+    .epoch_own_hold_o           (epoch_own_hold)
   );
 
   // Ring node and fence sequencer

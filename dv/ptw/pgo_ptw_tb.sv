@@ -53,7 +53,8 @@ module pgo_ptw_tb
       .epoch_bump_i        (bump_t'(epoch_bump_i)),
       .sdn_inval_valid_i   (sdn_inval_valid_i),
       .sdn_inval_i         (inval_t'(sdn_inval_i)),
-      .l2_sdn_inval_ready_i(l2_sdn_inval_ready_i)
+      .l2_sdn_inval_ready_i(l2_sdn_inval_ready_i),
+      .ptw_epoch_busy_o    ()
   );
 
   assign ptw_l2_walk_resp_o = walk_resp;

@@ -99,7 +99,12 @@ module pgo_sdn_tb
         .core_retire_tag_i          (retire_tag),
         .regs_epoch_enclave_i       (readback_enclave_i[n*ENCLAVE_W+:ENCLAVE_W]),
         .epoch_regs_readback_o      (readback),
-        .epoch_regs_underflow_o     (underflow_o[n])
+        .epoch_regs_underflow_o     (underflow_o[n]),
+        .own_epoch_busy_i           (1'b0),
+        .ptw_epoch_busy_i           (1'b0),
+        .l2_epoch_busy_i            (1'b0),
+        .tlb_epoch_busy_i           (2'b00),
+        .epoch_own_hold_o           ()
     );
 
     pgo_sdn #(

@@ -65,7 +65,8 @@ module pgo_l2_lanes_formal
       .sdn_inval_valid_i    (sdn_inval_valid_i),
       .sdn_inval_i          (sdn_inval_i),
       .l2_sdn_inval_ready_o (l2_sdn_inval_ready_o),
-      .l2_sdn_inval_busy_o  (l2_sdn_inval_busy_o)
+      .l2_sdn_inval_busy_o  (l2_sdn_inval_busy_o),
+      .l2_epoch_busy_o      ()
   );
 
   // Grants of the last cycle
