@@ -16,6 +16,7 @@ rtl/pgo_l2_sweep.sv
 rtl/pgo_l2tlb.sv
 rtl/pgo_pwc.sv
 rtl/pgo_ptw_arb.sv
+rtl/pgo_ptw_gstage.sv
 rtl/pgo_ptw_walker.sv
 rtl/pgo_ptw_complete.sv
 rtl/pgo_ptw.sv

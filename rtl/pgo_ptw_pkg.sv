@@ -218,6 +218,38 @@ package pgo_ptw_pkg;
     return (a < b) ? a : b;
   endfunction
 
+  function automatic walk_fault_t make_fault(walk_status_e status, logic implicit, logic own_denied,
+                                             logic g_stage, logic [LEVEL_W-1:0] level,
+                                             logic [GPA_W-1:0] gpa, logic [PPN_W-1:0] table_ppn);
+    walk_fault_t fault;
+    fault            = '0;
+    fault.status     = status;
+    fault.implicit   = implicit;
+    fault.own_denied = own_denied;
+    fault.g_stage    = g_stage;
+    fault.level      = level;
+    fault.gpa        = gpa;
+    fault.table_ppn  = table_ppn;
+    return fault;
+  endfunction
+
+  // Table-page denial, with the owner fields of the entry that denied it for the violation log
+  function automatic walk_fault_t denial(logic implicit, logic g_stage, logic [LEVEL_W-1:0] level,
+                                         logic [GPA_W-1:0] gpa, logic [PPN_W-1:0] table_ppn,
+                                         own_page_entry_t entry);
+    walk_fault_t fault;
+    fault           = make_fault(WALK_ACCESS_FAULT, implicit, 1'b1, g_stage, level, gpa, table_ppn);
+    fault.owner     = entry.owner;
+    fault.owned     = entry.owned;
+    fault.own_state = entry.state;
+    return fault;
+  endfunction
+
+  // Guest page numbers that the G-stage mode cannot hold
+  function automatic logic gppn_too_wide(logic [PTE_PPN_W-1:29] page, g_mode_e mode);
+    return (mode == G_SV48X4) ? (page[PTE_PPN_W-1:38] != '0) : (page != '0);
+  endfunction
+
   // Walk result from a handed-over walk, before the data page check. A fault keeps the stage
   // fields of each leaf that the walk reached, so that the L1 can put a leaf's permission
   // failure ahead of the fault.
@@ -256,13 +288,13 @@ package pgo_ptw_pkg;
     end
 
     if (walk.fault) begin
-      result.status     = walk.fault_info.status;
-      result.implicit   = walk.fault_info.implicit;
-      result.own_denied = walk.fault_info.own_denied;
-      result.g_stage    = walk.fault_info.g_stage;
-      result.level      = walk.fault_info.level;
-      result.gpa        = walk.fault_info.gpa;
-      result.table_ppn  = walk.fault_info.table_ppn;
+      result.status          = walk.fault_info.status;
+      result.implicit        = walk.fault_info.implicit;
+      result.own_denied      = walk.fault_info.own_denied;
+      result.g_stage         = walk.fault_info.g_stage;
+      result.level           = walk.fault_info.level;
+      result.gpa             = walk.fault_info.gpa;
+      result.table_ppn       = walk.fault_info.table_ppn;
 
       // The L1 logs a table-page denial with these, as it does a data-page denial
       result.entry.owner     = walk.fault_info.owner;

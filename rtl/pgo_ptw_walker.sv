@@ -1,11 +1,10 @@
 // One nested page-table walker
 //
 // A walk starts with a stage-1 walk cache lookup and then reads the remaining stage-1 levels. Each
-// stage-1 table page is translated through the G-stage (G-stage cache or a nested G-stage walk whose
-// table pages are checked as host-owned), checked as owned by the requester, and then read with the
-// key index from that check. The final guest page is translated the same way, and the walk is handed
-// to its completion slot. A walk that went stale waits for the answer it has outstanding and starts
-// again from the walk cache lookup.
+// stage-1 table page is translated by pgo_ptw_gstage, checked as owned by the requester, and then
+// read with the key index from that check. The final guest page is translated the same way, and the
+// walk is handed to its completion slot. A walk made stale by a covering invalidation or bump waits
+// for the answer it has outstanding and starts again from the walk cache lookup.
 
 module pgo_ptw_walker
   import pgo_pkg::*;
@@ -63,18 +62,9 @@ module pgo_ptw_walker
     S1_READ        = 5'd7,
     S1_READ_WAIT   = 5'd8,
     S1_DECODE      = 5'd9,
-    G_LOOKUP       = 5'd10,
-    G_LOOKUP_WAIT  = 5'd11,
-    G_CHECK        = 5'd12,
-    G_CHECK_WAIT   = 5'd13,
-    G_READ         = 5'd14,
-    G_READ_WAIT    = 5'd15,
-    G_DECODE       = 5'd16,
-    G_DONE         = 5'd17,
-    WALK_HANDOVER  = 5'd18
+    G_TRANSLATE    = 5'd10,
+    WALK_HANDOVER  = 5'd11
   } walker_state_e;
-
-  localparam logic [READ_TAG_W-1:0] TAG = READ_TAG_W'(INDEX);
 
   walker_state_e                   state_q;
   walker_state_e                   state_d;
@@ -96,14 +86,6 @@ module pgo_ptw_walker
   pte_t                            pte_d;
   logic                            g_final_q;
   logic                            g_final_d;
-  logic          [      GPA_W-1:0] g_target_q;
-  logic          [      GPA_W-1:0] g_target_d;
-  logic          [    LEVEL_W-1:0] g_level_q;
-  logic          [    LEVEL_W-1:0] g_level_d;
-  logic          [      PPN_W-1:0] g_table_q;
-  logic          [      PPN_W-1:0] g_table_d;
-  logic          [      KEY_W-1:0] g_key_q;
-  logic          [      KEY_W-1:0] g_key_d;
   logic                            s1_reached_q;
   logic                            s1_reached_d;
   s1_leaf_t                        s1_leaf_q;
@@ -124,66 +106,33 @@ module pgo_ptw_walker
   logic          [    LEVEL_W-1:0] s1_top;
   logic          [    LEVEL_W-1:0] g_top;
   logic          [PTE_INDEX_W-1:0] s1_index;
-  logic          [PTE_INDEX_W-1:0] g_index;
-  logic          [            1:0] g_root_page;
-  logic                            canonical;
-  logic                            table_readable;
+  logic          [      GPA_W-1:0] s1_pte_gpa;
   pte_kind_e                       pte_kind;
   logic          [  PTE_PPN_W-1:0] s1_output;
-  logic          [  PTE_PPN_W-1:0] g_output;
   s1_leaf_t                        s1_bare_leaf;
   g_leaf_t                         g_bare_leaf;
+
+  // Nested G-stage translation
+  logic                            gstage_start;
+  logic          [      GPA_W-1:0] gstage_target;
+  logic                            gstage_done;
+  logic                            gstage_fault;
+  walk_fault_t                     gstage_fault_info;
+  logic                            gstage_leaf_found;
+  g_leaf_t                         gstage_leaf;
+  logic                            gstage_lookup_valid;
+  pwc_lookup_t                     gstage_lookup;
+  logic                            gstage_own_valid;
+  own_req_t                        gstage_own_req;
+  logic                            gstage_read_valid;
+  read_req_t                       gstage_read;
 
   assign ctx        = req_q.ctx;
   assign stale_seen = stale_q || ptw_walker_stale_i;
   assign s1_top     = s1_top_level(ctx.s1_mode);
   assign g_top      = g_top_level(ctx.g_mode);
 
-  // Guest page numbers that the G-stage mode cannot hold
-  function automatic logic gppn_too_wide(logic [PTE_PPN_W-1:29] page, g_mode_e mode);
-    return (mode == G_SV48X4) ? (page[PTE_PPN_W-1:38] != '0) : (page != '0);
-  endfunction
-
-  function automatic walk_fault_t make_fault(walk_status_e status, logic implicit, logic own_denied,
-                                             logic g_stage, logic [LEVEL_W-1:0] level,
-                                             logic [GPA_W-1:0] gpa, logic [PPN_W-1:0] table_ppn);
-    walk_fault_t fault;
-    fault            = '0;
-    fault.status     = status;
-    fault.implicit   = implicit;
-    fault.own_denied = own_denied;
-    fault.g_stage    = g_stage;
-    fault.level      = level;
-    fault.gpa        = gpa;
-    fault.table_ppn  = table_ppn;
-    return fault;
-  endfunction
-
-  // Table-page denial, with the owner fields of the entry that denied it for the violation log
-  function automatic walk_fault_t denial(logic implicit, logic g_stage, logic [LEVEL_W-1:0] level,
-                                         logic [GPA_W-1:0] gpa, logic [PPN_W-1:0] table_ppn,
-                                         logic [ENCLAVE_W-1:0] owner, logic owned,
-                                         own_state_e own_state);
-    walk_fault_t fault;
-    fault           = make_fault(WALK_ACCESS_FAULT, implicit, 1'b1, g_stage, level, gpa, table_ppn);
-    fault.owner     = owner;
-    fault.owned     = owned;
-    fault.own_state = own_state;
-    return fault;
-  endfunction
-
-  function automatic logic [LEVEL_W-1:0] size_level(page_size_e size);
-    logic [LEVEL_W-1:0] level;
-    case (size)
-      SIZE_2M:   level = 2'd1;
-      SIZE_1G:   level = 2'd2;
-      SIZE_512G: level = 2'd3;
-      default:   level = 2'd0;
-    endcase
-    return level;
-  endfunction
-
-  // Table indices of the current levels
+  // Table index of the current stage-1 level, and the guest address of its PTE
   always_comb begin
     case (s1_level_q)
       2'd0:    s1_index = req_q.vpn[0+:PTE_INDEX_W];
@@ -191,35 +140,11 @@ module pgo_ptw_walker
       2'd2:    s1_index = req_q.vpn[18+:PTE_INDEX_W];
       default: s1_index = req_q.vpn[27+:PTE_INDEX_W];
     endcase
-    case (g_level_q)
-      2'd0:    g_index = g_target_q[OFFSET_W+0+:PTE_INDEX_W];
-      2'd1:    g_index = g_target_q[OFFSET_W+9+:PTE_INDEX_W];
-      2'd2:    g_index = g_target_q[OFFSET_W+18+:PTE_INDEX_W];
-      default: g_index = g_target_q[OFFSET_W+27+:PTE_INDEX_W];
-    endcase
-    g_root_page = (ctx.g_mode == G_SV48X4) ? g_target_q[OFFSET_W+36+:2] : g_target_q[OFFSET_W+27+:2];
   end
 
-  // Visible address bits of the request fit the mode
-  always_comb begin
-    if (ctx.s1_mode == S1_SV48) begin
-      canonical = (req_q.vpn[VPN_W-1:35] == '0) || (req_q.vpn[VPN_W-1:35] == '1);
-    end else begin
-      canonical = (req_q.vpn[VPN_W-1:26] == '0) || (req_q.vpn[VPN_W-1:26] == '1);
-    end
-  end
-
-  assign pte_kind = pte_decode(
-      pte_q,
-      (state_q == G_DECODE) ? g_level_q : s1_level_q,
-      state_q == G_DECODE,
-      (state_q == G_DECODE) ? ctx.pbmte_g : ctx.pbmte_s1
-  );
-  assign s1_output = leaf_ppn(pte_q, s1_level_q, PTE_PPN_W'(req_q.vpn));
-  assign g_output = leaf_ppn(pte_q, g_level_q, PTE_PPN_W'(g_target_q[GPA_W-1:OFFSET_W]));
-
-  // MXR covers explicit loads only, so the implicit read of a VS-stage table needs R
-  assign table_readable = g_leaf_q.read;
+  assign s1_pte_gpa = {s1_table_q[VPN_W-1:0], s1_index, 3'b000};
+  assign pte_kind   = pte_decode(pte_q, s1_level_q, 1'b0, ctx.pbmte_s1);
+  assign s1_output  = leaf_ppn(pte_q, s1_level_q, PTE_PPN_W'(req_q.vpn));
 
   always_comb begin
     s1_bare_leaf         = '0;
@@ -249,10 +174,6 @@ module pgo_ptw_walker
     s1_global_d                = s1_global_q;
     pte_d                      = pte_q;
     g_final_d                  = g_final_q;
-    g_target_d                 = g_target_q;
-    g_level_d                  = g_level_q;
-    g_table_d                  = g_table_q;
-    g_key_d                    = g_key_q;
     s1_reached_d               = s1_reached_q;
     s1_leaf_d                  = s1_leaf_q;
     g_reached_d                = g_reached_q;
@@ -261,8 +182,9 @@ module pgo_ptw_walker
     fault_d                    = fault_q;
     fault_info_d               = fault_info_q;
 
+    gstage_start               = 1'b0;
+    gstage_target              = {req_q.vpn, {OFFSET_W{1'b0}}};
     walker_pwc_s1_fill_valid_o = 1'b0;
-    walker_pwc_g_fill_valid_o  = 1'b0;
     walker_slot_valid_o        = 1'b0;
 
     case (state_q)
@@ -273,7 +195,7 @@ module pgo_ptw_walker
         end
       end
 
-      // Mode and address checks
+      // Requests reach us in range for their mode, so only the stages remain to be chosen
       WALK_START: begin
         stale_d      = 1'b0;
         fault_d      = 1'b0;
@@ -283,29 +205,14 @@ module pgo_ptw_walker
         g_leaf_d     = g_bare_leaf;
         gppn_d       = req_q.vpn;
         if (ctx.s1_mode != S1_BARE) begin
-          if (!canonical) begin
-            fault_d      = 1'b1;
-            fault_info_d = make_fault(WALK_PAGE_FAULT, 1'b0, 1'b0, 1'b0, s1_top, '0, '0);
-            state_d      = WALK_HANDOVER;
-          end else begin
-            state_d = S1_LOOKUP;
-          end
+          state_d = S1_LOOKUP;
         end else if (ctx.g_mode == G_BARE) begin
           g_leaf_d.ppn = req_q.vpn[PPN_W-1:0];
-          if (req_q.vpn[VPN_W-1:PPN_W] != '0) begin
-            fault_d      = 1'b1;
-            fault_info_d = make_fault(WALK_ACCESS_FAULT, 1'b0, 1'b0, 1'b0, '0, '0, '0);
-          end
-          state_d = WALK_HANDOVER;
-        end else if (gppn_too_wide({6'b0, req_q.vpn[VPN_W-1:29]}, ctx.g_mode)) begin
-          fault_d = 1'b1;
-          fault_info_d = make_fault(WALK_GUEST_FAULT, 1'b0, 1'b0, 1'b1, g_top,
-                                    {req_q.vpn, {OFFSET_W{1'b0}}}, '0);
-          state_d = WALK_HANDOVER;
+          state_d      = WALK_HANDOVER;
         end else begin
-          g_final_d  = 1'b1;
-          g_target_d = {req_q.vpn, {OFFSET_W{1'b0}}};
-          state_d    = G_LOOKUP;
+          g_final_d    = 1'b1;
+          gstage_start = 1'b1;
+          state_d      = G_TRANSLATE;
         end
       end
 
@@ -350,29 +257,20 @@ module pgo_ptw_walker
             state_d = S1_CHECK;
           end
         end else begin
-          g_final_d  = 1'b0;
-          g_target_d = {s1_table_q[VPN_W-1:0], s1_index, 3'b000};
+          g_final_d     = 1'b0;
+          gstage_target = s1_pte_gpa;
           if (gppn_too_wide(s1_table_q[PTE_PPN_W-1:29], ctx.g_mode)) begin
             fault_d = 1'b1;
-            fault_info_d = make_fault(
-              WALK_GUEST_FAULT,
-              1'b1,
-              1'b0,
-              1'b1,
-              g_top,
-              {
-                s1_table_q[VPN_W-1:0], s1_index, 3'b000
-              },
-              '0
-            );
+            fault_info_d = make_fault(WALK_GUEST_FAULT, 1'b1, 1'b0, 1'b1, g_top, s1_pte_gpa, '0);
             state_d = WALK_HANDOVER;
           end else begin
-            state_d = G_LOOKUP;
+            gstage_start = 1'b1;
+            state_d      = G_TRANSLATE;
           end
         end
       end
 
-      // Ownership of a stage-1 table page
+      // Ownership of a stage-1 table page; a denial reports the guest address of the PTE
       S1_CHECK: begin
         if (own_walker_req_grant_i) begin
           state_d = S1_CHECK_WAIT;
@@ -387,9 +285,8 @@ module pgo_ptw_walker
                   own_walker_resp_i.entry, CHECK_S1_TABLE, ctx.enclave
               )) begin
             fault_d = 1'b1;
-            fault_info_d = denial(1'b0, 1'b0, s1_level_q, '0, s1_host_q,
-                                  own_walker_resp_i.entry.owner, own_walker_resp_i.entry.owned,
-                                  own_walker_resp_i.entry.state);
+            fault_info_d =
+                denial(1'b0, 1'b0, s1_level_q, s1_pte_gpa, s1_host_q, own_walker_resp_i.entry);
             state_d = WALK_HANDOVER;
           end else begin
             s1_key_d                   = own_walker_resp_i.entry.key;
@@ -443,6 +340,7 @@ module pgo_ptw_walker
           s1_leaf_d.pbmt      = pte_q.pbmt;
           gppn_d              = s1_output[VPN_W-1:0];
           g_leaf_d.ppn        = s1_output[PPN_W-1:0];
+          gstage_target       = {s1_output[VPN_W-1:0], {OFFSET_W{1'b0}}};
           if (ctx.g_mode == G_BARE) begin
             if (s1_output[PTE_PPN_W-1:PPN_W] != '0) begin
               fault_d = 1'b1;
@@ -465,9 +363,9 @@ module pgo_ptw_walker
             );
             state_d = WALK_HANDOVER;
           end else begin
-            g_final_d  = 1'b1;
-            g_target_d = {s1_output[VPN_W-1:0], {OFFSET_W{1'b0}}};
-            state_d    = G_LOOKUP;
+            g_final_d    = 1'b1;
+            gstage_start = 1'b1;
+            state_d      = G_TRANSLATE;
           end
         end else begin
           fault_d      = 1'b1;
@@ -476,160 +374,25 @@ module pgo_ptw_walker
         end
       end
 
-      // G-stage walk cache
-      G_LOOKUP: begin
-        if (pwc_walker_lookup_grant_i) begin
-          state_d = G_LOOKUP_WAIT;
-        end
-      end
-
-      G_LOOKUP_WAIT: begin
-        if (pwc_walker_resp_valid_i) begin
-          if (stale_seen) begin
-            state_d = WALK_START;
-          end else if (pwc_walker_resp_i.hit) begin
+      // G-stage translation of a table page or of the final guest page
+      G_TRANSLATE: begin
+        if (gstage_done) begin
+          if (gstage_leaf_found) begin
             g_reached_d = g_final_q;
-            g_leaf_d    = pwc_walker_resp_i.leaf;
-            state_d     = G_DONE;
-          end else begin
-            g_level_d = g_top;
-            g_table_d = {ctx.g_root[PPN_W-1:2], g_root_page};
-            if (ctx.g_root[PTE_PPN_W-1:PPN_W] != '0) begin
-              fault_d = 1'b1;
-              fault_info_d = make_fault(
-                WALK_ACCESS_FAULT,
-                !g_final_q,
-                1'b0,
-                1'b1,
-                g_top,
-                g_target_q,
-                {
-                  ctx.g_root[PPN_W-1:2], g_root_page
-                }
-              );
-              state_d = WALK_HANDOVER;
-            end else begin
-              state_d = G_CHECK;
-            end
+            g_leaf_d    = gstage_leaf;
           end
-        end
-      end
-
-      // Ownership of a G-stage table page
-      G_CHECK: begin
-        if (own_walker_req_grant_i) begin
-          state_d = G_CHECK_WAIT;
-        end
-      end
-
-      G_CHECK_WAIT: begin
-        if (own_walker_resp_valid_i) begin
           if (stale_seen) begin
             state_d = WALK_START;
-          end else if (own_walker_resp_i.error || !own_table_ok(
-                  own_walker_resp_i.entry, CHECK_G_TABLE, ctx.enclave
-              )) begin
-            fault_d = 1'b1;
-            fault_info_d = denial(!g_final_q, 1'b1, g_level_q, g_target_q, g_table_q,
-                                  own_walker_resp_i.entry.owner, own_walker_resp_i.entry.owned,
-                                  own_walker_resp_i.entry.state);
+          end else if (gstage_fault) begin
+            fault_d      = 1'b1;
+            fault_info_d = gstage_fault_info;
+            state_d      = WALK_HANDOVER;
+          end else if (g_final_q) begin
             state_d = WALK_HANDOVER;
           end else begin
-            g_key_d = own_walker_resp_i.entry.key;
-            state_d = G_READ;
+            s1_host_d = gstage_leaf.ppn;
+            state_d   = S1_CHECK;
           end
-        end
-      end
-
-      // G-stage PTE
-      G_READ: begin
-        if (read_walker_grant_i) begin
-          state_d = G_READ_WAIT;
-        end
-      end
-
-      G_READ_WAIT: begin
-        if (read_walker_resp_valid_i) begin
-          pte_d = read_walker_resp_i.data;
-          if (stale_seen) begin
-            state_d = WALK_START;
-          end else if (read_walker_resp_i.error) begin
-            fault_d = 1'b1;
-            fault_info_d = make_fault(WALK_ACCESS_FAULT, !g_final_q, 1'b0, 1'b1, g_level_q,
-                                      g_target_q, g_table_q);
-            state_d = WALK_HANDOVER;
-          end else begin
-            state_d = G_DECODE;
-          end
-        end
-      end
-
-      G_DECODE: begin
-        if (stale_seen) begin
-          state_d = WALK_START;
-        end else if (pte_kind == PTE_POINTER) begin
-          g_level_d = g_level_q - 1'b1;
-          g_table_d = pte_q.ppn[PPN_W-1:0];
-          if (pte_q.ppn[PTE_PPN_W-1:PPN_W] != '0) begin
-            fault_d = 1'b1;
-            fault_info_d = make_fault(
-              WALK_ACCESS_FAULT,
-              !g_final_q,
-              1'b0,
-              1'b1,
-              g_level_q - 1'b1,
-              g_target_q,
-              pte_q.ppn[PPN_W-1:0]
-            );
-            state_d = WALK_HANDOVER;
-          end else begin
-            state_d = G_CHECK;
-          end
-        end else if (pte_kind == PTE_LEAF) begin
-          g_reached_d      = g_final_q;
-          g_leaf_d.ppn     = g_output[PPN_W-1:0];
-          g_leaf_d.size    = leaf_size(pte_q, g_level_q);
-          g_leaf_d.read    = pte_q.read;
-          g_leaf_d.write   = pte_q.write;
-          g_leaf_d.execute = pte_q.execute;
-          g_leaf_d.dirty   = pte_q.dirty;
-          g_leaf_d.pbmt    = pte_q.pbmt;
-          if (!g_final_q && !pte_q.read) begin
-            fault_d = 1'b1;
-            fault_info_d =
-                make_fault(WALK_GUEST_FAULT, 1'b1, 1'b0, 1'b1, g_level_q, g_target_q, g_table_q);
-            state_d = WALK_HANDOVER;
-          end else if (g_output[PTE_PPN_W-1:PPN_W] != '0) begin
-            fault_d = 1'b1;
-            fault_info_d = make_fault(WALK_ACCESS_FAULT, !g_final_q, 1'b0, 1'b1, g_level_q,
-                                      g_target_q, g_table_q);
-            state_d = WALK_HANDOVER;
-          end else begin
-            walker_pwc_g_fill_valid_o = 1'b1;
-            state_d                   = G_DONE;
-          end
-        end else begin
-          fault_d = 1'b1;
-          fault_info_d = make_fault(WALK_GUEST_FAULT, !g_final_q, 1'b0, 1'b1, g_level_q, g_target_q,
-                                    g_table_q);
-          state_d = WALK_HANDOVER;
-        end
-      end
-
-      // G-stage translation found
-      G_DONE: begin
-        if (stale_seen) begin
-          state_d = WALK_START;
-        end else if (g_final_q) begin
-          state_d = WALK_HANDOVER;
-        end else if (!table_readable) begin
-          fault_d = 1'b1;
-          fault_info_d = make_fault(WALK_GUEST_FAULT, 1'b1, 1'b0, 1'b1, size_level(g_leaf_q.size),
-                                    g_target_q, '0);
-          state_d = WALK_HANDOVER;
-        end else begin
-          s1_host_d = g_leaf_q.ppn;
-          state_d   = S1_CHECK;
         end
       end
 
@@ -676,10 +439,6 @@ module pgo_ptw_walker
       s1_global_q  <= s1_global_d;
       pte_q        <= pte_d;
       g_final_q    <= g_final_d;
-      g_target_q   <= g_target_d;
-      g_level_q    <= g_level_d;
-      g_table_q    <= g_table_d;
-      g_key_q      <= g_key_d;
       s1_reached_q <= s1_reached_d;
       s1_leaf_q    <= s1_leaf_d;
       g_reached_q  <= g_reached_d;
@@ -689,22 +448,51 @@ module pgo_ptw_walker
     end
   end
 
-  // Requests
+  pgo_ptw_gstage #(
+      .INDEX(INDEX)
+  ) u_gstage (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .walker_gstage_start_i     (gstage_start),
+      .walker_gstage_final_i     (g_final_d),
+      .walker_gstage_target_i    (gstage_target),
+      .walker_gstage_ctx_i       (ctx),
+      .walker_gstage_stale_i     (stale_seen),
+      .gstage_walker_done_o      (gstage_done),
+      .gstage_walker_fault_o     (gstage_fault),
+      .gstage_walker_fault_info_o(gstage_fault_info),
+      .gstage_walker_leaf_found_o(gstage_leaf_found),
+      .gstage_walker_leaf_o      (gstage_leaf),
+      .gstage_pwc_lookup_valid_o (gstage_lookup_valid),
+      .gstage_pwc_lookup_o       (gstage_lookup),
+      .pwc_gstage_lookup_grant_i (pwc_walker_lookup_grant_i),
+      .pwc_gstage_resp_valid_i   (pwc_walker_resp_valid_i),
+      .pwc_gstage_resp_i         (pwc_walker_resp_i),
+      .gstage_pwc_fill_valid_o   (walker_pwc_g_fill_valid_o),
+      .gstage_pwc_fill_o         (walker_pwc_g_fill_o),
+      .gstage_own_req_valid_o    (gstage_own_valid),
+      .gstage_own_req_o          (gstage_own_req),
+      .own_gstage_req_grant_i    (own_walker_req_grant_i),
+      .own_gstage_resp_valid_i   (own_walker_resp_valid_i),
+      .own_gstage_resp_i         (own_walker_resp_i),
+      .gstage_read_valid_o       (gstage_read_valid),
+      .gstage_read_o             (gstage_read),
+      .read_gstage_grant_i       (read_walker_grant_i),
+      .read_gstage_resp_valid_i  (read_walker_resp_valid_i),
+      .read_gstage_resp_i        (read_walker_resp_i)
+  );
+
+  // Requests; the stage-1 and G-stage parts never ask at the same time
   assign walker_ptw_idle_o = state_q == WALK_IDLE;
 
-  assign walker_pwc_lookup_valid_o = (state_q == S1_LOOKUP) || (state_q == G_LOOKUP);
+  assign walker_pwc_lookup_valid_o = (state_q == S1_LOOKUP) || gstage_lookup_valid;
 
   always_comb begin
-    walker_pwc_lookup_o         = '0;
-    walker_pwc_lookup_o.kind    = (state_q == G_LOOKUP) ? LOOKUP_G : LOOKUP_S1;
-    walker_pwc_lookup_o.walker  = WALKER_W'(INDEX);
-    walker_pwc_lookup_o.enclave = ctx.enclave;
-    walker_pwc_lookup_o.virt    = ctx.virt;
-    walker_pwc_lookup_o.asid    = ctx.asid;
-    walker_pwc_lookup_o.vmid    = ctx.vmid;
-    walker_pwc_lookup_o.s1_mode = ctx.s1_mode;
-    walker_pwc_lookup_o.g_mode  = ctx.g_mode;
-    walker_pwc_lookup_o.vpn     = (state_q == G_LOOKUP) ? g_target_q[GPA_W-1:OFFSET_W] : req_q.vpn;
+    walker_pwc_lookup_o = gstage_lookup;
+    if (state_q == S1_LOOKUP) begin
+      walker_pwc_lookup_o.kind = LOOKUP_S1;
+      walker_pwc_lookup_o.vpn  = req_q.vpn;
+    end
   end
 
   always_comb begin
@@ -722,32 +510,21 @@ module pgo_ptw_walker
     walker_pwc_s1_fill_o.is_global = s1_global_q;
   end
 
+  assign walker_own_req_valid_o = (state_q == S1_CHECK) || gstage_own_valid;
+
   always_comb begin
-    walker_pwc_g_fill_o         = '0;
-    walker_pwc_g_fill_o.enclave = ctx.enclave;
-    walker_pwc_g_fill_o.vmid    = ctx.vmid;
-    walker_pwc_g_fill_o.g_mode  = ctx.g_mode;
-    walker_pwc_g_fill_o.gppn    = g_target_q[GPA_W-1:OFFSET_W];
-    walker_pwc_g_fill_o.leaf    = g_leaf_d;
+    walker_own_req_o = gstage_own_req;
+    if (state_q == S1_CHECK) begin
+      walker_own_req_o.ppn  = s1_host_q;
+      walker_own_req_o.kind = CHECK_S1_TABLE;
+    end
   end
 
-  assign walker_own_req_valid_o = (state_q == S1_CHECK) || (state_q == G_CHECK);
+  assign walker_read_valid_o = (state_q == S1_READ) || gstage_read_valid;
 
   always_comb begin
-    walker_own_req_o.tag     = TAG;
-    walker_own_req_o.ppn     = (state_q == G_CHECK) ? g_table_q : s1_host_q;
-    walker_own_req_o.enclave = ctx.enclave;
-    walker_own_req_o.kind    = (state_q == G_CHECK) ? CHECK_G_TABLE : CHECK_S1_TABLE;
-  end
-
-  assign walker_read_valid_o = (state_q == S1_READ) || (state_q == G_READ);
-
-  always_comb begin
-    walker_read_o.tag = TAG;
-    if (state_q == G_READ) begin
-      walker_read_o.addr = {g_table_q, g_index, 3'b000};
-      walker_read_o.key  = g_key_q;
-    end else begin
+    walker_read_o = gstage_read;
+    if (state_q == S1_READ) begin
       walker_read_o.addr = {s1_host_q, s1_index, 3'b000};
       walker_read_o.key  = s1_key_q;
     end
