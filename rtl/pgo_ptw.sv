@@ -5,6 +5,7 @@
 // slots share the walk caches, the ownership checker, the read port and the response port through
 // round-robin arbiters. Read and ownership tags name the requester: walkers 0 to 3, slots 4 to 11.
 // Ownership checks leave through a two-entry buffer, and results leave from the slots' registers.
+// An invalidation or bump makes stale only the walks and slots whose own context it covers.
 
 module pgo_ptw
   import pgo_pkg::*;
@@ -45,18 +46,17 @@ module pgo_ptw
     output logic ptw_epoch_busy_o
 );
 
-  // Placeholder until the bump wait is built
-  assign ptw_epoch_busy_o = 1'b0;
-
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned OWN_W = $clog2(OWN_REQUESTERS);
 
   logic inval_taken;
-  logic stale;
+  logic resp_hold;
   logic active_q;
 
+  // The response port rests in every bump or invalidation cycle, so that no context compare
+  // reaches the response select. A slot that is not covered answers one cycle later.
   assign inval_taken = sdn_inval_valid_i && l2_sdn_inval_ready_i;
-  assign stale       = epoch_bump_valid_i || inval_taken;
+  assign resp_hold   = epoch_bump_valid_i || inval_taken;
 
   // Ready stays low in reset and in the first cycle after it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -100,6 +100,10 @@ module pgo_ptw
   logic          [         SLOTS-1:0] slot_resp_grant;
   walk_result_t  [         SLOTS-1:0] slot_result;
   logic          [         SLOTS-1:0] slot_busy;
+  logic          [         SLOTS-1:0] slot_ready;
+  xlate_ctx_t    [         SLOTS-1:0] slot_ctx;
+  logic          [       WALKERS-1:0] walker_stale;
+  logic          [         SLOTS-1:0] slot_stale;
 
   logic                               pwc_resp_valid;
   pwc_resp_t                          pwc_resp;
@@ -145,6 +149,25 @@ module pgo_ptw
     end
   end
 
+  // Staleness of each walk and completion by its own captured context
+  function automatic logic covered(xlate_ctx_t ctx, logic inval_valid, inval_t inval,
+                                   logic bump_valid, bump_t bump);
+    return (inval_valid && inval_covers_ctx(ctx, inval)) ||
+        (bump_valid && bump_covers_ctx(ctx, bump));
+  endfunction
+
+  for (genvar w = 0; w < WALKERS; w++) begin : gen_walker_stale
+    assign walker_stale[w] = covered(
+        walker_slot[w].req.ctx, inval_taken, sdn_inval_i, epoch_bump_valid_i, epoch_bump_i
+    );
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : gen_slot_stale
+    assign slot_stale[s] = covered(
+        slot_ctx[s], inval_taken, sdn_inval_i, epoch_bump_valid_i, epoch_bump_i
+    );
+  end
+
   // Walkers
   for (genvar w = 0; w < WALKERS; w++) begin : gen_walker
     pgo_ptw_walker #(
@@ -155,7 +178,7 @@ module pgo_ptw
         .ptw_walker_start_valid_i  (walker_start_valid[w]),
         .ptw_walker_start_req_i    (walker_start_req),
         .walker_ptw_idle_o         (walker_idle[w]),
-        .ptw_walker_stale_i        (stale),
+        .ptw_walker_stale_i        (walker_stale[w]),
         .walker_pwc_lookup_valid_o (walker_lookup_valid[w]),
         .walker_pwc_lookup_o       (walker_lookup[w]),
         .pwc_walker_lookup_grant_i (walker_lookup_grant[w]),
@@ -200,7 +223,8 @@ module pgo_ptw
       .index_o(lookup_index)
   );
 
-  // Fills: at most one walker decodes a read answer or takes a table check answer in a cycle
+  // Fills: at most one walker decodes a read answer or takes a table check answer in a cycle. A
+  // stale walker asks for no fill.
   logic          s1_fill_valid;
   pwc_s1_entry_t s1_fill;
   logic          g_fill_valid;
@@ -219,8 +243,8 @@ module pgo_ptw
     end
   end
 
-  assign s1_fill_valid = (|walker_s1_fill_valid) && !stale;
-  assign g_fill_valid  = (|walker_g_fill_valid) && !stale;
+  assign s1_fill_valid = |walker_s1_fill_valid;
+  assign g_fill_valid  = |walker_g_fill_valid;
 
   pgo_pwc u_pwc (
       .clk_i                  (clk_i),
@@ -234,6 +258,7 @@ module pgo_ptw
       .ptw_pwc_g_fill_valid_i (g_fill_valid),
       .ptw_pwc_g_fill_i       (g_fill),
       .epoch_bump_valid_i     (epoch_bump_valid_i),
+      .epoch_bump_i           (epoch_bump_i),
       .sdn_inval_taken_i      (inval_taken),
       .sdn_inval_i            (sdn_inval_i)
   );
@@ -347,7 +372,8 @@ module pgo_ptw
         .rst_ni                  (rst_ni),
         .walker_slot_valid_i     (slot_handover_valid[s]),
         .walker_slot_i           (slot_handover[s]),
-        .ptw_slot_stale_i        (stale),
+        .ptw_slot_stale_i        (slot_stale[s]),
+        .slot_ptw_ctx_o          (slot_ctx[s]),
         .slot_own_req_valid_o    (own_valid[WALKERS+s]),
         .slot_own_req_o          (own_req[WALKERS+s]),
         .own_slot_req_grant_i    (own_grant[WALKERS+s]),
@@ -359,11 +385,12 @@ module pgo_ptw
         .slot_resp_valid_o       (slot_resp_valid[s]),
         .ptw_slot_resp_grant_i   (slot_resp_grant[s]),
         .slot_result_o           (slot_result[s]),
-        .slot_busy_o             (slot_busy[s])
+        .slot_busy_o             (slot_busy[s]),
+        .slot_ready_o            (slot_ready[s])
     );
   end
 
-  // Responses, never in a cycle that makes results stale
+  // Responses, never in a bump or invalidation cycle
   logic              resp_any;
   logic [SLOT_W-1:0] resp_index;
   logic [ SLOTS-1:0] resp_grant_raw;
@@ -374,19 +401,23 @@ module pgo_ptw
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (slot_resp_valid),
-      .ready_i(!stale),
+      .ready_i(!resp_hold),
       .valid_o(resp_any),
       .grant_o(resp_grant_raw),
       .index_o(resp_index)
   );
 
-  assign slot_resp_grant           = resp_grant_raw & {SLOTS{!stale}};
-  assign ptw_l2_walk_valid_o       = resp_any && !stale;
+  assign slot_resp_grant           = resp_grant_raw & {SLOTS{!resp_hold}};
+  assign ptw_l2_walk_valid_o       = resp_any && !resp_hold;
   assign ptw_l2_walk_resp_o.index  = resp_index;
   assign ptw_l2_walk_resp_o.result = slot_result[resp_index];
 
-  logic unused_bump;
+  // Checked results not yet handed to the miss queue, from the slot states alone
+  assign ptw_epoch_busy_o          = |slot_ready;
 
-  assign unused_bump = ^{epoch_bump_i, slot_busy};
+  // Slot occupancy is read by the bound checker only
+  logic unused_busy;
+
+  assign unused_busy = ^slot_busy;
 
 endmodule

@@ -3,8 +3,8 @@
 // The slot takes a walk from its walker, checks the data page with the ownership checker and then
 // waits for the response port. It builds the walk result in two steps, when it takes the walk and
 // when the check answers, so that the response port only selects a registered result. A walk that
-// goes stale here, or is blocked at the port by a bump or invalidation, is sent back to a walker
-// from the start once its check has answered.
+// an invalidation or bump covers here is sent back to a walker from the start once its check has
+// answered.
 
 module pgo_ptw_complete
   import pgo_pkg::*;
@@ -16,9 +16,10 @@ module pgo_ptw_complete
     input logic rst_ni,
 
     // Walk from a walker
-    input logic      walker_slot_valid_i,
-    input handover_t walker_slot_i,
-    input logic      ptw_slot_stale_i,
+    input  logic       walker_slot_valid_i,
+    input  handover_t  walker_slot_i,
+    input  logic       ptw_slot_stale_i,
+    output xlate_ctx_t slot_ptw_ctx_o,
 
     // Data page check
     output logic      slot_own_req_valid_o,
@@ -36,7 +37,8 @@ module pgo_ptw_complete
     output logic         slot_resp_valid_o,
     input  logic         ptw_slot_resp_grant_i,
     output walk_result_t slot_result_o,
-    output logic         slot_busy_o
+    output logic         slot_busy_o,
+    output logic         slot_ready_o
 );
 
   typedef enum logic [2:0] {
@@ -130,7 +132,11 @@ module pgo_ptw_complete
   assign slot_restart_valid_o   = state_q == SLOT_RESTART;
   assign slot_restart_req_o     = req_q;
 
-  assign slot_resp_valid_o      = (state_q == SLOT_RESPOND) && !stale_q;
+  assign slot_ptw_ctx_o         = req_q.ctx;
+
+  // A result in SLOT_RESPOND has its data page checked, or needs no check
+  assign slot_ready_o           = state_q == SLOT_RESPOND;
+  assign slot_resp_valid_o      = slot_ready_o;
   assign slot_result_o          = result_q;
   assign slot_busy_o            = state_q != SLOT_FREE;
 

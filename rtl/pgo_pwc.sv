@@ -3,8 +3,9 @@
 // One lookup a cycle, of either cache, is registered on entry, compared against every entry in the
 // next cycle and answered from a register one cycle after that. The stage-1 cache gives the host
 // page and key index of the deepest table that it holds for the address, the G-stage cache the
-// host page of a guest page. A bump flushes both and an invalidation clears every entry that it
-// could cover, ignoring the address.
+// host page of a guest page. An invalidation clears every entry that it could cover, ignoring the
+// address. A bump of an enclave clears the stage-1 entries of that requester, and a host bump
+// clears nothing, because G-stage and host-owned table pages make no walk depend on the host.
 
 module pgo_pwc
   import pgo_pkg::*;
@@ -25,8 +26,9 @@ module pgo_pwc
     input logic          ptw_pwc_g_fill_valid_i,
     input pwc_g_entry_t  ptw_pwc_g_fill_i,
 
-    // Flush and invalidation
+    // Bump and invalidation
     input logic   epoch_bump_valid_i,
+    input bump_t  epoch_bump_i,
     input logic   sdn_inval_taken_i,
     input inval_t sdn_inval_i
 );
@@ -50,7 +52,9 @@ module pgo_pwc
   pwc_resp_t                          resp_q;
   pwc_resp_t                          resp_d;
 
-  // Invalidation matches, wider than asked; they read only the context fields of an entry
+  // Invalidation matches, wider than asked; they read only the context fields of an entry. A
+  // G-stage invalidation also clears the stage-1 entries of its VMID, because those hold the host
+  // pages of VS-stage tables.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic s1_inval_match(pwc_s1_entry_t entry, inval_t inval);
     logic vmid_hit;
@@ -65,6 +69,10 @@ module pgo_pwc
 
   function automatic logic g_inval_match(pwc_g_entry_t entry, inval_t inval);
     return inval.g_stage && (!inval.vmid_valid || (entry.vmid == inval.vmid));
+  endfunction
+
+  function automatic logic s1_bump_match(pwc_s1_entry_t entry, bump_t bump);
+    return (bump.enclave != '0) && (entry.enclave == bump.enclave);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -229,37 +237,39 @@ module pgo_pwc
   assign s1_victim = s1_free_any ? s1_free : s1_victim_q;
   assign g_victim  = g_free_any ? g_free : g_victim_q;
 
-  // Valid bits: fill, then invalidation, then bump
+  // Valid bits: fill, then invalidation and bump, which also drop a fill that they cover
+  logic s1_fill_cleared;
+  logic g_fill_cleared;
+
+  assign s1_fill_cleared = (sdn_inval_taken_i && s1_inval_match(
+      ptw_pwc_s1_fill_i, sdn_inval_i
+  )) || (epoch_bump_valid_i && s1_bump_match(
+      ptw_pwc_s1_fill_i, epoch_bump_i
+  ));
+  assign g_fill_cleared = sdn_inval_taken_i && g_inval_match(ptw_pwc_g_fill_i, sdn_inval_i);
+
   always_comb begin
     s1_valid_d = s1_valid_q;
     g_valid_d  = g_valid_q;
+    for (int unsigned e = 0; e < PWC_S1_ENTRIES; e++) begin
+      if ((sdn_inval_taken_i && s1_inval_match(
+              s1_entry_q[e], sdn_inval_i
+          )) || (epoch_bump_valid_i && s1_bump_match(
+              s1_entry_q[e], epoch_bump_i
+          ))) begin
+        s1_valid_d[e] = 1'b0;
+      end
+    end
+    for (int unsigned e = 0; e < PWC_G_ENTRIES; e++) begin
+      if (sdn_inval_taken_i && g_inval_match(g_entry_q[e], sdn_inval_i)) begin
+        g_valid_d[e] = 1'b0;
+      end
+    end
     if (ptw_pwc_s1_fill_valid_i) begin
-      s1_valid_d[s1_victim] = 1'b1;
+      s1_valid_d[s1_victim] = !s1_fill_cleared;
     end
     if (ptw_pwc_g_fill_valid_i) begin
-      g_valid_d[g_victim] = 1'b1;
-    end
-    if (sdn_inval_taken_i) begin
-      for (int unsigned e = 0; e < PWC_S1_ENTRIES; e++) begin
-        if (s1_inval_match(s1_entry_q[e], sdn_inval_i)) begin
-          s1_valid_d[e] = 1'b0;
-        end
-      end
-      for (int unsigned e = 0; e < PWC_G_ENTRIES; e++) begin
-        if (g_inval_match(g_entry_q[e], sdn_inval_i)) begin
-          g_valid_d[e] = 1'b0;
-        end
-      end
-      if (s1_inval_match(ptw_pwc_s1_fill_i, sdn_inval_i)) begin
-        s1_valid_d[s1_victim] = s1_valid_d[s1_victim] && !ptw_pwc_s1_fill_valid_i;
-      end
-      if (g_inval_match(ptw_pwc_g_fill_i, sdn_inval_i)) begin
-        g_valid_d[g_victim] = g_valid_d[g_victim] && !ptw_pwc_g_fill_valid_i;
-      end
-    end
-    if (epoch_bump_valid_i) begin
-      s1_valid_d = '0;
-      g_valid_d  = '0;
+      g_valid_d[g_victim] = !g_fill_cleared;
     end
   end
 

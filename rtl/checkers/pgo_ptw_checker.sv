@@ -1,4 +1,5 @@
-// Assertions on the walkers: walks, reads and checks each taken and answered exactly once
+// Assertions on the walkers: walks, reads and checks each taken and answered exactly once, and
+// stale walks and completions installing nothing
 
 module pgo_ptw_checker
   import pgo_pkg::*;
@@ -21,7 +22,8 @@ module pgo_ptw_checker
     input read_req_t  ptw_axi_read_o,
     input logic       axi_ptw_resp_valid_i,
     input read_resp_t axi_ptw_resp_i,
-    input logic       stale,
+    input logic       resp_hold,
+    input logic       ptw_epoch_busy_o,
 
     // Internal state
     input logic        [WALKERS-1:0] walker_idle,
@@ -35,7 +37,13 @@ module pgo_ptw_checker
     input logic                      pwc_resp_valid,
     input pwc_resp_t                 pwc_resp,
     input logic        [  SLOTS-1:0] slot_busy,
+    input logic        [  SLOTS-1:0] slot_ready,
+    input logic        [  SLOTS-1:0] slot_resp_grant,
     input logic        [  SLOTS-1:0] slot_restart_grant,
+    input logic        [WALKERS-1:0] walker_stale,
+    input logic        [WALKERS-1:0] walker_stale_q,
+    input logic        [  SLOTS-1:0] slot_stale,
+    input logic        [  SLOTS-1:0] slot_stale_q,
     input logic                      own_push,
     input logic                      own_pop,
     input logic        [        1:0] own_count_q
@@ -104,8 +112,24 @@ module pgo_ptw_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ptw_l2_walk_valid_o |-> slot_busy[ptw_l2_walk_resp_o.index]);
 
-  no_answer_when_stale :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stale |-> !ptw_l2_walk_valid_o);
+  no_answer_in_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_hold |-> !ptw_l2_walk_valid_o);
+
+  // Requests reach the walkers in range for their mode; the L1 answers the others. The request
+  // holds address bits 49:12 only, so the bits above are taken as the sign for a stage-1 mode and
+  // as zero otherwise, which checks every visible bit.
+  function automatic logic walk_in_range(logic [VPN_W-1:0] vpn, xlate_ctx_t ctx);
+    logic [VA_W-1:0] vaddr;
+    logic            upper;
+    upper = (ctx.s1_mode != S1_BARE) && vpn[VPN_W-1];
+    vaddr = {{(VA_W - VPN_W - OFFSET_W) {upper}}, vpn, {OFFSET_W{1'b0}}};
+    return vaddr_in_range(vaddr, ctx);
+  endfunction
+
+  walk_in_range_for_mode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_fire |-> walk_in_range(
+      l2_ptw_walk_req_i.vpn, l2_ptw_walk_req_i.ctx
+  ));
 
   // A leaf reached both leaves, and a bare stage counts as reached
   leaf_result_complete :
@@ -243,11 +267,79 @@ module pgo_ptw_checker
       walker_g_fill_valid
   ));
 
+  // A stale walk installs nothing: no walk cache fill and no handover until it has restarted
+  for (genvar w = 0; w < WALKERS; w++) begin : gen_walker_stale
+    stale_walk_not_handed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walker_slot_valid[w] |-> !walker_stale[w] && !walker_stale_q[w]);
+
+    stale_walk_no_fill :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walker_s1_fill_valid[w] || walker_g_fill_valid[w] |-> !walker_stale[w] && !walker_stale_q[w]);
+  end
+
+  // A covered completion leaves its result unanswered and walks again
+  for (genvar s = 0; s < SLOTS; s++) begin : gen_slot_stale
+    covered_slot_not_answered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_resp_grant[s] |-> !slot_stale[s] && !slot_stale_q[s]);
+
+    covered_result_dropped :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_stale[s] && slot_ready[s] |=> !slot_ready[s]);
+
+    stale_check_not_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_stale_q[s] |=> !slot_ready[s]);
+  end
+
+  // Busy covers every ready result, and the data check answer hands it on with no gap
+  busy_while_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|slot_ready) |-> ptw_epoch_busy_o);
+
+  busy_while_answering :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ptw_l2_walk_valid_o |-> ptw_epoch_busy_o);
+
+  logic                     check_to_slot;
+  logic [$clog2(SLOTS)-1:0] check_slot;
+  logic [   READ_TAG_W-1:0] check_offset;
+
+  assign check_to_slot = own_ptw_resp_valid_i && (own_ptw_resp_i.tag >= READ_TAG_W'(WALKERS))
+                      && (own_ptw_resp_i.tag < READ_TAG_W'(OWN_REQUESTERS));
+  assign check_offset = own_ptw_resp_i.tag - READ_TAG_W'(WALKERS);
+  assign check_slot = check_offset[$clog2(SLOTS)-1:0];
+
+  busy_after_data_check :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    check_to_slot && !slot_stale[check_slot] && !slot_stale_q[check_slot] |=> ptw_epoch_busy_o);
+
+  busy_falls_by_answer_or_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ptw_epoch_busy_o && !ptw_l2_walk_valid_o && ((slot_stale & slot_ready) == '0)
+    |=> ptw_epoch_busy_o);
+
   logic unused_fields;
 
-  assign unused_fields = ^{ptw_l2_walk_resp_o.result, walker_slot, axi_ptw_resp_i, l2_ptw_walk_req_i,
+  assign unused_fields = ^{check_offset, ptw_l2_walk_resp_o.result, walker_slot, axi_ptw_resp_i, l2_ptw_walk_req_i,
                            own_ptw_resp_i, pwc_resp};
 
 endmodule
 
-bind pgo_ptw pgo_ptw_checker u_ptw_checker (.*);
+bind pgo_ptw pgo_ptw_checker u_ptw_checker (
+    .*,
+    .walker_stale_q({
+      gen_walker[3].u_walker.stale_q,
+      gen_walker[2].u_walker.stale_q,
+      gen_walker[1].u_walker.stale_q,
+      gen_walker[0].u_walker.stale_q
+    }),
+    .slot_stale_q({
+      gen_slot[7].u_slot.stale_q,
+      gen_slot[6].u_slot.stale_q,
+      gen_slot[5].u_slot.stale_q,
+      gen_slot[4].u_slot.stale_q,
+      gen_slot[3].u_slot.stale_q,
+      gen_slot[2].u_slot.stale_q,
+      gen_slot[1].u_slot.stale_q,
+      gen_slot[0].u_slot.stale_q
+    })
+);

@@ -10,16 +10,16 @@ module pgo_pwc_checker
     input pwc_lookup_t ptw_pwc_lookup_i,
     input logic        pwc_ptw_resp_valid_o,
     input pwc_resp_t   pwc_ptw_resp_o,
-    input logic        ptw_pwc_s1_fill_valid_i,
-    input logic        ptw_pwc_g_fill_valid_i,
     input logic        epoch_bump_valid_i,
+    input bump_t       epoch_bump_i,
     input logic        sdn_inval_taken_i,
     input inval_t      sdn_inval_i,
 
     // Internal state
     input logic [PWC_S1_ENTRIES-1:0] s1_valid_q,
     input pwc_s1_entry_t [PWC_S1_ENTRIES-1:0] s1_entry_q,
-    input logic [PWC_G_ENTRIES-1:0] g_valid_q
+    input logic [PWC_G_ENTRIES-1:0] g_valid_q,
+    input pwc_g_entry_t [PWC_G_ENTRIES-1:0] g_entry_q
 );
 
   // Every lookup is answered two cycles later, to the walker that asked
@@ -35,29 +35,64 @@ module pgo_pwc_checker
       ptw_pwc_lookup_valid_i, 2
   ));
 
-  // Nothing is filled in a cycle that makes walks stale
-  no_stale_fill :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    epoch_bump_valid_i || sdn_inval_taken_i |-> !ptw_pwc_s1_fill_valid_i && !ptw_pwc_g_fill_valid_i);
+  // An entry leaves only by an invalidation or by a bump of an enclave other than the host
+  logic enclave_bump;
 
-  // A bump empties both caches
-  bump_flushes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    epoch_bump_valid_i |=> (s1_valid_q == '0) && (g_valid_q == '0));
+  assign enclave_bump = epoch_bump_valid_i && (epoch_bump_i.enclave != '0);
 
-  // hfence.gvma of every VMID leaves no guest entry
-  logic [PWC_S1_ENTRIES-1:0] s1_guest;
+  entries_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !sdn_inval_taken_i && !enclave_bump
+    |=> (($past(
+      s1_valid_q
+  ) & ~s1_valid_q) == '0) && (($past(
+      g_valid_q
+  ) & ~g_valid_q) == '0));
+
+  g_entries_kept_by_bumps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !sdn_inval_taken_i |=> ($past(
+      g_valid_q
+  ) & ~g_valid_q) == '0);
+
+  // Last bump and invalidation, for the entries they must have cleared
+  bump_t  bump_q;
+  inval_t inval_q;
+
+  always_ff @(posedge clk_i) begin
+    bump_q  <= epoch_bump_i;
+    inval_q <= sdn_inval_i;
+  end
+
+  // A bump leaves no stage-1 entry of its requester
+  logic [PWC_S1_ENTRIES-1:0] s1_requester;
 
   always_comb begin
     for (int unsigned e = 0; e < PWC_S1_ENTRIES; e++) begin
-      s1_guest[e] = s1_valid_q[e] && s1_entry_q[e].virt;
+      s1_requester[e] = s1_valid_q[e] && (s1_entry_q[e].enclave == bump_q.enclave);
     end
   end
 
-  gvma_all_clears :
+  bump_clears_requester :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enclave_bump |=> s1_requester == '0);
+
+  // hfence.gvma leaves no entry that depends on the G-stage of its VMID, stage-1 entries of
+  // guests included, because those hold host pages of VS-stage tables
+  logic [PWC_S1_ENTRIES-1:0] s1_guest;
+  logic [ PWC_G_ENTRIES-1:0] g_vmid;
+
+  always_comb begin
+    for (int unsigned e = 0; e < PWC_S1_ENTRIES; e++) begin
+      s1_guest[e] = s1_valid_q[e] && s1_entry_q[e].virt
+                 && (!inval_q.vmid_valid || (s1_entry_q[e].vmid == inval_q.vmid));
+    end
+    for (int unsigned e = 0; e < PWC_G_ENTRIES; e++) begin
+      g_vmid[e] = g_valid_q[e] && (!inval_q.vmid_valid || (g_entry_q[e].vmid == inval_q.vmid));
+    end
+  end
+
+  gvma_clears_vmid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sdn_inval_taken_i && sdn_inval_i.g_stage && !sdn_inval_i.vmid_valid
-    |=> (s1_guest == '0) && (g_valid_q == '0));
+    sdn_inval_taken_i && sdn_inval_i.g_stage |=> (s1_guest == '0) && (g_vmid == '0));
 
   // Stage-1 entries point to tables below the root
   s1_level_legal :
@@ -66,7 +101,7 @@ module pgo_pwc_checker
 
   logic unused_fields;
 
-  assign unused_fields = ^{ptw_pwc_lookup_i, sdn_inval_i, s1_entry_q, pwc_ptw_resp_o};
+  assign unused_fields = ^{ptw_pwc_lookup_i, inval_q, s1_entry_q, g_entry_q, pwc_ptw_resp_o};
 
 endmodule
 
