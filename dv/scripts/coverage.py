@@ -52,8 +52,7 @@ def run_benches(args, build):
             print(f"coverage: {bench} was not built, so none of its tests ran")
             continue
         settings = read_bench(settings_file)
-        module_file = Path("dv") / bench / f"{settings['module']}.py"
-        tests = regress.test_functions(module_file)
+        tests = regress.bench_tests(Path("dv") / bench, settings["module"])
         tasks += [(float(settings["timeout"]), bench, settings, test) for test in tests]
         (build / bench / "outcome.json").unlink(missing_ok=True)
 

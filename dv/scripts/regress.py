@@ -41,6 +41,14 @@ def test_functions(module_file):
             and any(is_test_decorator(decorator) for decorator in node.decorator_list)]
 
 
+def bench_tests(bench, modules):
+    """Test functions of a bench whose modules are given as a comma-separated list."""
+    tests = []
+    for module in modules.split(","):
+        tests += test_functions(Path(bench) / f"{module}.py")
+    return tests
+
+
 def name_filter(names):
     return r"\.(" + "|".join(re.escape(name) for name in names) + r")(/|$)"
 
@@ -114,12 +122,11 @@ def run(args):
     bench = Path(args.bench).name
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
-    module_file = Path(args.bench) / f"{args.module}.py"
     try:
-        expected = test_functions(module_file)
-        missing = f"no cocotb test found in {module_file}"
+        expected = bench_tests(args.bench, args.module)
+        missing = f"no cocotb test found in {args.module} of {args.bench}"
     except (OSError, SyntaxError) as error:
-        expected, missing = [], f"cannot read {module_file}: {error}"
+        expected, missing = [], f"cannot read {args.module} of {args.bench}: {error}"
     known = [test for (name, test) in read_known(args.known) if name == bench and test in expected]
 
     # Known-issue tests run alone, so that one that stops the simulation takes no other test with it.
