@@ -1,4 +1,5 @@
-"""Walker tests of scoped staleness: fences and bumps restart only the walks they cover."""
+"""Walker tests against the reference model: fences and bumps restart only the walks they cover,
+and a table-page denial reports the guest physical address that the violation log needs."""
 
 from collections import deque
 
@@ -13,6 +14,7 @@ from model.walk import Context
 
 CLOCK_PS = 12500
 WALK_LEAF = 0
+WALK_ACCESS_FAULT = 3
 REGION = 1 << 21
 
 # Address plan: stage-1 tables and data owned by the requester, G-stage tables by the host
@@ -405,4 +407,52 @@ async def requester_bump_restarts_walk(dut):
             problems.append(f"{name}: {reads} PTE reads, the walk was not restarted")
         dut._log.info(f"{name}: {reads} PTE reads, page {result['entry']['ppn']:#x}, "
                       f"first mapping {old.paddr >> 12:#x}")
+    assert not problems, "; ".join(problems)
+
+
+@cocotb.test()
+async def table_page_denial_address(dut):
+    """A denied stage-1 table page reports the guest physical address of the PTE about to be
+    read, with V=0 its physical address. A denied G-stage table page reports the guest physical
+    address that its G-stage walk translates: the PTE's for a stage-1 table page, the access's
+    page for the final translation. The addresses come from the model's tables."""
+    bench = await begin(dut, enclave=5)
+    problems = []
+    for number, (name, g_mode, denied, stage, level) in enumerate((
+        ("stage-1 table, V=0", GMode.BARE, "s1", "s1", 1),
+        ("stage-1 table, V=1", GMode.SV39X4, "s1", "s1", 0),
+        ("G-stage table of a stage-1 table", GMode.SV39X4, "g_table", "g", 2),
+        ("G-stage table of the final page", GMode.SV48X4, "g_final", "g", None),
+    )):
+        space = Space(bench, 5, S1Mode.SV39, g_mode, asid=0x500 + number, vmid=0x50 + number)
+        # Every table index of the address is non-zero, so the PTE offset shows in the address
+        va = 0x2_4A5B_6000 + number * 0x4000_0000
+        guest = 0x7000_0000 + number * 0x40_0000
+        space.map(va, guest=guest)
+        if denied == "s1":
+            want_gpa = space.stage1.pte_address(va, level, create=False)
+            table = want_gpa & ~0xFFF
+            host = table if space.gstage is None else space.gstage.lookup(table)
+            bench.own.set_page(host, owned_by(7, key=7))
+        elif denied == "g_table":
+            # The G-stage leaf table of the stage-1 root page, so the first G-stage walk is denied
+            want_gpa = space.stage1.pte_address(va, level, create=False)
+            table = space.gstage.pte_address(want_gpa, 0, create=False) & ~0xFFF
+            bench.own.set_page(table, owned_by(5, key=5))
+        else:
+            want_gpa = guest
+            table = space.gstage.pte_address(guest, 0, create=False) & ~0xFFF
+            bench.own.set_page(table, owned_by(5, key=5))
+        expected = space.expected(va)
+        result, _ = await bench.walk(space, va)
+        got = (result["status"], result["own_denied"], result["g_stage"], result["implicit"],
+               result["gpa"])
+        want = (WALK_ACCESS_FAULT, 1, int(expected.stage == "g"), int(expected.implicit),
+                want_gpa)
+        dut._log.info(f"{name}: status, own_denied, g_stage, implicit, gpa "
+                      f"{got[:4]} {got[4]:#x}, the model denies at stage {expected.stage}")
+        if expected.ok or expected.stage != stage:
+            problems.append(f"{name}: the model gives {expected.describe()}")
+        if got != want:
+            problems.append(f"{name}: {got}, expected {want}")
     assert not problems, "; ".join(problems)
