@@ -456,3 +456,47 @@ async def table_page_denial_address(dut):
         if got != want:
             problems.append(f"{name}: {got}, expected {want}")
     assert not problems, "; ".join(problems)
+
+
+@cocotb.test()
+async def gvma_moves_guest_table(dut):
+    """The host moves a VS-stage table page to another host page with a changed PTE and fences
+    with hfence.gvma of the VMID. The stage-1 walk cache held the old host page of that table, so
+    the next walk must not use it: it returns the model's translation through the moved table.
+    A host bump in its place would leave the stale pointer, which the architecture allows only
+    because the host always fences a G-stage change."""
+    bench = await begin(dut, enclave=4)
+    problems = []
+    for number, (s1_mode, g_mode) in enumerate(((S1Mode.SV39, GMode.SV39X4),
+                                                (S1Mode.SV48, GMode.SV48X4))):
+        space = Space(bench, 4, s1_mode, g_mode, asid=0x600 + number, vmid=0x60 + number)
+        va = 0x1_2345_6000 + number * 0x4000_0000
+        guest = 0x6000_0000 + number * 0x40_0000
+        space.map(va, guest=guest)
+        space.map(va + 0x1000, guest=guest + 0x1000)
+        name = f"{s1_mode.name}/{g_mode.name}"
+        found, _ = await check_walk(bench, space, va, None, f"{name}, first walk")
+        problems += found
+
+        # Copy the leaf table to a new host page, point the second page elsewhere in the copy
+        table = space.stage1.pte_address(va, 0, create=False) & ~0xFFF
+        old_host = space.gstage.lookup(table)
+        new_host = bench.s1_tables.alloc()
+        for offset in range(0, 4096, 8):
+            bench.memory.write64(new_host + offset, bench.memory.read64(old_host + offset))
+        moved = guest + 0x8_0000
+        space.gstage.map(moved, bench.data.alloc(), PageSize.SIZE_4K, "rw", user=True)
+        entry = new_host + (space.stage1.pte_address(va + 0x1000, 0, create=False) & 0xFFF)
+        bench.memory.write64(entry, space.stage1.get_pte(va + 0x1000, 0) & ~(((1 << 44) - 1) << 10)
+                             | (moved >> 12) << 10)
+        space.gstage.map(table, new_host, PageSize.SIZE_4K, "rw", user=True)
+        bench.inject("inval", dict(g_stage=1, vmid_valid=1, vmid=space.ctx.vmid))
+        for _ in range(4):
+            await FallingEdge(dut.clk_i)
+
+        expected = space.expected(va + 0x1000)
+        found, _ = await check_walk(bench, space, va + 0x1000, None, f"{name}, after the move")
+        problems += found
+        if expected.paddr == space.gstage.lookup(guest + 0x1000):
+            problems.append(f"{name}: the move left the model's translation unchanged")
+    assert not problems, "; ".join(problems)
