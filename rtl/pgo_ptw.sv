@@ -85,6 +85,7 @@ module pgo_ptw
   logic          [       WALKERS-1:0] walker_read_resp_valid;
   logic          [       WALKERS-1:0] walker_slot_valid;
   handover_t     [       WALKERS-1:0] walker_slot;
+  logic          [       WALKERS-1:0] walker_stale_seen;
 
   logic          [OWN_REQUESTERS-1:0] own_valid;
   own_req_t      [OWN_REQUESTERS-1:0] own_req;
@@ -93,6 +94,7 @@ module pgo_ptw
 
   logic          [         SLOTS-1:0] slot_handover_valid;
   handover_t     [         SLOTS-1:0] slot_handover;
+  logic          [         SLOTS-1:0] slot_handover_stale;
   logic          [         SLOTS-1:0] slot_restart_valid;
   walk_req_t     [         SLOTS-1:0] slot_restart_req;
   logic          [         SLOTS-1:0] slot_restart_grant;
@@ -179,6 +181,7 @@ module pgo_ptw
         .ptw_walker_start_req_i    (walker_start_req),
         .walker_ptw_idle_o         (walker_idle[w]),
         .ptw_walker_stale_i        (walker_stale[w]),
+        .walker_ptw_stale_o        (walker_stale_seen[w]),
         .walker_pwc_lookup_valid_o (walker_lookup_valid[w]),
         .walker_pwc_lookup_o       (walker_lookup[w]),
         .pwc_walker_lookup_grant_i (walker_lookup_grant[w]),
@@ -223,11 +226,14 @@ module pgo_ptw
       .index_o(lookup_index)
   );
 
-  // Fills: at most one walker decodes a read answer or takes a table check answer in a cycle. A
-  // stale walker asks for no fill.
+  // Fills: at most one walker decodes a read answer or takes a table check answer in a cycle. The
+  // fill of a stale walker is written but left invalid, so that no context compare reaches the
+  // wide select of the fill data or the entry write.
   logic          s1_fill_valid;
+  logic          s1_fill_drop;
   pwc_s1_entry_t s1_fill;
   logic          g_fill_valid;
+  logic          g_fill_drop;
   pwc_g_entry_t  g_fill;
 
   always_comb begin
@@ -244,7 +250,9 @@ module pgo_ptw
   end
 
   assign s1_fill_valid = |walker_s1_fill_valid;
+  assign s1_fill_drop  = |(walker_s1_fill_valid & walker_stale_seen);
   assign g_fill_valid  = |walker_g_fill_valid;
+  assign g_fill_drop   = |(walker_g_fill_valid & walker_stale_seen);
 
   pgo_pwc u_pwc (
       .clk_i                  (clk_i),
@@ -255,8 +263,10 @@ module pgo_ptw
       .pwc_ptw_resp_o         (pwc_resp),
       .ptw_pwc_s1_fill_valid_i(s1_fill_valid),
       .ptw_pwc_s1_fill_i      (s1_fill),
+      .ptw_pwc_s1_fill_drop_i (s1_fill_drop),
       .ptw_pwc_g_fill_valid_i (g_fill_valid),
       .ptw_pwc_g_fill_i       (g_fill),
+      .ptw_pwc_g_fill_drop_i  (g_fill_drop),
       .epoch_bump_valid_i     (epoch_bump_valid_i),
       .epoch_bump_i           (epoch_bump_i),
       .sdn_inval_taken_i      (inval_taken),
@@ -352,14 +362,17 @@ module pgo_ptw
   assign walker_read_grant = read_grant_raw & {WALKERS{axi_ptw_read_ready_i}};
   assign ptw_axi_read_o    = walker_read[read_index];
 
-  // Completion slots
+  // Completion slots. The handover select follows the walker states alone, and a walk that went
+  // stale in its handover cycle reaches its slot marked stale.
   always_comb begin
     slot_handover_valid = '0;
     slot_handover       = '0;
+    slot_handover_stale = '0;
     for (int unsigned w = 0; w < WALKERS; w++) begin
       if (walker_slot_valid[w]) begin
         slot_handover_valid[walker_slot[w].req.index] = 1'b1;
         slot_handover[walker_slot[w].req.index]       = walker_slot[w];
+        slot_handover_stale[walker_slot[w].req.index] = walker_stale_seen[w];
       end
     end
   end
@@ -372,6 +385,7 @@ module pgo_ptw
         .rst_ni                  (rst_ni),
         .walker_slot_valid_i     (slot_handover_valid[s]),
         .walker_slot_i           (slot_handover[s]),
+        .walker_slot_stale_i     (slot_handover_stale[s]),
         .ptw_slot_stale_i        (slot_stale[s]),
         .slot_ptw_ctx_o          (slot_ctx[s]),
         .slot_own_req_valid_o    (own_valid[WALKERS+s]),

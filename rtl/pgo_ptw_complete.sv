@@ -3,8 +3,8 @@
 // The slot takes a walk from its walker, checks the data page with the ownership checker and then
 // waits for the response port. It builds the walk result in two steps, when it takes the walk and
 // when the check answers, so that the response port only selects a registered result. A walk that
-// an invalidation or bump covers here is sent back to a walker from the start once its check has
-// answered.
+// an invalidation or bump covers here, or that comes marked stale from its walker, is sent back to
+// a walker from the start, once its check has answered.
 
 module pgo_ptw_complete
   import pgo_pkg::*;
@@ -18,6 +18,7 @@ module pgo_ptw_complete
     // Walk from a walker
     input  logic       walker_slot_valid_i,
     input  handover_t  walker_slot_i,
+    input  logic       walker_slot_stale_i,
     input  logic       ptw_slot_stale_i,
     output xlate_ctx_t slot_ptw_ctx_o,
 
@@ -69,7 +70,9 @@ module pgo_ptw_complete
     state_d = state_q;
     case (state_q)
       SLOT_FREE, SLOT_WALKING: begin
-        if (walker_slot_valid_i) begin
+        if (walker_slot_valid_i && walker_slot_stale_i) begin
+          state_d = SLOT_RESTART;
+        end else if (walker_slot_valid_i) begin
           state_d = walker_slot_i.fault ? SLOT_RESPOND : SLOT_CHECK;
         end
       end

@@ -121,21 +121,25 @@ module pgo_ptw_gstage
   end
 
   assign root_table = {ctx.g_root[PPN_W-1:2], root_page};
-  assign pte_kind   = pte_decode(pte_q, level_q, 1'b1, ctx.pbmte_g);
+  assign pte_kind = pte_decode(pte_q, level_q, 1'b1, ctx.pbmte_g);
   assign output_ppn = leaf_ppn(pte_q, level_q, PTE_PPN_W'(target_q[GPA_W-1:OFFSET_W]));
+
+  // A usable leaf fills the G-stage cache, stale or not; the walker has it dropped when stale
+  assign gstage_pwc_fill_valid_o = (state_q == G_DECODE) && (pte_kind == PTE_LEAF)
+                                && (final_q || pte_q.read)
+                                && (output_ppn[PTE_PPN_W-1:PPN_W] == '0);
 
   // G-stage state machine
   always_comb begin
-    state_d                 = state_q;
-    fault_d                 = fault_q;
-    level_d                 = level_q;
-    table_d                 = table_q;
-    key_d                   = key_q;
-    pte_d                   = pte_q;
-    leaf_found_d            = leaf_found_q;
-    leaf_d                  = leaf_q;
-    fault_info_d            = fault_info_q;
-    gstage_pwc_fill_valid_o = 1'b0;
+    state_d      = state_q;
+    fault_d      = fault_q;
+    level_d      = level_q;
+    table_d      = table_q;
+    key_d        = key_q;
+    pte_d        = pte_q;
+    leaf_found_d = leaf_found_q;
+    leaf_d       = leaf_q;
+    fault_info_d = fault_info_q;
 
     case (state_q)
       G_IDLE: begin
@@ -277,8 +281,6 @@ module pgo_ptw_gstage
             fault_d = 1'b1;
             fault_info_d =
                 make_fault(WALK_ACCESS_FAULT, !final_q, 1'b0, 1'b1, level_q, target_q, table_q);
-          end else begin
-            gstage_pwc_fill_valid_o = 1'b1;
           end
         end else begin
           fault_d = 1'b1;

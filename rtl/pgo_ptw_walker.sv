@@ -4,7 +4,9 @@
 // stage-1 table page is translated by pgo_ptw_gstage, checked as owned by the requester, and then
 // read with the key index from that check. The final guest page is translated the same way, and the
 // walk is handed to its completion slot. A walk made stale by a covering invalidation or bump waits
-// for the answer it has outstanding and starts again from the walk cache lookup.
+// for the answer it has outstanding and starts again from the walk cache lookup. Staleness reaches
+// only state and valid bits, never a data select: a walk that goes stale in its handover cycle is
+// handed over marked stale, and a stale walk's fill is dropped by the walk cache.
 
 module pgo_ptw_walker
   import pgo_pkg::*;
@@ -20,6 +22,7 @@ module pgo_ptw_walker
     input  walk_req_t ptw_walker_start_req_i,
     output logic      walker_ptw_idle_o,
     input  logic      ptw_walker_stale_i,
+    output logic      walker_ptw_stale_o,
 
     // Walk caches
     output logic          walker_pwc_lookup_valid_o,
@@ -162,30 +165,36 @@ module pgo_ptw_walker
     g_bare_leaf.dirty    = 1'b1;
   end
 
+  // A passed check of a table below the root fills the stage-1 cache, stale or not
+  assign walker_pwc_s1_fill_valid_o = (state_q == S1_CHECK_WAIT) && own_walker_resp_valid_i
+                                   && !own_walker_resp_i.error
+                                   && own_table_ok(
+      own_walker_resp_i.entry, CHECK_S1_TABLE, ctx.enclave
+  ) && (s1_level_q != s1_top);
+  assign walker_ptw_stale_o = stale_seen;
+
   // Walk state machine
   always_comb begin
-    state_d                    = state_q;
-    stale_d                    = stale_seen && (state_q != WALK_IDLE);
-    req_d                      = req_q;
-    s1_level_d                 = s1_level_q;
-    s1_table_d                 = s1_table_q;
-    s1_host_d                  = s1_host_q;
-    s1_key_d                   = s1_key_q;
-    s1_global_d                = s1_global_q;
-    pte_d                      = pte_q;
-    g_final_d                  = g_final_q;
-    s1_reached_d               = s1_reached_q;
-    s1_leaf_d                  = s1_leaf_q;
-    g_reached_d                = g_reached_q;
-    g_leaf_d                   = g_leaf_q;
-    gppn_d                     = gppn_q;
-    fault_d                    = fault_q;
-    fault_info_d               = fault_info_q;
+    state_d       = state_q;
+    stale_d       = stale_seen && (state_q != WALK_IDLE);
+    req_d         = req_q;
+    s1_level_d    = s1_level_q;
+    s1_table_d    = s1_table_q;
+    s1_host_d     = s1_host_q;
+    s1_key_d      = s1_key_q;
+    s1_global_d   = s1_global_q;
+    pte_d         = pte_q;
+    g_final_d     = g_final_q;
+    s1_reached_d  = s1_reached_q;
+    s1_leaf_d     = s1_leaf_q;
+    g_reached_d   = g_reached_q;
+    g_leaf_d      = g_leaf_q;
+    gppn_d        = gppn_q;
+    fault_d       = fault_q;
+    fault_info_d  = fault_info_q;
 
-    gstage_start               = 1'b0;
-    gstage_target              = {req_q.vpn, {OFFSET_W{1'b0}}};
-    walker_pwc_s1_fill_valid_o = 1'b0;
-    walker_slot_valid_o        = 1'b0;
+    gstage_start  = 1'b0;
+    gstage_target = {req_q.vpn, {OFFSET_W{1'b0}}};
 
     case (state_q)
       WALK_IDLE: begin
@@ -289,9 +298,8 @@ module pgo_ptw_walker
                 denial(1'b0, 1'b0, s1_level_q, s1_pte_gpa, s1_host_q, own_walker_resp_i.entry);
             state_d = WALK_HANDOVER;
           end else begin
-            s1_key_d                   = own_walker_resp_i.entry.key;
-            walker_pwc_s1_fill_valid_o = s1_level_q != s1_top;
-            state_d                    = S1_READ;
+            s1_key_d = own_walker_resp_i.entry.key;
+            state_d  = S1_READ;
           end
         end
       end
@@ -397,12 +405,7 @@ module pgo_ptw_walker
       end
 
       WALK_HANDOVER: begin
-        if (stale_seen) begin
-          state_d = WALK_START;
-        end else begin
-          walker_slot_valid_o = 1'b1;
-          state_d             = WALK_IDLE;
-        end
+        state_d = WALK_IDLE;
       end
 
       default: begin
@@ -530,7 +533,9 @@ module pgo_ptw_walker
     end
   end
 
-  // Handover
+  // Handover, also of a walk that goes stale in this cycle
+  assign walker_slot_valid_o = state_q == WALK_HANDOVER;
+
   always_comb begin
     walker_slot_o            = '0;
     walker_slot_o.req        = req_q;

@@ -23,8 +23,10 @@ module pgo_pwc
     // Fills
     input logic          ptw_pwc_s1_fill_valid_i,
     input pwc_s1_entry_t ptw_pwc_s1_fill_i,
+    input logic          ptw_pwc_s1_fill_drop_i,
     input logic          ptw_pwc_g_fill_valid_i,
     input pwc_g_entry_t  ptw_pwc_g_fill_i,
+    input logic          ptw_pwc_g_fill_drop_i,
 
     // Bump and invalidation
     input logic   epoch_bump_valid_i,
@@ -237,16 +239,19 @@ module pgo_pwc
   assign s1_victim = s1_free_any ? s1_free : s1_victim_q;
   assign g_victim  = g_free_any ? g_free : g_victim_q;
 
-  // Valid bits: fill, then invalidation and bump, which also drop a fill that they cover
+  // Valid bits: fill, then invalidation and bump, which also drop a fill that they cover. A
+  // dropped fill still takes its victim's place, left invalid.
   logic s1_fill_cleared;
   logic g_fill_cleared;
 
-  assign s1_fill_cleared = (sdn_inval_taken_i && s1_inval_match(
+  assign s1_fill_cleared = ptw_pwc_s1_fill_drop_i || (sdn_inval_taken_i && s1_inval_match(
       ptw_pwc_s1_fill_i, sdn_inval_i
   )) || (epoch_bump_valid_i && s1_bump_match(
       ptw_pwc_s1_fill_i, epoch_bump_i
   ));
-  assign g_fill_cleared = sdn_inval_taken_i && g_inval_match(ptw_pwc_g_fill_i, sdn_inval_i);
+  assign g_fill_cleared = ptw_pwc_g_fill_drop_i || (sdn_inval_taken_i && g_inval_match(
+      ptw_pwc_g_fill_i, sdn_inval_i
+  ));
 
   always_comb begin
     s1_valid_d = s1_valid_q;

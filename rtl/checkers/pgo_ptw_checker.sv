@@ -40,8 +40,9 @@ module pgo_ptw_checker
     input logic        [  SLOTS-1:0] slot_ready,
     input logic        [  SLOTS-1:0] slot_resp_grant,
     input logic        [  SLOTS-1:0] slot_restart_grant,
-    input logic        [WALKERS-1:0] walker_stale,
-    input logic        [WALKERS-1:0] walker_stale_q,
+    input logic        [WALKERS-1:0] walker_stale_seen,
+    input logic        [  SLOTS-1:0] slot_restart_valid,
+    input logic        [WALKERS-1:0] own_resp_valid_walker,
     input logic        [  SLOTS-1:0] slot_stale,
     input logic        [  SLOTS-1:0] slot_stale_q,
     input logic                      own_push,
@@ -267,15 +268,19 @@ module pgo_ptw_checker
       walker_g_fill_valid
   ));
 
-  // A stale walk installs nothing: no walk cache fill and no handover until it has restarted
+  // A stale walk installs nothing: a handover marked stale goes back to be walked again, and
+  // the walk cache drops its fills (see the walk cache checker)
   for (genvar w = 0; w < WALKERS; w++) begin : gen_walker_stale
-    stale_walk_not_handed :
+    stale_handover_restarts :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walker_slot_valid[w] |-> !walker_stale[w] && !walker_stale_q[w]);
+      walker_slot_valid[w] && walker_stale_seen[w]
+      |=> slot_restart_valid[$past(
+        walker_slot[w].req.index
+    )]);
 
-    stale_walk_no_fill :
+    s1_fill_on_check_answer :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walker_s1_fill_valid[w] || walker_g_fill_valid[w] |-> !walker_stale[w] && !walker_stale_q[w]);
+      walker_s1_fill_valid[w] |-> own_resp_valid_walker[w]);
   end
 
   // A covered completion leaves its result unanswered and walks again
@@ -326,12 +331,7 @@ endmodule
 
 bind pgo_ptw pgo_ptw_checker u_ptw_checker (
     .*,
-    .walker_stale_q({
-      gen_walker[3].u_walker.stale_q,
-      gen_walker[2].u_walker.stale_q,
-      gen_walker[1].u_walker.stale_q,
-      gen_walker[0].u_walker.stale_q
-    }),
+    .own_resp_valid_walker(own_resp_valid[WALKERS-1:0]),
     .slot_stale_q({
       gen_slot[7].u_slot.stale_q,
       gen_slot[6].u_slot.stale_q,

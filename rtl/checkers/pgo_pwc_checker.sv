@@ -7,6 +7,10 @@ module pgo_pwc_checker
     input logic        clk_i,
     input logic        rst_ni,
     input logic        ptw_pwc_lookup_valid_i,
+    input logic        ptw_pwc_s1_fill_valid_i,
+    input logic        ptw_pwc_s1_fill_drop_i,
+    input logic        ptw_pwc_g_fill_valid_i,
+    input logic        ptw_pwc_g_fill_drop_i,
     input pwc_lookup_t ptw_pwc_lookup_i,
     input logic        pwc_ptw_resp_valid_o,
     input pwc_resp_t   pwc_ptw_resp_o,
@@ -19,7 +23,9 @@ module pgo_pwc_checker
     input logic [PWC_S1_ENTRIES-1:0] s1_valid_q,
     input pwc_s1_entry_t [PWC_S1_ENTRIES-1:0] s1_entry_q,
     input logic [PWC_G_ENTRIES-1:0] g_valid_q,
-    input pwc_g_entry_t [PWC_G_ENTRIES-1:0] g_entry_q
+    input pwc_g_entry_t [PWC_G_ENTRIES-1:0] g_entry_q,
+    input logic [$clog2(PWC_S1_ENTRIES)-1:0] s1_victim,
+    input logic [$clog2(PWC_G_ENTRIES)-1:0] g_victim
 );
 
   // Every lookup is answered two cycles later, to the walker that asked
@@ -35,24 +41,51 @@ module pgo_pwc_checker
       ptw_pwc_lookup_valid_i, 2
   ));
 
-  // An entry leaves only by an invalidation or by a bump of an enclave other than the host
-  logic enclave_bump;
+  // The fill of a stale walk takes its victim's place and leaves it invalid
+  s1_dropped_fill_invalid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ptw_pwc_s1_fill_valid_i && ptw_pwc_s1_fill_drop_i |=> !s1_valid_q[$past(
+      s1_victim
+  )]);
+
+  g_dropped_fill_invalid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ptw_pwc_g_fill_valid_i && ptw_pwc_g_fill_drop_i |=> !g_valid_q[$past(
+      g_victim
+  )]);
+
+  // An entry leaves only by an invalidation, by a bump of an enclave other than the host, or as
+  // the victim of a dropped fill
+  logic                      enclave_bump;
+  logic                      s1_keep_q;
+  logic                      g_keep_q;
+  logic [PWC_S1_ENTRIES-1:0] s1_valid_last_q;
+  logic [ PWC_G_ENTRIES-1:0] g_valid_last_q;
 
   assign enclave_bump = epoch_bump_valid_i && (epoch_bump_i.enclave != '0);
 
-  entries_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !sdn_inval_taken_i && !enclave_bump
-    |=> (($past(
-      s1_valid_q
-  ) & ~s1_valid_q) == '0) && (($past(
-      g_valid_q
-  ) & ~g_valid_q) == '0));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_keep_q       <= 1'b0;
+      g_keep_q        <= 1'b0;
+      s1_valid_last_q <= '0;
+      g_valid_last_q  <= '0;
+    end else begin
+      s1_keep_q <= !sdn_inval_taken_i && !enclave_bump
+                   && !(ptw_pwc_s1_fill_valid_i && ptw_pwc_s1_fill_drop_i);
+      g_keep_q <= !sdn_inval_taken_i && !(ptw_pwc_g_fill_valid_i && ptw_pwc_g_fill_drop_i);
+      s1_valid_last_q <= s1_valid_q;
+      g_valid_last_q <= g_valid_q;
+    end
+  end
 
-  g_entries_kept_by_bumps :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !sdn_inval_taken_i |=> ($past(
-      g_valid_q
-  ) & ~g_valid_q) == '0);
+  s1_entries_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_keep_q |-> (s1_valid_last_q & ~s1_valid_q) == '0);
+
+  g_entries_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    g_keep_q |-> (g_valid_last_q & ~g_valid_q) == '0);
 
   // Last bump and invalidation, for the entries they must have cleared
   bump_t  bump_q;
