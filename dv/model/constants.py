@@ -110,6 +110,16 @@ def fault_cause(kind, access):
     return table[access]
 
 
+class L2Status(IntEnum):
+    """Answer of an L2 lookup to its L1 slot (l2_status_e)."""
+    HIT = 0
+    QUEUED = 1
+    QUEUE_FULL = 2
+
+
+MISS_QUEUE_DEPTH = 8
+
+
 class CsrSelect(IntEnum):
     SATP = 0
     VSATP = 1

@@ -21,6 +21,7 @@ class Memory:
         self._current = {}
         self._history = {}
         self._errors = {}
+        self._word_errors = {}
         self.listeners = []
 
     # Reads
@@ -41,13 +42,9 @@ class Memory:
     def read_error(self, address, version=None):
         """True when a read of this address answers with a bus error."""
         page = address & ~(PAGE_SIZE - 1)
-        history = self._errors.get(page)
-        if not history:
-            return False
-        if version is None:
-            return history[-1][1]
-        index = bisect_right(history, (version, 2)) - 1
-        return history[index][1] if index >= 0 else False
+        word_errors = self._word_errors.get(page, {})
+        return (_flag_at(self._errors.get(page), version)
+                or _flag_at(word_errors.get(address & ~7), version))
 
     def last_change(self, address, version):
         """Version of the last write to this word at or before the given version."""
@@ -58,11 +55,10 @@ class Memory:
         return history[index][0] if index >= 0 else 0
 
     def last_error_change(self, address, version):
-        history = self._errors.get(address & ~(PAGE_SIZE - 1))
-        if not history:
-            return 0
-        index = bisect_right(history, (version, 2)) - 1
-        return history[index][0] if index >= 0 else 0
+        """Version of the last error change in the page holding address, words included."""
+        page = address & ~(PAGE_SIZE - 1)
+        histories = [self._errors.get(page)] + list(self._word_errors.get(page, {}).values())
+        return max(_change_at(history, version) for history in histories)
 
     # Versions
     def _advance(self):
@@ -110,6 +106,14 @@ class Memory:
         self._errors.setdefault(page, []).append((self.version, bool(error)))
         return self.version
 
+    def set_word_error(self, address, error=True):
+        """Make reads of the one 64-bit word at address answer with a bus error."""
+        page = address & ~(PAGE_SIZE - 1)
+        self._advance()
+        words = self._word_errors.setdefault(page, {})
+        words.setdefault(address & ~7, []).append((self.version, bool(error)))
+        return self.version
+
     # Bulk views for loading a bus memory
     def words(self):
         return dict(self._current)
@@ -126,6 +130,26 @@ class Memory:
 
     def error_pages(self):
         return sorted(page for page, history in self._errors.items() if history[-1][1])
+
+    def error_words(self):
+        return sorted(address for words in self._word_errors.values()
+                      for address, history in words.items() if history[-1][1])
+
+
+def _flag_at(history, version):
+    if not history:
+        return False
+    if version is None:
+        return history[-1][1]
+    index = bisect_right(history, (version, 2)) - 1
+    return history[index][1] if index >= 0 else False
+
+
+def _change_at(history, version):
+    if not history:
+        return 0
+    index = bisect_right(history, (version, 2)) - 1
+    return history[index][0] if index >= 0 else 0
 
 
 class Allocator:

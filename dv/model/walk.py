@@ -165,7 +165,8 @@ class Result:
 
 
 class _Fault(Exception):
-    def __init__(self, kind, stage, level, reason, gpa=None, implicit=False, owner=None):
+    def __init__(self, kind, stage, level, reason, gpa=None, implicit=False, owner=None,
+                 table=None, own_entry=None):
         super().__init__(reason)
         self.kind = kind
         self.stage = stage
@@ -174,6 +175,27 @@ class _Fault(Exception):
         self.gpa = gpa
         self.implicit = implicit
         self.owner = owner
+        self.table = table
+        self.own_entry = own_entry
+
+
+@dataclass
+class Walk:
+    """What one walk found before any permission of the access was checked.
+
+    fault is set when the walk itself failed; leaves holds the stage-1 leaf
+    ("s1": pte, level, napot) and the final G-stage leaf ("g": pte, level,
+    napot) that it reached, and answer the data page's ownership answer.
+    """
+    fault: _Fault | None = None
+    paddr: int = 0
+    gpa: int = 0
+    pbmt: Pbmt = Pbmt.PMA
+    s1_size: PageSize = PageSize.SIZE_4K
+    g_size: PageSize | None = None
+    is_global: bool = False
+    answer: object = None
+    leaves: dict = field(default_factory=dict)
 
 
 def _size_of(level, napot):
@@ -191,9 +213,13 @@ class Walker:
     of versions the same outcome holds.
     """
 
-    def __init__(self, memory, own_config, version=None, napot_index=None):
+    def __init__(self, memory, own_config, version=None, napot_index=None, own=None):
         self.memory = memory
         self.own_config = own_config
+        self.own_source = own
+        self.access = Access.LOAD
+        self.leaves = {}
+        self.g_address = 0
         self.version = version
         self.reads = set()
         self.error_pages = set()
@@ -210,7 +236,10 @@ class Walker:
         return self.memory.read64(address, self.version)
 
     def _own(self, pa):
-        answer = own_lookup(self.memory, self.own_config, pa, self.version)
+        if self.own_source is not None:
+            answer = self.own_source(pa)
+        else:
+            answer = own_lookup(self.memory, self.own_config, pa, self.version)
         for address in answer.reads:
             self.reads.add(address)
             self.error_pages.add(address & ~0xFFF)
@@ -228,7 +257,8 @@ class Walker:
             error = ", read error" if answer.error else ""
             raise _Fault(FaultKind.ACCESS, stage, level,
                          f"table page {pa:#x} ({answer.entry}{error}) is not owned by {needed}",
-                         implicit=implicit, owner=answer.entry.owner)
+                         implicit=implicit, owner=answer.entry.owner, table=pa,
+                         own_entry=answer.entry)
 
     # One radix stage
     def _radix(self, stage, levels, root, address, index_bits_top, pbmte, kind, fault_kind,
@@ -291,6 +321,7 @@ class Walker:
     def _gstage(self, gpa, access, hlvx, implicit, report_gpa):
         """Host address of a guest physical address: (pa, size, pbmt) or raises _Fault."""
         ctx = self.ctx
+        self.g_address = report_gpa
         if ctx.g_mode == GMode.BARE:
             return gpa, None, Pbmt.PMA
         levels = G_LEVELS[ctx.g_mode]
@@ -316,6 +347,8 @@ class Walker:
         # MXR covers explicit loads only, never a VS table read
         if implicit:
             allowed = pte & PTE_R
+        elif access is None:
+            allowed = True
         elif access == Access.EXEC:
             allowed = pte & PTE_X
         elif access == Access.LOAD:
@@ -330,6 +363,11 @@ class Walker:
         if access in (Access.STORE, Access.AMO) and not pte & PTE_D:
             fail(f"G-stage leaf {pte:#x} has D clear")
         pa = self._leaf_address(pte, level, napot, gpa)
+        if implicit:
+            # A table page beyond 40 bits is found by its G-stage translation
+            self._check_width(pa, "g", level, "table page address", implicit=True)
+        else:
+            self.leaves["g"] = (pte, level, napot)
         return pa, _size_of(level, napot), Pbmt((pte >> PTE_PBMT_SHIFT) & 3)
 
     # Stage 1
@@ -356,6 +394,14 @@ class Walker:
         def fail(reason):
             raise _Fault(FaultKind.PAGE, "s1", level, reason)
 
+        if access is None:
+            # The walk alone: only A is checked, the rest is left to each waiting request
+            if not pte & PTE_A:
+                fail(f"leaf {pte:#x} has A clear")
+            self.leaves["s1"] = (pte, level, napot)
+            address = self._leaf_address(pte, level, napot, va)
+            return address, _size_of(level, napot), Pbmt((pte >> PTE_PBMT_SHIFT) & 3), is_global
+
         user = bool(pte & PTE_U)
         if ctx.priv == Priv.U and not user:
             fail(f"leaf {pte:#x} is a supervisor page and the access is from U")
@@ -380,33 +426,34 @@ class Walker:
         return address, _size_of(level, napot), Pbmt((pte >> PTE_PBMT_SHIFT) & 3), is_global
 
     # Whole request
-    def translate(self, ctx, request):
+    def walk(self, ctx, va, access=None, hlvx=False):
+        """Run the walk; with no access type, leaf permissions and the data page's rights are
+        left unchecked, as a walker reports its result."""
         self.ctx = ctx
         self._enclave = ctx.enclave
-        va = request.vaddr
-        access = Access(request.access)
-        hlvx = bool(request.hlvx) and access == Access.LOAD
-        stage1_size = PageSize.SIZE_4K
-        g_size = None
-        pbmt = Pbmt.PMA
-        is_global = False
-        guest_page = None
+        self.access = access
+        self.leaves = {}
+        outcome = Walk(leaves=self.leaves)
         try:
             if ctx.s1_mode == S1Mode.BARE:
                 address = va
             else:
-                address, stage1_size, pbmt, is_global = self._stage1(va, access, hlvx)
+                address, outcome.s1_size, outcome.pbmt, outcome.is_global = self._stage1(
+                    va, access, hlvx)
                 if not ctx.pbmte_s1:
-                    pbmt = Pbmt.PMA
+                    outcome.pbmt = Pbmt.PMA
+            outcome.gpa = address
             if ctx.virt:
-                guest_page = address >> 12
-                pa, g_size, g_pbmt = self._gstage(address, access, hlvx, False, address)
-                if ctx.s1_mode == S1Mode.BARE or pbmt == Pbmt.PMA:
-                    pbmt = g_pbmt
+                pa, outcome.g_size, g_pbmt = self._gstage(address, access, hlvx, False, address)
+                if ctx.s1_mode == S1Mode.BARE or outcome.pbmt == Pbmt.PMA:
+                    outcome.pbmt = g_pbmt
             else:
                 pa = address
+            outcome.paddr = pa
             self._check_width(pa, "pa", None, "physical address")
-            answer = self._own(pa)
+            outcome.answer = answer = self._own(pa)
+            if access is None:
+                return outcome
             granted = rights(answer.entry, ctx.enclave)
             allowed = {Access.EXEC: granted.execute, Access.LOAD: granted.read}.get(access, granted.write)
             if not allowed:
@@ -415,17 +462,29 @@ class Walker:
                              f" denies {access.name.lower()} to enclave {ctx.enclave}",
                              owner=answer.entry.owner if answer.entry.owned else None)
         except _Fault as fault:
+            outcome.fault = fault
+        return outcome
+
+    def translate(self, ctx, request):
+        va = request.vaddr
+        access = Access(request.access)
+        hlvx = bool(request.hlvx) and access == Access.LOAD
+        outcome = self.walk(ctx, va, access, hlvx)
+        fault = outcome.fault
+        if fault is not None:
             return Result(
                 fault=fault.kind, cause=int(fault_cause(fault.kind, access)), tval=va,
                 gpa=(fault.gpa & GPA_MASK) if fault.kind == FaultKind.GUEST_PAGE else None,
                 implicit=fault.implicit, owner=fault.owner, stage=fault.stage, level=fault.level,
                 reason=fault.reason, reads=self._trace())
-        size = _smallest(stage1_size, g_size, _granule_size(answer.granule))
+        answer = outcome.answer
+        size = _smallest(outcome.s1_size, outcome.g_size, _granule_size(answer.granule))
         return Result(
-            paddr=pa, key=answer.entry.key, pbmt=pbmt, owner=answer.entry.owner, stage="leaf",
-            s1_size=stage1_size, g_size=g_size, granule=answer.granule, size=size,
-            is_global=is_global, guest_page=guest_page, reason="translated",
-            reads=self._trace())
+            paddr=outcome.paddr, key=answer.entry.key, pbmt=outcome.pbmt,
+            owner=answer.entry.owner, stage="leaf", s1_size=outcome.s1_size,
+            g_size=outcome.g_size, granule=answer.granule, size=size,
+            is_global=outcome.is_global, guest_page=outcome.gpa >> 12 if ctx.virt else None,
+            reason="translated", reads=self._trace())
 
     def _trace(self):
         return frozenset(self.reads) | frozenset(("error", page) for page in self.error_pages)
@@ -435,10 +494,14 @@ def _granule_size(granule):
     return {Granule.SIZE_4K: PageSize.SIZE_4K, Granule.SIZE_2M: PageSize.SIZE_2M}.get(granule)
 
 
-def translate(memory, ctx, request, own_config=None, version=None):
-    """Expected outcome of one request on the memory at a version (the latest by default)."""
+def translate(memory, ctx, request, own_config=None, version=None, own=None):
+    """Expected outcome of one request on the memory at a version (the latest by default).
+
+    own, when given, answers ownership lookups as own(pa) -> OwnAnswer in place of the
+    table in memory, for a testbench that plays the ownership checker itself.
+    """
     from .ownership import OwnConfig
-    walker = Walker(memory, own_config or OwnConfig(), version)
+    walker = Walker(memory, own_config or OwnConfig(), version, own=own)
     return walker.translate(ctx, request)
 
 
