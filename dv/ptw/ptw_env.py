@@ -7,18 +7,31 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
-import ptw_types as types
-from walk_model import (ACCESS_EXEC, ACCESS_LOAD, ACCESS_NAMES, ACCESS_STORE, CHECK_G_TABLE, G_BARE, G_SV48X4, GRANULE_2M, GRANULE_4K, GRANULE_ANY,
-                        PTE_A, PTE_D, PTE_R, PTE_U, PTE_V, PTE_W, PTE_X, S1_SV48, SIZE_4K,
-                        SIZE_64K, SIZE_NAMES, STATE_PRIVATE, STATE_SHARED_READ, STATE_SHARED_WRITE,
-                        STATUS_NAMES, WALK_GUEST_FAULT, WALK_LEAF, Context, OwnEntry, WalkModel,
-                        make_pte, result_check, size_pages)
+from model import Access, Context, FaultKind, GMode, Granule, Memory, OwnEntry, OwnState, PageSize, Priv, S1Mode
+from model import packing
+from model.constants import PTE_A, PTE_D, PTE_N, PTE_PBMT_SHIFT, PTE_PPN_SHIFT, PTE_R, PTE_U, PTE_V, PTE_W, PTE_X
+from model.ownership import OwnAnswer
+from model.units import answer_kind, bump_covers_context, inval_covers_context, request_result, walk_result
 
 # Requests that the L1 may have waiting on a walk: (access type, hlvx)
-ACCESSES = [(ACCESS_LOAD, 0), (ACCESS_STORE, 0), (ACCESS_EXEC, 0), (ACCESS_LOAD, 1)]
+ACCESSES = [(Access.LOAD, 0), (Access.STORE, 0), (Access.EXEC, 0), (Access.LOAD, 1)]
 
 MQ_DEPTH = 8
 CLOCK_PS = 12500
+
+
+def make_pte(ppn, flags, pbmt=0, napot=False, reserved=0):
+    """PTE from a page number and its low flag bits."""
+    return ((PTE_N if napot else 0) | (pbmt << PTE_PBMT_SHIFT) | (reserved << 54)
+            | (ppn << PTE_PPN_SHIFT) | flags) & ((1 << 64) - 1)
+
+
+def pte_ppn(pte):
+    return (pte >> PTE_PPN_SHIFT) & ((1 << 44) - 1)
+
+
+def size_pages(size):
+    return [1, 16, 1 << 9, 1 << 18, 1 << 27][size]
 
 
 def size_level(size):
@@ -33,11 +46,11 @@ def value_of(handle):
     return int(text, 2)
 
 
-class Memory:
-    """Host memory of 64-bit words and a page allocator."""
+class PageMemory(Memory):
+    """The reference model's memory with a page allocator counted in page numbers."""
 
     def __init__(self, first_ppn=0x100):
-        self.words = {}
+        super().__init__()
         self.next_ppn = first_ppn
 
     def alloc(self, pages=1, align=1):
@@ -46,14 +59,14 @@ class Memory:
         return ppn
 
     def write(self, addr, value):
-        self.words[addr] = value
+        self.write64(addr, value)
 
-    def get(self, addr, default=0):
-        return self.words.get(addr, default)
+    def get(self, addr):
+        return self.read64(addr)
 
 
 class Ownership:
-    """Ownership table as pgo_own answers it: explicit pages, else a rule by 2 MiB region."""
+    """Ownership checker stand-in: explicit pages, else a rule by 2 MiB region."""
 
     def __init__(self, enclave):
         self.enclave = enclave
@@ -62,28 +75,32 @@ class Ownership:
 
     def default(self, ppn):
         region = ppn >> 9
-        granule = [GRANULE_ANY, GRANULE_2M, GRANULE_4K][region % 3]
-        key = (region * 5 + (ppn * 3 if granule == GRANULE_4K else 0)) % 64
-        owner, state = self.enclave, STATE_PRIVATE
-        selector = (region + (ppn if granule == GRANULE_4K else 0)) % 11
+        granule = [Granule.ANY, Granule.SIZE_2M, Granule.SIZE_4K][region % 3]
+        key = (region * 5 + (ppn * 3 if granule == Granule.SIZE_4K else 0)) % 64
+        owner, state = self.enclave, OwnState.PRIVATE
+        selector = (region + (ppn if granule == Granule.SIZE_4K else 0)) % 11
         if selector == 3:
-            owner, state = (self.enclave + 1) % 64, STATE_SHARED_READ
+            owner, state = (self.enclave + 1) % 64, OwnState.SHARED_READ
         elif selector == 5:
-            owner, state = (self.enclave + 2) % 64, STATE_SHARED_WRITE
+            owner, state = (self.enclave + 2) % 64, OwnState.SHARED_WRITE
         elif selector == 7:
-            owner, state = 0, STATE_PRIVATE
-        return OwnEntry(owned=1, owner=owner, state=state, key=key), granule
+            owner, state = 0, OwnState.PRIVATE
+        return OwnEntry(owned=True, owner=owner, state=state, key=key), granule
 
-    def __call__(self, ppn):
+    def page(self, ppn):
+        """The answer for one page: an entry with owned clear when the check errs."""
         entry, granule = self.pages.get(ppn) or self.default(ppn)
         error = ppn in self.errors
         if error:
-            entry = OwnEntry(owned=0, owner=entry.owner, state=entry.state, key=entry.key)
-        return entry, granule, error
+            entry = OwnEntry(owned=False, owner=entry.owner, state=entry.state, key=entry.key)
+        return OwnAnswer(entry, granule, error)
 
-    def set_page(self, ppn, owner, key=None, state=STATE_PRIVATE, granule=GRANULE_4K, owned=1):
-        self.pages[ppn] = (OwnEntry(owned=owned, owner=owner, state=state,
-                                    key=(ppn * 7) % 64 if key is None else key), granule)
+    def __call__(self, pa):
+        return self.page(pa >> 12)
+
+    def set_page(self, ppn, owner, key=None, state=OwnState.PRIVATE, granule=Granule.SIZE_4K, owned=1):
+        self.pages[ppn] = (OwnEntry(owned=bool(owned), owner=owner, state=OwnState(state),
+                                    key=(ppn * 7) % 64 if key is None else key), Granule(granule))
 
 
 class GStage:
@@ -93,7 +110,7 @@ class GStage:
         self.memory = memory
         self.ownership = ownership
         self.mode = mode
-        self.top = 3 if mode == G_SV48X4 else 2
+        self.top = 3 if mode == GMode.SV48X4 else 2
         self.root = memory.alloc(4, 4)
         for page in range(4):
             ownership.set_page(self.root + page, 0)
@@ -119,7 +136,7 @@ class GStage:
             if level == leaf_level:
                 if pte & PTE_V:
                     return False
-                napot = size == SIZE_64K
+                napot = size == PageSize.SIZE_64K
                 ppn = (hppn & ~0xF) | 0x8 if napot else hppn
                 for j in range(16 if napot else 1):
                     self.memory.write(addr + 8 * j, make_pte(ppn, flags, pbmt=pbmt, napot=napot))
@@ -141,7 +158,7 @@ class GStage:
         if host is not None:
             return host
         hppn = self.memory.alloc()
-        if not self.map(gppn, hppn, SIZE_4K):
+        if not self.map(gppn, hppn, PageSize.SIZE_4K):
             raise AssertionError(f"guest page {gppn:#x} cannot be mapped")
         return hppn
 
@@ -187,7 +204,7 @@ class S1Stage:
         self.mode = mode
         self.enclave = enclave
         self.gstage = gstage
-        self.top = 3 if mode == S1_SV48 else 2
+        self.top = 3 if mode == S1Mode.SV48 else 2
         self.next_guest = guest_first
         self.host_of = {}
         self.root = self.new_table()
@@ -220,7 +237,7 @@ class S1Stage:
             if level == leaf_level:
                 if pte & PTE_V:
                     return None
-                napot = size == SIZE_64K
+                napot = size == PageSize.SIZE_64K
                 ppn = (gppn & ~0xF) | 0x8 if napot else gppn
                 for j in range(16 if napot else 1):
                     self.memory.write(addr + 8 * j, make_pte(ppn, flags, pbmt=pbmt, napot=napot))
@@ -272,10 +289,8 @@ class PtwEnv:
     def __init__(self, dut, seed=1, enclave=1):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.memory = Memory()
+        self.memory = PageMemory()
         self.ownership = Ownership(enclave)
-        self.read_errors = set()
-        self.model = WalkModel(self.memory, self.ownership, lambda addr: addr in self.read_errors)
         self.read_latency = 40
         self.read_jitter = 0
         self.own_latency = 40
@@ -294,11 +309,10 @@ class PtwEnv:
         self.errors = []
         self.events = {}
         self.compare = True
-        self.answers = []
         self.reads = 0
         self.read_addresses = []
         self.checks = 0
-        self.stale_cycles = set()
+        self.stale_events = {}
         self.current_req = None
         self.running = False
         self.in_reset = False
@@ -314,12 +328,12 @@ class PtwEnv:
         for name in ("l2_ptw_walk_req_i", "own_ptw_resp_i", "axi_ptw_resp_i", "epoch_bump_i",
                      "sdn_inval_i"):
             getattr(dut, name).value = 0
-        for handle, layout in ((dut.l2_ptw_walk_req_i, types.WALK_REQ),
-                               (dut.ptw_l2_walk_resp_o, types.WALK_RESP),
-                               (dut.ptw_own_req_o, types.OWN_REQ), (dut.own_ptw_resp_i, types.OWN_RESP),
-                               (dut.ptw_axi_read_o, types.READ_REQ), (dut.axi_ptw_resp_i, types.READ_RESP),
-                               (dut.sdn_inval_i, types.INVAL)):
-            assert len(handle) == types.width(layout), f"{handle._name}: {len(handle)} bits"
+        for handle, layout in ((dut.l2_ptw_walk_req_i, packing.WALK_REQ),
+                               (dut.ptw_l2_walk_resp_o, packing.WALK_RESP),
+                               (dut.ptw_own_req_o, packing.OWN_REQ), (dut.own_ptw_resp_i, packing.OWN_RESP),
+                               (dut.ptw_axi_read_o, packing.READ_REQ), (dut.axi_ptw_resp_i, packing.READ_RESP),
+                               (dut.sdn_inval_i, packing.INVAL)):
+            assert len(handle) == packing.width(layout), f"{handle._name}: {len(handle)} bits"
         dut.rst_ni.value = 0
         await Timer(3 * CLOCK_PS, unit="ps")
         await FallingEdge(dut.clk_i)
@@ -328,10 +342,18 @@ class PtwEnv:
         cocotb.start_soon(self.loop())
 
     def context(self, **fields):
-        ctx = Context(enclave=self.ownership.enclave)
-        for name, value in fields.items():
-            setattr(ctx, name, value)
-        return ctx
+        """A model Context of the bench's enclave, supervisor, with PBMTE set at both stages."""
+        values = dict(enclave=self.ownership.enclave, priv=Priv.S, s1_mode=S1Mode.SV39,
+                      pbmte_s1=True, pbmte_g=True)
+        values.update(fields)
+        values["s1_mode"] = S1Mode(values["s1_mode"])
+        values["g_mode"] = GMode(values.get("g_mode", GMode.BARE))
+        values["priv"] = Priv(values["priv"])
+        return Context(**values)
+
+    def expected(self, ctx, vpn):
+        """The reference model's result of one walk on the memory and ownership as they are now."""
+        return walk_result(self.memory, ctx, vpn, own=self.ownership)
 
     async def reset(self, cycles=3):
         """Reset in mid-traffic: everything in flight is dropped on both sides."""
@@ -413,8 +435,8 @@ class PtwEnv:
             if self.current_req is not None:
                 index, ctx, vpn = self.current_req
                 dut.l2_ptw_walk_valid_i.value = 1
-                dut.l2_ptw_walk_req_i.value = types.pack(types.WALK_REQ,
-                                                         dict(index=index, vpn=vpn, ctx=vars(ctx)))
+                dut.l2_ptw_walk_req_i.value = packing.pack(packing.WALK_REQ, index=index, vpn=vpn,
+                                                           ctx=ctx)
             else:
                 dut.l2_ptw_walk_valid_i.value = 0
 
@@ -423,17 +445,18 @@ class PtwEnv:
             if self.read_pending and self.read_pending[0][0] <= self.cycle:
                 _, tag, data, error = self.read_pending.pop(0)
                 dut.axi_ptw_resp_valid_i.value = 1
-                dut.axi_ptw_resp_i.value = types.pack(types.READ_RESP, dict(tag=tag, data=data, error=error))
+                dut.axi_ptw_resp_i.value = packing.pack(packing.READ_RESP, tag=tag, data=data, error=error)
                 self.read_tags.discard(tag)
             else:
                 dut.axi_ptw_resp_valid_i.value = 0
             self.own_pending.sort(key=lambda item: item[0])
             if self.own_pending and self.own_pending[0][0] <= self.cycle:
-                _, tag, entry, granule, error = self.own_pending.pop(0)
+                _, tag, answer = self.own_pending.pop(0)
+                entry = answer.entry
                 dut.own_ptw_resp_valid_i.value = 1
-                dut.own_ptw_resp_i.value = types.pack(types.OWN_RESP, dict(
-                    tag=tag, entry=dict(owned=entry.owned, owner=entry.owner, state=entry.state,
-                                        key=entry.key), granule=granule, error=int(error)))
+                dut.own_ptw_resp_i.value = packing.pack(packing.OWN_RESP, tag=tag, entry=dict(
+                    owned=entry.owned, owner=entry.owner, state=entry.state, key=entry.key),
+                    granule=answer.granule, error=answer.error)
                 self.own_tags.discard(tag)
             else:
                 dut.own_ptw_resp_valid_i.value = 0
@@ -448,11 +471,15 @@ class PtwEnv:
             dut.epoch_bump_i.value = self.ownership.enclave
             inval_ready = 1
             dut.sdn_inval_valid_i.value = int(inval is not None)
-            dut.sdn_inval_i.value = types.pack(types.INVAL, inval or {})
+            dut.sdn_inval_i.value = packing.pack(packing.INVAL, inval or {})
             dut.l2_sdn_inval_ready_i.value = inval_ready
-            stale = bump or inval is not None
-            if stale:
-                self.stale_cycles.add(self.cycle)
+            events = []
+            if bump:
+                events.append(("bump", self.ownership.enclave))
+            if inval is not None:
+                events.append(("inval", {name: inval.get(name, 0) for name, _ in packing.INVAL}))
+            if events:
+                self.stale_events[self.cycle] = events
 
             await ReadOnly()
 
@@ -462,37 +489,43 @@ class PtwEnv:
                 self.in_flight[index] = (ctx, vpn, self.cycle)
                 self.current_req = None
             if value_of(dut.ptw_axi_read_valid_o) and read_ready:
-                request = types.unpack(types.READ_REQ, value_of(dut.ptw_axi_read_o))
+                request = packing.unpack(packing.READ_REQ, value_of(dut.ptw_axi_read_o))
                 tag = request["tag"]
                 if tag in self.read_tags:
                     self.errors.append(f"cycle {self.cycle}: read tag {tag} reused while outstanding")
                 self.read_tags.add(tag)
                 addr = request["addr"]
                 due = self.cycle + self.read_latency + self.rng.randint(0, self.read_jitter)
-                self.read_pending.append((due, tag, self.memory.get(addr), int(addr in self.read_errors)))
+                self.read_pending.append((due, tag, self.memory.get(addr), int(self.memory.read_error(addr))))
                 self.reads += 1
                 self.read_addresses.append(addr)
                 if addr & 7:
                     self.errors.append(f"cycle {self.cycle}: unaligned PTE read {addr:#x}")
                 # A table page is read with the key index of its ownership entry
-                key = self.ownership(addr >> 12)[0].key
+                key = self.ownership(addr).entry.key
                 if request["key"] != key:
                     self.errors.append(f"cycle {self.cycle}: read of {addr:#x} with key {request['key']},"
                                        f" its page has key {key}")
             if value_of(dut.ptw_own_req_valid_o) and own_ready:
-                request = types.unpack(types.OWN_REQ, value_of(dut.ptw_own_req_o))
+                request = packing.unpack(packing.OWN_REQ, value_of(dut.ptw_own_req_o))
                 tag = request["tag"]
                 if tag in self.own_tags:
                     self.errors.append(f"cycle {self.cycle}: ownership tag {tag} reused while outstanding")
                 self.own_tags.add(tag)
-                entry, granule, error = self.ownership(request["ppn"])
                 due = self.cycle + self.own_latency + self.rng.randint(0, self.own_jitter)
-                self.own_pending.append((due, tag, entry, granule, error))
+                self.own_pending.append((due, tag, self.ownership.page(request["ppn"])))
                 self.checks += 1
             if value_of(dut.ptw_l2_walk_valid_o):
-                if stale:
-                    self.errors.append(f"cycle {self.cycle}: walk answered in a stale cycle")
-                self.collect(types.unpack(types.WALK_RESP, value_of(dut.ptw_l2_walk_resp_o)))
+                self.collect(packing.unpack(packing.WALK_RESP, value_of(dut.ptw_l2_walk_resp_o)))
+
+    def stale_cause(self, ctx, cycle):
+        """The bump or invalidation of a cycle that makes a walk of ctx stale, if any."""
+        for kind, value in self.stale_events.get(cycle, []):
+            if kind == "bump" and bump_covers_context(ctx, value):
+                return f"bump of enclave {value}"
+            if kind == "inval" and inval_covers_context(ctx, value):
+                return f"invalidation {value}"
+        return None
 
     def collect(self, response):
         index = response["index"]
@@ -503,58 +536,37 @@ class PtwEnv:
         self.free_indices.append(index)
         result = response["result"]
         self.responses.append((self.cycle, ctx, vpn, result, start))
+        cause = self.stale_cause(ctx, self.cycle)
+        if cause is not None:
+            self.errors.append(f"cycle {self.cycle}: walk of vpn {vpn:#x} answered in the cycle of a {cause}")
         if self.compare:
-            expected = self.model.walk(ctx, vpn)
-            problem = self.mismatch(expected, result) or self.answer_mismatch(ctx, vpn, result)
-            if problem:
-                self.errors.append(f"cycle {self.cycle} vpn {vpn:#x} modes {ctx.s1_mode}/{ctx.g_mode}: {problem}")
+            expected = self.expected(ctx, vpn)
+            problems = expected.differences(result) + self.answer_mismatch(ctx, vpn, result)
+            if problems:
+                self.errors.append(f"cycle {self.cycle} vpn {vpn:#x} modes {ctx.s1_mode.name}/{ctx.g_mode.name}: "
+                                   + ", ".join(problems))
 
     def answer_mismatch(self, ctx, vpn, result):
-        """The L1's answer from the result, for each access type, against the model's own order."""
+        """The L1's answer from the result, for each access type, against the model's answer to
+        that request."""
         wrong = []
         for access, hlvx in ACCESSES:
-            got = result_check(result, access, hlvx, ctx)
-            want = self.model.walk(ctx, vpn, access, hlvx)
-            name = "hlvx" if hlvx else ACCESS_NAMES[access]
-            self.answers.append((result["status"], access, hlvx, got))
-            if got != want.status:
-                wrong.append(f"{name} answered {STATUS_NAMES[got]}, expected {STATUS_NAMES[want.status]}")
-            elif got == WALK_GUEST_FAULT and (result["gpa"], result["implicit"]) != (want.gpa, want.implicit):
+            got = answer_kind(result, access, hlvx, ctx)
+            want = request_result(self.memory, ctx, vpn, access, hlvx, own=self.ownership)
+            name = "hlvx" if hlvx else access.name.lower()
+            if got != want.fault:
+                wrong.append(f"{name} answered {got.name}, expected {want.fault.name} ({want.reason})")
+            elif got == FaultKind.GUEST_PAGE and (result["gpa"], result["implicit"]) != (want.gpa, want.implicit):
                 wrong.append(f"{name} guest fault at gpa {result['gpa']:#x} implicit {result['implicit']},"
-                             f" expected {want.gpa:#x} implicit {want.implicit}")
-        return ", ".join(wrong)
-
-    @staticmethod
-    def mismatch(expected, result):
-        if result["status"] != expected.status:
-            return (f"status {STATUS_NAMES[result['status']]}, expected {STATUS_NAMES[expected.status]}"
-                    f" (expected level {expected.level}, g_stage {expected.g_stage})")
-        checks = [("level", expected.level, result["level"]), ("s1_leaf", expected.s1_leaf, result["s1_leaf"]),
-                  ("g_leaf", expected.g_leaf, result["g_leaf"])]
-        if expected.status == WALK_LEAF:
-            checks.append(("gpa", expected.gpa, result["gpa"]))
-            entry = result["entry"]
-            for name, value in expected.entry.items():
-                checks.append((name, value, entry[name]))
-        else:
-            checks += [("implicit", expected.implicit, result["implicit"]),
-                       ("g_stage", expected.g_stage, result["g_stage"]),
-                       ("own_denied", expected.own_denied, result["own_denied"])]
-            if expected.g_stage:
-                checks.append(("gpa", expected.gpa, result["gpa"]))
-            if expected.own_denied:
-                checks.append(("table_ppn", expected.table_ppn, result["table_ppn"]))
-            for name, value in expected.entry.items():
-                checks.append((name, value, result["entry"][name]))
-        wrong = [f"{name} {got:#x} expected {want:#x}" for name, want, got in checks if want != got]
-        return ", ".join(wrong)
+                             f" expected {want.gpa:#x} implicit {int(want.implicit)}")
+        return wrong
 
     def summary(self):
         counts = {}
         for _, _, _, result, _ in self.responses:
-            if result["status"] == WALK_LEAF:
-                key = ("leaf", SIZE_NAMES[result["entry"]["s1_size"]], SIZE_NAMES[result["entry"]["size"]])
+            if result["status"] == FaultKind.NONE:
+                key = ("leaf", PageSize(result["entry"]["s1_size"]).name, PageSize(result["entry"]["size"]).name)
             else:
-                key = (STATUS_NAMES[result["status"]],)
+                key = (FaultKind(result["status"]).name,)
             counts[key] = counts.get(key, 0) + 1
         return counts

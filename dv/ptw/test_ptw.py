@@ -5,19 +5,16 @@ from dataclasses import replace
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from ptw_env import GStage, PtwEnv, S1Stage
-from walk_model import (ACCESS_LOAD, ACCESS_STORE, G_BARE, G_SV39X4, G_SV48X4, PTE_A, PTE_D, PTE_G, PTE_N, PTE_R, PTE_U,
-                        PTE_V, PTE_W, PTE_X, S1_BARE, S1_SV39, S1_SV48, SIZE_1G, SIZE_2M,
-                        SIZE_4K, SIZE_64K, SIZE_512G, SIZE_NAMES, WALK_ACCESS_FAULT,
-                        WALK_GUEST_FAULT, WALK_LEAF, WALK_PAGE_FAULT, make_pte, pte_ppn,
-                        result_check,
-                        size_pages)
+from model import Access, FaultKind, GMode, PageSize, S1Mode
+from model.constants import PTE_A, PTE_D, PTE_G, PTE_N, PTE_R, PTE_U, PTE_V, PTE_W, PTE_X
+from model.units import answer_kind, inval_covers_context
+from ptw_env import GStage, PtwEnv, S1Stage, make_pte, size_pages
 
-MODE_NAMES = {(S1_BARE, G_BARE): "Bare/Bare", (S1_SV39, G_BARE): "Sv39/Bare",
-              (S1_SV48, G_BARE): "Sv48/Bare", (S1_BARE, G_SV39X4): "Bare/Sv39x4",
-              (S1_SV39, G_SV39X4): "Sv39/Sv39x4", (S1_SV48, G_SV39X4): "Sv48/Sv39x4",
-              (S1_BARE, G_SV48X4): "Bare/Sv48x4", (S1_SV39, G_SV48X4): "Sv39/Sv48x4",
-              (S1_SV48, G_SV48X4): "Sv48/Sv48x4"}
+MODE_NAMES = {(S1Mode.BARE, GMode.BARE): "Bare/Bare", (S1Mode.SV39, GMode.BARE): "Sv39/Bare",
+              (S1Mode.SV48, GMode.BARE): "Sv48/Bare", (S1Mode.BARE, GMode.SV39X4): "Bare/Sv39x4",
+              (S1Mode.SV39, GMode.SV39X4): "Sv39/Sv39x4", (S1Mode.SV48, GMode.SV39X4): "Sv48/Sv39x4",
+              (S1Mode.BARE, GMode.SV48X4): "Bare/Sv48x4", (S1Mode.SV39, GMode.SV48X4): "Sv39/Sv48x4",
+              (S1Mode.SV48, GMode.SV48X4): "Sv48/Sv48x4"}
 ALL_MODES = list(MODE_NAMES)
 LEAF_RIGHTS = [PTE_R, PTE_R | PTE_W, PTE_R | PTE_X, PTE_R | PTE_W | PTE_X, PTE_X]
 DATA_HOST_FIRST = 1 << 20
@@ -32,21 +29,21 @@ class Space:
         self.rng = env.rng
         self.s1_mode = s1_mode
         self.g_mode = g_mode
-        self.gstage = GStage(env.memory, env.ownership, g_mode) if g_mode != G_BARE else None
+        self.gstage = GStage(env.memory, env.ownership, g_mode) if g_mode != GMode.BARE else None
         self.s1 = None
-        if s1_mode != S1_BARE:
+        if s1_mode != S1Mode.BARE:
             self.s1 = S1Stage(env.memory, env.ownership, s1_mode, env.ownership.enclave, self.gstage)
-        virt = int(g_mode != G_BARE)
+        virt = int(g_mode != GMode.BARE)
         self.ctx = env.context(virt=virt, s1_mode=s1_mode, g_mode=g_mode, asid=asid,
                                vmid=vmid if virt else 0,
                                s1_root=self.s1.root if self.s1 else 0,
                                g_root=self.gstage.root if self.gstage else 0, **ctx_fields)
 
     def vpn_bits(self):
-        return {S1_SV39: 27, S1_SV48: 36}[self.s1_mode]
+        return {S1Mode.SV39: 27, S1Mode.SV48: 36}[self.s1_mode]
 
     def gppn_bits(self):
-        return {G_BARE: 28, G_SV39X4: 29, G_SV48X4: 38}[self.g_mode]
+        return {GMode.BARE: 28, GMode.SV39X4: 29, GMode.SV48X4: 38}[self.g_mode]
 
     def random_vpn(self, size):
         bits = self.vpn_bits()
@@ -78,7 +75,7 @@ class Space:
         """Map the final guest page through the G-stage with a random leaf size."""
         if self.gstage is None:
             return
-        sizes = [SIZE_4K, SIZE_64K, SIZE_2M, SIZE_1G] + ([SIZE_512G] if self.g_mode == G_SV48X4 else [])
+        sizes = [PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M, PageSize.SIZE_1G] + ([PageSize.SIZE_512G] if self.g_mode == GMode.SV48X4 else [])
         size = self.rng.choice(sizes) if size is None else size
         host = self.random_target_host(size)
         flags = PTE_V | PTE_A | PTE_U | self.rng.choice([PTE_R, PTE_R | PTE_W, PTE_R | PTE_X,
@@ -98,7 +95,7 @@ class Space:
     def add_leaf(self, size, requests=3):
         """Map one stage-1 leaf of this size and return request page numbers inside it."""
         if self.s1 is None:
-            base = self.random_target(max(size, SIZE_4K), DATA_GUEST_FIRST)
+            base = self.random_target(max(size, PageSize.SIZE_4K), DATA_GUEST_FIRST)
             vpns = [base + self.rng.randrange(size_pages(size)) for _ in range(requests)]
             for vpn in vpns:
                 self.map_guest(vpn)
@@ -120,13 +117,13 @@ class Space:
         return vpns
 
     def s1_sizes(self):
-        sizes = [SIZE_4K, SIZE_64K, SIZE_2M, SIZE_1G]
-        return sizes + [SIZE_512G] if self.s1_mode == S1_SV48 else sizes
+        sizes = [PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M, PageSize.SIZE_1G]
+        return sizes + [PageSize.SIZE_512G] if self.s1_mode == S1Mode.SV48 else sizes
 
 
 def leaf_sizes_seen(env):
     return {(result["entry"]["s1_size"], result["entry"]["size"])
-            for _, _, _, result, _ in env.responses if result["status"] == WALK_LEAF}
+            for _, _, _, result, _ in env.responses if result["status"] == FaultKind.NONE}
 
 
 async def run_walks(env, walks):
@@ -141,13 +138,13 @@ async def test_stage1_g_bare(dut):
     """Sv39 and Sv48 over a bare G-stage, every page size, and unmapped pages."""
     env = PtwEnv(dut, seed=11)
     await env.start()
-    for number, s1_mode in enumerate((S1_SV39, S1_SV48)):
-        space = Space(env, s1_mode, G_BARE, asid=0x100 + number, vmid=0)
+    for number, s1_mode in enumerate((S1Mode.SV39, S1Mode.SV48)):
+        space = Space(env, s1_mode, GMode.BARE, asid=0x100 + number, vmid=0)
         walks = []
         for size in space.s1_sizes():
             for _ in range(3):
                 walks += [(space.ctx, vpn) for vpn in space.add_leaf(size)]
-        walks += [(space.ctx, space.random_vpn(SIZE_4K)) for _ in range(6)]
+        walks += [(space.ctx, space.random_vpn(PageSize.SIZE_4K)) for _ in range(6)]
         env.rng.shuffle(walks)
         await run_walks(env, walks)
         seen = {s1 for s1, _ in leaf_sizes_seen(env)}
@@ -163,19 +160,19 @@ async def test_all_mode_pairs(dut):
     for number, (s1_mode, g_mode) in enumerate(ALL_MODES):
         space = Space(env, s1_mode, g_mode, asid=0x200 + number, vmid=0x20 + number)
         walks = []
-        sizes = space.s1_sizes() if s1_mode != S1_BARE else [SIZE_4K] * 4
+        sizes = space.s1_sizes() if s1_mode != S1Mode.BARE else [PageSize.SIZE_4K] * 4
         for size in sizes:
             for _ in range(2):
                 walks += [(space.ctx, vpn) for vpn in space.add_leaf(size)]
         env.rng.shuffle(walks)
         first = len(env.responses)
         await run_walks(env, walks)
-        leaves = [result for _, _, _, result, _ in env.responses[first:] if result["status"] == WALK_LEAF]
+        leaves = [result for _, _, _, result, _ in env.responses[first:] if result["status"] == FaultKind.NONE]
         dut._log.info(f"{MODE_NAMES[(s1_mode, g_mode)]}: {len(walks)} walks, {len(leaves)} leaves")
         assert len(leaves) >= len(walks) // 2, "too few walks reached a leaf"
     dut._log.info(f"results: {env.summary()}")
     installed = {size for _, size in leaf_sizes_seen(env)}
-    assert {SIZE_4K, SIZE_64K, SIZE_2M, SIZE_1G, SIZE_512G} <= installed, f"sizes {installed}"
+    assert {PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M, PageSize.SIZE_1G, PageSize.SIZE_512G} <= installed, f"sizes {installed}"
 
 
 @cocotb.test()
@@ -187,14 +184,14 @@ async def test_walk_throughput(dut):
     await env.start()
     walks_per_mode = 96
     figures = {}
-    for number, (s1_mode, g_mode) in enumerate(((S1_SV39, G_BARE), (S1_SV48, G_BARE),
-                                                (S1_SV39, G_SV39X4), (S1_SV48, G_SV48X4))):
+    for number, (s1_mode, g_mode) in enumerate(((S1Mode.SV39, GMode.BARE), (S1Mode.SV48, GMode.BARE),
+                                                (S1Mode.SV39, GMode.SV39X4), (S1Mode.SV48, GMode.SV48X4))):
         space = Space(env, s1_mode, g_mode, asid=0x300 + number, vmid=0x30 + number)
-        base = space.random_vpn(SIZE_2M)
-        target = space.random_target(SIZE_1G, DATA_GUEST_FIRST if space.gstage else DATA_HOST_FIRST)
+        base = space.random_vpn(PageSize.SIZE_2M)
+        target = space.random_target(PageSize.SIZE_1G, DATA_GUEST_FIRST if space.gstage else DATA_HOST_FIRST)
         for page in range(walks_per_mode + 1):
-            space.s1.map(base + page, target + page, SIZE_4K, flags=PTE_V | PTE_R | PTE_W | PTE_A | PTE_D)
-        space.map_guest(target, SIZE_1G)
+            space.s1.map(base + page, target + page, PageSize.SIZE_4K, flags=PTE_V | PTE_R | PTE_W | PTE_A | PTE_D)
+        space.map_guest(target, PageSize.SIZE_1G)
 
         # Warm the walk caches with one walk
         await run_walks(env, [(space.ctx, base)])
@@ -203,7 +200,7 @@ async def test_walk_throughput(dut):
         await run_walks(env, [(space.ctx, base + 1 + page) for page in range(walks_per_mode)])
         cycles = [cycle for cycle, _, _, _, _ in env.responses[first:]]
         statuses = {result["status"] for _, _, _, result, _ in env.responses[first:]}
-        assert statuses == {WALK_LEAF}, f"throughput walks ended in {statuses}"
+        assert statuses == {FaultKind.NONE}, f"throughput walks ended in {statuses}"
         assert env.reads - reads == walks_per_mode, \
             f"{env.reads - reads} PTE reads for {walks_per_mode} walks: the walk caches missed"
         assert env.checks - checks == walks_per_mode, \
@@ -224,16 +221,16 @@ class FaultCase:
         self.memory = env.memory
         self.space = Space(env, s1_mode, g_mode, asid=0x400 + number, vmid=0x400 + number, **ctx_fields)
         self.ctx = self.space.ctx
-        if s1_mode == S1_BARE:
-            self.vpn = self.space.random_target(SIZE_4K, DATA_GUEST_FIRST)
+        if s1_mode == S1Mode.BARE:
+            self.vpn = self.space.random_target(PageSize.SIZE_4K, DATA_GUEST_FIRST)
             self.target = self.vpn
         else:
-            self.vpn = self.space.random_vpn(SIZE_4K)
-            self.target = self.space.random_target(SIZE_4K, DATA_GUEST_FIRST if self.space.gstage
+            self.vpn = self.space.random_vpn(PageSize.SIZE_4K)
+            self.target = self.space.random_target(PageSize.SIZE_4K, DATA_GUEST_FIRST if self.space.gstage
                                                    else DATA_HOST_FIRST)
-            assert self.space.s1.map(self.vpn, self.target, SIZE_4K) is not None
+            assert self.space.s1.map(self.vpn, self.target, PageSize.SIZE_4K) is not None
         if self.space.gstage:
-            self.space.map_guest(self.target, SIZE_4K)
+            self.space.map_guest(self.target, PageSize.SIZE_4K)
 
     def s1_addr(self, level):
         return {step[0]: step[1] for step in self.space.s1.path(self.vpn)}[level]
@@ -243,6 +240,9 @@ class FaultCase:
 
     def g_addr(self, gppn, level):
         return dict(self.space.gstage.path(gppn))[level]
+
+    def set_ctx(self, **fields):
+        self.ctx = replace(self.ctx, **fields)
 
     def update(self, addr, set_bits=0, clear_bits=0):
         self.memory.write(addr, (self.memory.get(addr) | set_bits) & ~clear_bits)
@@ -256,48 +256,48 @@ def s1_cases():
     """Stage-1 faults over a bare G-stage: (name, mode, change, intended status)."""
     leaf = 0
     return [
-        ("leaf invalid", S1_SV39, lambda c: c.update(c.s1_addr(leaf), clear_bits=PTE_V), WALK_PAGE_FAULT),
-        ("W without R", S1_SV39, lambda c: c.update(c.s1_addr(leaf), clear_bits=PTE_R | PTE_X),
-         WALK_PAGE_FAULT),
-        ("reserved bit 54", S1_SV39, lambda c: c.update(c.s1_addr(leaf), set_bits=1 << 54), WALK_PAGE_FAULT),
-        ("reserved bit 60", S1_SV48, lambda c: c.update(c.s1_addr(2), set_bits=1 << 60), WALK_PAGE_FAULT),
-        ("PBMT with PBMTE clear", S1_SV39, lambda c: (c.update(c.s1_addr(leaf), set_bits=1 << 61),
-                                                      setattr(c.ctx, "pbmte_s1", 0)), WALK_PAGE_FAULT),
-        ("PBMT 3", S1_SV39, lambda c: c.update(c.s1_addr(leaf), set_bits=3 << 61), WALK_PAGE_FAULT),
-        ("PBMT on non-leaf", S1_SV39, lambda c: c.update(c.s1_addr(1), set_bits=1 << 61), WALK_PAGE_FAULT),
-        ("N on non-leaf", S1_SV39, lambda c: c.update(c.s1_addr(2), set_bits=PTE_N), WALK_PAGE_FAULT),
-        ("N with ppn 0100", S1_SV39, lambda c: (c.set_ppn(c.s1_addr(leaf), (c.target & ~0xF) | 0x4),
-                                                c.update(c.s1_addr(leaf), set_bits=PTE_N)), WALK_PAGE_FAULT),
-        ("N on 2 MiB leaf", S1_SV39, lambda c: (c.memory.write(c.s1_addr(1), make_pte(
-            (c.target & ~0x1FF) | 0x8, PTE_V | PTE_R | PTE_A | PTE_D, napot=True))), WALK_PAGE_FAULT),
-        ("misaligned 2 MiB", S1_SV39, lambda c: c.memory.write(c.s1_addr(1), make_pte(
-            (c.target & ~0x1FF) | 0x1, PTE_V | PTE_R | PTE_A)), WALK_PAGE_FAULT),
-        ("misaligned 1 GiB", S1_SV48, lambda c: c.memory.write(c.s1_addr(2), make_pte(
-            (c.target & ~0x3FFFF) | 0x200, PTE_V | PTE_R | PTE_A)), WALK_PAGE_FAULT),
-        ("misaligned 512 GiB", S1_SV48, lambda c: c.memory.write(c.s1_addr(3), make_pte(
-            0x100, PTE_V | PTE_X | PTE_A)), WALK_PAGE_FAULT),
-        ("A clear", S1_SV39, lambda c: c.update(c.s1_addr(leaf), clear_bits=PTE_A), WALK_PAGE_FAULT),
-        ("non-leaf A", S1_SV39, lambda c: c.update(c.s1_addr(1), set_bits=PTE_A), WALK_PAGE_FAULT),
-        ("non-leaf D", S1_SV48, lambda c: c.update(c.s1_addr(3), set_bits=PTE_D), WALK_PAGE_FAULT),
-        ("non-leaf U", S1_SV39, lambda c: c.update(c.s1_addr(2), set_bits=PTE_U), WALK_PAGE_FAULT),
-        ("pointer at level 0", S1_SV39, lambda c: c.update(c.s1_addr(leaf), clear_bits=PTE_R | PTE_W | PTE_X
-                                                           | PTE_A | PTE_D | PTE_U), WALK_PAGE_FAULT),
-        ("leaf PPN beyond PA", S1_SV39, lambda c: c.set_ppn(c.s1_addr(leaf), c.target | (1 << 30)),
-         WALK_ACCESS_FAULT),
-        ("table PPN beyond PA", S1_SV48, lambda c: c.set_ppn(c.s1_addr(2), 1 << 29), WALK_ACCESS_FAULT),
-        ("root beyond PA", S1_SV39, lambda c: setattr(c.ctx, "s1_root", c.ctx.s1_root | (1 << 35)),
-         WALK_ACCESS_FAULT),
-        ("non-canonical Sv39", S1_SV39, lambda c: setattr(c, "vpn", c.vpn ^ (1 << 30)), WALK_PAGE_FAULT),
-        ("non-canonical Sv48", S1_SV48, lambda c: setattr(c, "vpn", c.vpn ^ (1 << 36)), WALK_PAGE_FAULT),
-        ("table page of another enclave", S1_SV39, lambda c: c.env.ownership.set_page(
-            c.space.s1.host_of[c.s1_table_guest(1)], c.ctx.enclave + 1), WALK_ACCESS_FAULT),
-        ("table page shared", S1_SV48, lambda c: c.env.ownership.set_page(
-            c.space.s1.host_of[c.s1_table_guest(3)], c.ctx.enclave + 3, state=2), WALK_ACCESS_FAULT),
-        ("table page check error", S1_SV39, lambda c: c.env.ownership.errors.add(
-            c.space.s1.host_of[c.s1_table_guest(0)]), WALK_ACCESS_FAULT),
-        ("leaf read error", S1_SV39, lambda c: c.env.read_errors.add(c.s1_addr(leaf)), WALK_ACCESS_FAULT),
-        ("root read error", S1_SV48, lambda c: c.env.read_errors.add(c.s1_addr(3)), WALK_ACCESS_FAULT),
-        ("D clear is a leaf", S1_SV39, lambda c: c.update(c.s1_addr(leaf), clear_bits=PTE_D), WALK_LEAF),
+        ("leaf invalid", S1Mode.SV39, lambda c: c.update(c.s1_addr(leaf), clear_bits=PTE_V), FaultKind.PAGE),
+        ("W without R", S1Mode.SV39, lambda c: c.update(c.s1_addr(leaf), clear_bits=PTE_R | PTE_X),
+         FaultKind.PAGE),
+        ("reserved bit 54", S1Mode.SV39, lambda c: c.update(c.s1_addr(leaf), set_bits=1 << 54), FaultKind.PAGE),
+        ("reserved bit 60", S1Mode.SV48, lambda c: c.update(c.s1_addr(2), set_bits=1 << 60), FaultKind.PAGE),
+        ("PBMT with PBMTE clear", S1Mode.SV39, lambda c: (c.update(c.s1_addr(leaf), set_bits=1 << 61),
+                                                      c.set_ctx(pbmte_s1=0)), FaultKind.PAGE),
+        ("PBMT 3", S1Mode.SV39, lambda c: c.update(c.s1_addr(leaf), set_bits=3 << 61), FaultKind.PAGE),
+        ("PBMT on non-leaf", S1Mode.SV39, lambda c: c.update(c.s1_addr(1), set_bits=1 << 61), FaultKind.PAGE),
+        ("N on non-leaf", S1Mode.SV39, lambda c: c.update(c.s1_addr(2), set_bits=PTE_N), FaultKind.PAGE),
+        ("N with ppn 0100", S1Mode.SV39, lambda c: (c.set_ppn(c.s1_addr(leaf), (c.target & ~0xF) | 0x4),
+                                                c.update(c.s1_addr(leaf), set_bits=PTE_N)), FaultKind.PAGE),
+        ("N on 2 MiB leaf", S1Mode.SV39, lambda c: (c.memory.write(c.s1_addr(1), make_pte(
+            (c.target & ~0x1FF) | 0x8, PTE_V | PTE_R | PTE_A | PTE_D, napot=True))), FaultKind.PAGE),
+        ("misaligned 2 MiB", S1Mode.SV39, lambda c: c.memory.write(c.s1_addr(1), make_pte(
+            (c.target & ~0x1FF) | 0x1, PTE_V | PTE_R | PTE_A)), FaultKind.PAGE),
+        ("misaligned 1 GiB", S1Mode.SV48, lambda c: c.memory.write(c.s1_addr(2), make_pte(
+            (c.target & ~0x3FFFF) | 0x200, PTE_V | PTE_R | PTE_A)), FaultKind.PAGE),
+        ("misaligned 512 GiB", S1Mode.SV48, lambda c: c.memory.write(c.s1_addr(3), make_pte(
+            0x100, PTE_V | PTE_X | PTE_A)), FaultKind.PAGE),
+        ("A clear", S1Mode.SV39, lambda c: c.update(c.s1_addr(leaf), clear_bits=PTE_A), FaultKind.PAGE),
+        ("non-leaf A", S1Mode.SV39, lambda c: c.update(c.s1_addr(1), set_bits=PTE_A), FaultKind.PAGE),
+        ("non-leaf D", S1Mode.SV48, lambda c: c.update(c.s1_addr(3), set_bits=PTE_D), FaultKind.PAGE),
+        ("non-leaf U", S1Mode.SV39, lambda c: c.update(c.s1_addr(2), set_bits=PTE_U), FaultKind.PAGE),
+        ("pointer at level 0", S1Mode.SV39, lambda c: c.update(c.s1_addr(leaf), clear_bits=PTE_R | PTE_W | PTE_X
+                                                           | PTE_A | PTE_D | PTE_U), FaultKind.PAGE),
+        ("leaf PPN beyond PA", S1Mode.SV39, lambda c: c.set_ppn(c.s1_addr(leaf), c.target | (1 << 30)),
+         FaultKind.ACCESS),
+        ("table PPN beyond PA", S1Mode.SV48, lambda c: c.set_ppn(c.s1_addr(2), 1 << 29), FaultKind.ACCESS),
+        ("root beyond PA", S1Mode.SV39, lambda c: c.set_ctx(s1_root=c.ctx.s1_root | (1 << 35)),
+         FaultKind.ACCESS),
+        ("non-canonical Sv39", S1Mode.SV39, lambda c: setattr(c, "vpn", c.vpn ^ (1 << 30)), FaultKind.PAGE),
+        ("non-canonical Sv48", S1Mode.SV48, lambda c: setattr(c, "vpn", c.vpn ^ (1 << 36)), FaultKind.PAGE),
+        ("table page of another enclave", S1Mode.SV39, lambda c: c.env.ownership.set_page(
+            c.space.s1.host_of[c.s1_table_guest(1)], c.ctx.enclave + 1), FaultKind.ACCESS),
+        ("table page shared", S1Mode.SV48, lambda c: c.env.ownership.set_page(
+            c.space.s1.host_of[c.s1_table_guest(3)], c.ctx.enclave + 3, state=2), FaultKind.ACCESS),
+        ("table page check error", S1Mode.SV39, lambda c: c.env.ownership.errors.add(
+            c.space.s1.host_of[c.s1_table_guest(0)]), FaultKind.ACCESS),
+        ("leaf read error", S1Mode.SV39, lambda c: c.env.memory.set_word_error(c.s1_addr(leaf)), FaultKind.ACCESS),
+        ("root read error", S1Mode.SV48, lambda c: c.env.memory.set_word_error(c.s1_addr(3)), FaultKind.ACCESS),
+        ("D clear is a leaf", S1Mode.SV39, lambda c: c.update(c.s1_addr(leaf), clear_bits=PTE_D), FaultKind.NONE),
     ]
 
 
@@ -311,59 +311,59 @@ def g_cases():
         return c.g_addr(c.s1_table_guest(s1_level), level)
 
     return [
-        ("data leaf U clear", S1_SV39, G_SV39X4, lambda c: c.update(final(c, 0), clear_bits=PTE_U),
-         WALK_GUEST_FAULT, 0),
-        ("table leaf U clear", S1_SV39, G_SV39X4, lambda c: c.update(table(c, 1, 0), clear_bits=PTE_U),
-         WALK_GUEST_FAULT, 1),
-        ("table leaf execute-only", S1_SV48, G_SV48X4, lambda c: c.update(
-            table(c, 0, 0), clear_bits=PTE_R | PTE_W), WALK_GUEST_FAULT, 1),
-        ("table leaf execute-only with MXR", S1_SV39, G_SV39X4, lambda c: (c.update(
-            table(c, 2, 0), clear_bits=PTE_R | PTE_W), setattr(c.ctx, "mxr_g", 1)), WALK_GUEST_FAULT, 1),
-        ("data leaf execute-only with MXR", S1_SV48, G_SV48X4, lambda c: (c.update(
-            final(c, 0), set_bits=PTE_X, clear_bits=PTE_R | PTE_W), setattr(c.ctx, "mxr_g", 1)),
-         WALK_LEAF, 0),
-        ("data page unmapped", S1_SV39, G_SV48X4, lambda c: c.update(final(c, 0), clear_bits=PTE_V),
-         WALK_GUEST_FAULT, 0),
-        ("leaf GPA too wide", S1_SV39, G_SV39X4, lambda c: c.set_ppn(c.s1_addr(0), c.target | (1 << 30)),
-         WALK_GUEST_FAULT, 0),
-        ("leaf GPA too wide Sv48x4", S1_SV48, G_SV48X4, lambda c: c.set_ppn(c.s1_addr(0),
+        ("data leaf U clear", S1Mode.SV39, GMode.SV39X4, lambda c: c.update(final(c, 0), clear_bits=PTE_U),
+         FaultKind.GUEST_PAGE, 0),
+        ("table leaf U clear", S1Mode.SV39, GMode.SV39X4, lambda c: c.update(table(c, 1, 0), clear_bits=PTE_U),
+         FaultKind.GUEST_PAGE, 1),
+        ("table leaf execute-only", S1Mode.SV48, GMode.SV48X4, lambda c: c.update(
+            table(c, 0, 0), clear_bits=PTE_R | PTE_W), FaultKind.GUEST_PAGE, 1),
+        ("table leaf execute-only with MXR", S1Mode.SV39, GMode.SV39X4, lambda c: (c.update(
+            table(c, 2, 0), clear_bits=PTE_R | PTE_W), c.set_ctx(mxr_g=1)), FaultKind.GUEST_PAGE, 1),
+        ("data leaf execute-only with MXR", S1Mode.SV48, GMode.SV48X4, lambda c: (c.update(
+            final(c, 0), set_bits=PTE_X, clear_bits=PTE_R | PTE_W), c.set_ctx(mxr_g=1)),
+         FaultKind.NONE, 0),
+        ("data page unmapped", S1Mode.SV39, GMode.SV48X4, lambda c: c.update(final(c, 0), clear_bits=PTE_V),
+         FaultKind.GUEST_PAGE, 0),
+        ("leaf GPA too wide", S1Mode.SV39, GMode.SV39X4, lambda c: c.set_ppn(c.s1_addr(0), c.target | (1 << 30)),
+         FaultKind.GUEST_PAGE, 0),
+        ("leaf GPA too wide Sv48x4", S1Mode.SV48, GMode.SV48X4, lambda c: c.set_ppn(c.s1_addr(0),
                                                                             c.target | (1 << 40)),
-         WALK_GUEST_FAULT, 0),
-        ("table GPA too wide", S1_SV48, G_SV39X4, lambda c: c.set_ppn(c.s1_addr(2), 1 << 31),
-         WALK_GUEST_FAULT, 1),
-        ("root GPA too wide", S1_SV39, G_SV39X4, lambda c: setattr(c.ctx, "s1_root", 1 << 33),
-         WALK_GUEST_FAULT, 1),
-        ("G table page owned by the enclave", S1_SV39, G_SV39X4, lambda c: c.env.ownership.set_page(
-            final(c, 1) >> 12, c.ctx.enclave), WALK_ACCESS_FAULT, 0),
-        ("G table page of a stage-1 table denied", S1_SV39, G_SV48X4, lambda c: c.env.ownership.set_page(
-            table(c, 0, 0) >> 12, 5), WALK_ACCESS_FAULT, 1),
-        ("G PTE read error", S1_SV48, G_SV48X4, lambda c: c.env.read_errors.add(final(c, 2)),
-         WALK_ACCESS_FAULT, 0),
-        ("G PTE read error for a table", S1_SV39, G_SV39X4, lambda c: c.env.read_errors.add(
-            table(c, 1, 1)), WALK_ACCESS_FAULT, 1),
-        ("G pointer beyond PA", S1_SV39, G_SV39X4, lambda c: c.set_ppn(final(c, 1), 1 << 30),
-         WALK_ACCESS_FAULT, 0),
-        ("G leaf beyond PA", S1_SV48, G_SV48X4, lambda c: c.set_ppn(final(c, 0), 1 << 33),
-         WALK_ACCESS_FAULT, 0),
-        ("G PBMT with PBMTE clear", S1_SV39, G_SV39X4, lambda c: (c.update(final(c, 0), set_bits=2 << 61),
-                                                                  setattr(c.ctx, "pbmte_g", 0)),
-         WALK_GUEST_FAULT, 0),
-        ("G reserved bit", S1_SV39, G_SV48X4, lambda c: c.update(final(c, 1), set_bits=1 << 57),
-         WALK_GUEST_FAULT, 0),
-        ("G misaligned 2 MiB", S1_BARE, G_SV39X4, lambda c: c.memory.write(final(c, 1), make_pte(
-            0x200001, PTE_V | PTE_R | PTE_U | PTE_A)), WALK_GUEST_FAULT, 0),
-        ("G A clear", S1_SV48, G_SV39X4, lambda c: c.update(final(c, 0), clear_bits=PTE_A),
-         WALK_GUEST_FAULT, 0),
-        ("G non-leaf U", S1_SV39, G_SV39X4, lambda c: c.update(table(c, 2, 2), set_bits=PTE_U),
-         WALK_GUEST_FAULT, 1),
-        ("G N with bad ppn", S1_BARE, G_SV48X4, lambda c: c.update(final(c, 0), set_bits=PTE_N),
-         WALK_GUEST_FAULT, 0),
-        ("hgatp root beyond PA", S1_SV39, G_SV39X4, lambda c: setattr(c.ctx, "g_root", 1 << 30),
-         WALK_ACCESS_FAULT, 1),
-        ("bare stage 1 GPA too wide", S1_BARE, G_SV39X4, lambda c: setattr(c, "vpn", c.vpn | (1 << 32)),
-         WALK_GUEST_FAULT, 0),
-        ("bare stages PA too wide", S1_BARE, G_BARE, lambda c: setattr(c, "vpn", c.vpn | (1 << 31)),
-         WALK_ACCESS_FAULT, 0),
+         FaultKind.GUEST_PAGE, 0),
+        ("table GPA too wide", S1Mode.SV48, GMode.SV39X4, lambda c: c.set_ppn(c.s1_addr(2), 1 << 31),
+         FaultKind.GUEST_PAGE, 1),
+        ("root GPA too wide", S1Mode.SV39, GMode.SV39X4, lambda c: c.set_ctx(s1_root=1 << 33),
+         FaultKind.GUEST_PAGE, 1),
+        ("G table page owned by the enclave", S1Mode.SV39, GMode.SV39X4, lambda c: c.env.ownership.set_page(
+            final(c, 1) >> 12, c.ctx.enclave), FaultKind.ACCESS, 0),
+        ("G table page of a stage-1 table denied", S1Mode.SV39, GMode.SV48X4, lambda c: c.env.ownership.set_page(
+            table(c, 0, 0) >> 12, 5), FaultKind.ACCESS, 1),
+        ("G PTE read error", S1Mode.SV48, GMode.SV48X4, lambda c: c.env.memory.set_word_error(final(c, 2)),
+         FaultKind.ACCESS, 0),
+        ("G PTE read error for a table", S1Mode.SV39, GMode.SV39X4, lambda c: c.env.memory.set_word_error(
+            table(c, 1, 1)), FaultKind.ACCESS, 1),
+        ("G pointer beyond PA", S1Mode.SV39, GMode.SV39X4, lambda c: c.set_ppn(final(c, 1), 1 << 30),
+         FaultKind.ACCESS, 0),
+        ("G leaf beyond PA", S1Mode.SV48, GMode.SV48X4, lambda c: c.set_ppn(final(c, 0), 1 << 33),
+         FaultKind.ACCESS, 0),
+        ("G PBMT with PBMTE clear", S1Mode.SV39, GMode.SV39X4, lambda c: (c.update(final(c, 0), set_bits=2 << 61),
+                                                                  c.set_ctx(pbmte_g=0)),
+         FaultKind.GUEST_PAGE, 0),
+        ("G reserved bit", S1Mode.SV39, GMode.SV48X4, lambda c: c.update(final(c, 1), set_bits=1 << 57),
+         FaultKind.GUEST_PAGE, 0),
+        ("G misaligned 2 MiB", S1Mode.BARE, GMode.SV39X4, lambda c: c.memory.write(final(c, 1), make_pte(
+            0x200001, PTE_V | PTE_R | PTE_U | PTE_A)), FaultKind.GUEST_PAGE, 0),
+        ("G A clear", S1Mode.SV48, GMode.SV39X4, lambda c: c.update(final(c, 0), clear_bits=PTE_A),
+         FaultKind.GUEST_PAGE, 0),
+        ("G non-leaf U", S1Mode.SV39, GMode.SV39X4, lambda c: c.update(table(c, 2, 2), set_bits=PTE_U),
+         FaultKind.GUEST_PAGE, 1),
+        ("G N with bad ppn", S1Mode.BARE, GMode.SV48X4, lambda c: c.update(final(c, 0), set_bits=PTE_N),
+         FaultKind.GUEST_PAGE, 0),
+        ("hgatp root beyond PA", S1Mode.SV39, GMode.SV39X4, lambda c: c.set_ctx(g_root=1 << 30),
+         FaultKind.ACCESS, 1),
+        ("bare stage 1 GPA too wide", S1Mode.BARE, GMode.SV39X4, lambda c: setattr(c, "vpn", c.vpn | (1 << 32)),
+         FaultKind.GUEST_PAGE, 0),
+        ("bare stages PA too wide", S1Mode.BARE, GMode.BARE, lambda c: setattr(c, "vpn", c.vpn | (1 << 31)),
+         FaultKind.ACCESS, 0),
     ]
 
 
@@ -372,14 +372,14 @@ async def test_faults(dut):
     """Every fault cause of both stages, each checked against the model and its intended status."""
     env = PtwEnv(dut, seed=14)
     await env.start()
-    cases = [(name, s1_mode, G_BARE, change, status, 0) for name, s1_mode, change, status in s1_cases()]
+    cases = [(name, s1_mode, GMode.BARE, change, status, 0) for name, s1_mode, change, status in s1_cases()]
     cases += g_cases()
     problems = []
     for number, (name, s1_mode, g_mode, change, status, implicit) in enumerate(cases):
         case = FaultCase(env, s1_mode, g_mode, number)
         change(case)
-        expected = env.model.walk(case.ctx, case.vpn)
-        if expected.status != status or (status != WALK_LEAF and expected.implicit != implicit):
+        expected = env.expected(case.ctx, case.vpn)
+        if expected.status != status or (status != FaultKind.NONE and expected.implicit != implicit):
             problems.append(f"{name}: the model gives status {expected.status} implicit "
                             f"{expected.implicit}, the case intends {status} {implicit}")
         first = len(env.responses)
@@ -404,30 +404,30 @@ def leaf_order_cases():
         c.update(c.s1_addr(0), clear_bits=PTE_U)
 
     return [
-        ("read-only page, GPA unmapped", S1_SV39, G_SV39X4,
+        ("read-only page, GPA unmapped", S1Mode.SV39, GMode.SV39X4,
          lambda c: (read_only(c), c.update(final(c, 0), clear_bits=PTE_V)),
-         WALK_GUEST_FAULT, 1, 0, dict(s1_read=1, s1_write=0), WALK_PAGE_FAULT, WALK_GUEST_FAULT),
-        ("read-only page, GPA too wide", S1_SV48, G_SV48X4,
+         FaultKind.GUEST_PAGE, 1, 0, dict(s1_read=1, s1_write=0), FaultKind.PAGE, FaultKind.GUEST_PAGE),
+        ("read-only page, GPA too wide", S1Mode.SV48, GMode.SV48X4,
          lambda c: (read_only(c), c.set_ppn(c.s1_addr(0), c.target | (1 << 40))),
-         WALK_GUEST_FAULT, 1, 0, dict(s1_read=1, s1_write=0), WALK_PAGE_FAULT, WALK_GUEST_FAULT),
-        ("read-only page, PA too wide", S1_SV39, G_BARE,
+         FaultKind.GUEST_PAGE, 1, 0, dict(s1_read=1, s1_write=0), FaultKind.PAGE, FaultKind.GUEST_PAGE),
+        ("read-only page, PA too wide", S1Mode.SV39, GMode.BARE,
          lambda c: (read_only(c), c.set_ppn(c.s1_addr(0), c.target | (1 << 30))),
-         WALK_ACCESS_FAULT, 1, 1, dict(s1_read=1, s1_write=0), WALK_PAGE_FAULT, WALK_ACCESS_FAULT),
-        ("read-only page, G leaf PA too wide", S1_SV39, G_SV48X4,
+         FaultKind.ACCESS, 1, 1, dict(s1_read=1, s1_write=0), FaultKind.PAGE, FaultKind.ACCESS),
+        ("read-only page, G leaf PA too wide", S1Mode.SV39, GMode.SV48X4,
          lambda c: (read_only(c), c.set_ppn(final(c, 0), 1 << 33)),
-         WALK_ACCESS_FAULT, 1, 1, dict(s1_read=1, s1_write=0, g_read=1), WALK_PAGE_FAULT,
-         WALK_ACCESS_FAULT),
-        ("read-only G leaf, PA too wide", S1_SV39, G_SV39X4,
+         FaultKind.ACCESS, 1, 1, dict(s1_read=1, s1_write=0, g_read=1), FaultKind.PAGE,
+         FaultKind.ACCESS),
+        ("read-only G leaf, PA too wide", S1Mode.SV39, GMode.SV39X4,
          lambda c: (supervisor(c), c.update(final(c, 0), clear_bits=PTE_W),
                     c.set_ppn(final(c, 0), 1 << 31)),
-         WALK_ACCESS_FAULT, 1, 1, dict(s1_write=1, s1_dirty=1, g_read=1, g_write=0),
-         WALK_GUEST_FAULT, WALK_ACCESS_FAULT),
-        ("bare stage 1, read-only G leaf, PA too wide", S1_BARE, G_SV39X4,
+         FaultKind.ACCESS, 1, 1, dict(s1_write=1, s1_dirty=1, g_read=1, g_write=0),
+         FaultKind.GUEST_PAGE, FaultKind.ACCESS),
+        ("bare stage 1, read-only G leaf, PA too wide", S1Mode.BARE, GMode.SV39X4,
          lambda c: (c.update(final(c, 0), clear_bits=PTE_W), c.set_ppn(final(c, 0), 1 << 32)),
-         WALK_ACCESS_FAULT, 1, 1, dict(s1_bare=1, g_read=1, g_write=0), WALK_GUEST_FAULT,
-         WALK_ACCESS_FAULT),
-        ("bare stage 1, GPA too wide", S1_BARE, G_SV39X4, lambda c: setattr(c, "vpn", c.vpn | (1 << 31)),
-         WALK_GUEST_FAULT, 1, 0, dict(s1_bare=1), WALK_GUEST_FAULT, WALK_GUEST_FAULT),
+         FaultKind.ACCESS, 1, 1, dict(s1_bare=1, g_read=1, g_write=0), FaultKind.GUEST_PAGE,
+         FaultKind.ACCESS),
+        ("bare stage 1, GPA too wide", S1Mode.BARE, GMode.SV39X4, lambda c: setattr(c, "vpn", c.vpn | (1 << 31)),
+         FaultKind.GUEST_PAGE, 1, 0, dict(s1_bare=1), FaultKind.GUEST_PAGE, FaultKind.GUEST_PAGE),
     ]
 
 
@@ -447,13 +447,13 @@ async def test_fault_after_leaf(dut):
         entry = result["entry"]
         got = dict(status=result["status"], s1_leaf=result["s1_leaf"], g_leaf=result["g_leaf"],
                    **{field: entry[field] for field in fields},
-                   store=result_check(result, ACCESS_STORE, 0, case.ctx),
-                   load=result_check(result, ACCESS_LOAD, 0, case.ctx))
+                   store=answer_kind(result, Access.STORE, 0, case.ctx),
+                   load=answer_kind(result, Access.LOAD, 0, case.ctx))
         want = dict(status=status, s1_leaf=s1_leaf, g_leaf=g_leaf, **fields, store=store, load=load)
         dut._log.info(f"{name} ({MODE_NAMES[(s1_mode, g_mode)]}): {got}")
         if got != want:
             problems.append(f"{name}: got {got}, intended {want}")
-        if load == WALK_GUEST_FAULT and result["gpa"] != (case.vpn if s1_mode == S1_BARE else case.target) << 12:
+        if load == FaultKind.GUEST_PAGE and result["gpa"] != (case.vpn if s1_mode == S1Mode.BARE else case.target) << 12:
             problems.append(f"{name}: gpa {result['gpa']:#x} is not the final guest page")
     assert not problems, "; ".join(problems)
 
@@ -466,7 +466,7 @@ async def test_table_read_ignores_mxr(dut):
     env = PtwEnv(dut, seed=20)
     await env.start()
     problems = []
-    plans = ((S1_SV39, G_SV39X4, False), (S1_SV39, G_SV39X4, True), (S1_SV48, G_SV48X4, True))
+    plans = ((S1Mode.SV39, GMode.SV39X4, False), (S1Mode.SV39, GMode.SV39X4, True), (S1Mode.SV48, GMode.SV48X4, True))
     for number, (s1_mode, g_mode, cached) in enumerate(plans):
         name = f"{MODE_NAMES[(s1_mode, g_mode)]} {'cached' if cached else 'read'}"
         case = FaultCase(env, s1_mode, g_mode, 0x60 + number, mxr_g=1)
@@ -476,13 +476,13 @@ async def test_table_read_ignores_mxr(dut):
 
         # The table's guest page walked as data with a bare stage 1 leaves its leaf in the cache
         if cached:
-            data_ctx = replace(case.ctx, s1_mode=S1_BARE, s1_root=0)
+            data_ctx = replace(case.ctx, s1_mode=S1Mode.BARE, s1_root=0)
             first = len(env.responses)
             await run_walks(env, [(data_ctx, guest)])
             result = env.responses[first][3]
             got = (result["status"], result["entry"]["g_read"], result["entry"]["g_execute"],
-                   result_check(result, ACCESS_LOAD, 0, data_ctx))
-            if got != (WALK_LEAF, 0, 1, WALK_LEAF):
+                   answer_kind(result, Access.LOAD, 0, data_ctx))
+            if got != (FaultKind.NONE, 0, 1, FaultKind.NONE):
                 problems.append(f"{name}: data walk of the table page gives status, g_read, "
                                 f"g_execute, load answer {got}")
 
@@ -492,8 +492,8 @@ async def test_table_read_ignores_mxr(dut):
         result = env.responses[first][3]
         table_gpa = guest * 4096 + (case.vpn & 0x1FF) * 8
         got = (result["status"], result["implicit"], result["g_stage"], result["gpa"],
-               result_check(result, ACCESS_LOAD, 0, case.ctx))
-        want = (WALK_GUEST_FAULT, 1, 1, table_gpa, WALK_GUEST_FAULT)
+               answer_kind(result, Access.LOAD, 0, case.ctx))
+        want = (FaultKind.GUEST_PAGE, 1, 1, table_gpa, FaultKind.GUEST_PAGE)
         dut._log.info(f"{name}: status {result['status']} implicit {result['implicit']} "
                       f"gpa {result['gpa']:#x}")
         if got != want:
@@ -512,22 +512,22 @@ async def test_stale_restart(dut):
     env.read_jitter = 20
     env.own_jitter = 20
     await env.start()
-    for number, (s1_mode, g_mode) in enumerate(((S1_SV39, G_BARE), (S1_SV39, G_SV39X4),
-                                                (S1_SV48, G_SV48X4), (S1_BARE, G_SV39X4))):
+    for number, (s1_mode, g_mode) in enumerate(((S1Mode.SV39, GMode.BARE), (S1Mode.SV39, GMode.SV39X4),
+                                                (S1Mode.SV48, GMode.SV48X4), (S1Mode.BARE, GMode.SV39X4))):
         space = Space(env, s1_mode, g_mode, asid=0x500 + number, vmid=0x50 + number)
         pages = []
         for _ in range(24):
             if space.s1 is None:
-                vpn = space.random_target(SIZE_4K, DATA_GUEST_FIRST)
-                space.map_guest(vpn, SIZE_4K)
+                vpn = space.random_target(PageSize.SIZE_4K, DATA_GUEST_FIRST)
+                space.map_guest(vpn, PageSize.SIZE_4K)
                 pages.append((vpn, space.gstage.path(vpn)[-1][1], vpn))
                 continue
-            vpn = space.random_vpn(SIZE_4K)
-            target = space.random_target(SIZE_4K, DATA_GUEST_FIRST if space.gstage else DATA_HOST_FIRST)
-            if space.s1.map(vpn, target, SIZE_4K) is None:
+            vpn = space.random_vpn(PageSize.SIZE_4K)
+            target = space.random_target(PageSize.SIZE_4K, DATA_GUEST_FIRST if space.gstage else DATA_HOST_FIRST)
+            if space.s1.map(vpn, target, PageSize.SIZE_4K) is None:
                 continue
-            space.map_guest(target, SIZE_4K)
-            space.map_guest(target ^ 0x1, SIZE_4K)
+            space.map_guest(target, PageSize.SIZE_4K)
+            space.map_guest(target ^ 0x1, PageSize.SIZE_4K)
             pages.append((vpn, space.s1.leaf_addr(vpn)[0], target))
 
         def change(flip_owner):
@@ -557,7 +557,7 @@ async def test_stale_restart(dut):
                 env.schedule(at, ("call", lambda: change(False)))
                 env.schedule(at, ("inval", inval))
         await run_walks(env, walks)
-        stale_hits = [cycle for cycle, *_ in env.responses if cycle in env.stale_cycles]
+        stale_hits = [cycle for cycle, ctx, *_ in env.responses if env.stale_cause(ctx, cycle)]
         assert not stale_hits, f"answers in stale cycles {stale_hits}"
         dut._log.info(f"{MODE_NAMES[(s1_mode, g_mode)]}: {len(walks)} walks across 12 bumps and "
                       f"invalidations")
@@ -577,19 +577,19 @@ async def test_errors_and_backpressure(dut):
     walks = []
     for number, (s1_mode, g_mode) in enumerate(ALL_MODES):
         space = Space(env, s1_mode, g_mode, asid=0x600 + number, vmid=0x60 + number)
-        sizes = space.s1_sizes() if s1_mode != S1_BARE else [SIZE_4K] * 4
+        sizes = space.s1_sizes() if s1_mode != S1Mode.BARE else [PageSize.SIZE_4K] * 4
         for size in sizes:
             walks += [(space.ctx, vpn) for vpn in space.add_leaf(size, requests=4)]
-    addresses = list(env.memory.words)
+    addresses = list(env.memory.words())
     for addr in env.rng.sample(addresses, len(addresses) // 25):
-        env.read_errors.add(addr)
+        env.memory.set_word_error(addr)
     for ppn in env.rng.sample(sorted(env.ownership.pages), len(env.ownership.pages) // 30):
         env.ownership.errors.add(ppn)
     env.rng.shuffle(walks)
     await run_walks(env, walks + walks[:40])
     dut._log.info(f"results: {env.summary()}")
     statuses = {result["status"] for _, _, _, result, _ in env.responses}
-    assert statuses == {WALK_LEAF, WALK_ACCESS_FAULT} | (statuses & {WALK_GUEST_FAULT, WALK_PAGE_FAULT})
+    assert statuses == {FaultKind.NONE, FaultKind.ACCESS} | (statuses & {FaultKind.GUEST_PAGE, FaultKind.PAGE})
 
 
 @cocotb.test()
@@ -597,14 +597,16 @@ async def test_stale_every_cycle(dut):
     """A bump or invalidation in each phase of one walk, the answer cycle included."""
     env = PtwEnv(dut, seed=17)
     await env.start()
-    plans = ((S1_SV39, G_BARE, True, 1), (S1_SV39, G_BARE, False, 7),
-             (S1_SV39, G_SV39X4, True, 1), (S1_SV39, G_SV39X4, False, 47))
+    plans = ((S1Mode.SV39, GMode.BARE, True, 1), (S1Mode.SV39, GMode.BARE, False, 7),
+             (S1Mode.SV39, GMode.SV39X4, True, 1), (S1Mode.SV39, GMode.SV39X4, False, 47))
     for number, (s1_mode, g_mode, warm, step) in enumerate(plans):
         space = Space(env, s1_mode, g_mode, asid=0x700 + number, vmid=0x70 + number)
-        vpns = space.add_leaf(SIZE_4K, requests=1)
+        vpns = space.add_leaf(PageSize.SIZE_4K, requests=1)
         ctx, vpn = space.ctx, vpns[0]
-        # An invalidation of the other address spaces keeps the walk caches, a bump empties them
-        other = dict(virt=1 - ctx.virt, asid_valid=1, asid=0x7FF)
+        # An invalidation of the walk's own address space, which must restart it
+        own_space = dict(virt=int(ctx.virt), asid_valid=1, asid=ctx.asid, vmid_valid=int(ctx.virt),
+                         vmid=ctx.vmid)
+        assert inval_covers_context(ctx, {**dict.fromkeys(("g_stage", "addr_valid", "vpn"), 0), **own_space})
 
         async def prepare():
             if warm:
@@ -627,7 +629,7 @@ async def test_stale_every_cycle(dut):
         for offset in range(0, answer + 2, step):
             await prepare()
             at = env.cycle + offset
-            env.schedule(at, ("inval", other) if warm else ("bump",))
+            env.schedule(at, ("inval", own_space) if warm else ("bump",))
             first = len(env.responses)
             await run_walks(env, [(ctx, vpn)])
             cycle = env.responses[first][0]
@@ -642,7 +644,7 @@ async def test_reset_in_traffic(dut):
     env = PtwEnv(dut, seed=18)
     env.read_jitter = 10
     await env.start()
-    space = Space(env, S1_SV39, G_SV39X4, asid=0x800, vmid=0x80)
+    space = Space(env, S1Mode.SV39, GMode.SV39X4, asid=0x800, vmid=0x80)
     walks = []
     for size in space.s1_sizes():
         walks += [(space.ctx, vpn) for vpn in space.add_leaf(size, requests=4)]
