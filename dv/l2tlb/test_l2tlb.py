@@ -1,30 +1,31 @@
 """Second-level TLB testbench: the bench plays both L1s, the walkers, the epoch unit and the fence sequencer."""
 
+import hashlib
 import random
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from l2_model import (CTX_FIELDS, INVAL_FIELDS, L2_HIT, L2_QUEUE_FULL, L2_QUEUED, LOOKUP_FIELDS,
-                      MISS_QUEUE_DEPTH, PTW_RESP_FIELDS, REQ_FIELDS, SIZE_1G, SIZE_2M, SIZE_4K,
-                      SIZE_64K, WALK_LEAF, WALK_REQ_FIELDS, WALK_RESP_FIELDS, MissQueueModel,
-                      PageTables, bump_match, entry_match, freeze, inval_match, pack, unpack, width)
+from model import Context, FaultKind, PageSize
+from model.constants import MISS_QUEUE_DEPTH, L2Status
+from model.packing import INVAL, L2_LOOKUP_RESP, L2_REQ, L2_WALK_RESP, WALK_REQ, WALK_RESP, WALK_RESULT, pack, unpack, width
+from model.units import MissQueueView, TlbView, bump_covers_entry, entry_matches
 
 ITLB_SLOTS = 4
 DTLB_SLOTS = 8
-REQ_W = width(REQ_FIELDS)
-LOOKUP_W = width(LOOKUP_FIELDS)
+REQ_W = width(L2_REQ)
+LOOKUP_W = width(L2_LOOKUP_RESP)
 # L2 hit target: an L1 miss in cycle t is refilled by the end of t+4, and its L2
 # request is valid in t+1, so the answer comes at most 3 cycles after the request.
 HIT_LATENCY = 3
 
 
 def make_ctx(enclave, virt, asid, vmid=0, s1_mode=1, g_mode=0, priv=0):
-    return {"enclave": enclave, "virt": virt, "priv": priv, "s1_mode": s1_mode, "asid": asid,
-            "s1_root": 0x1000 + asid, "g_mode": g_mode if virt else 0,
-            "vmid": vmid if virt else 0, "g_root": 0x2000 + vmid if virt else 0, "sum": 0,
-            "mxr_s1": 0, "mxr_g": 0, "pbmte_s1": 0, "pbmte_g": 0}
+    return Context(enclave=enclave, virt=virt, priv=priv, s1_mode=s1_mode, asid=asid,
+                   s1_root=0x1000 + asid, g_mode=g_mode if virt else 0,
+                   vmid=vmid if virt else 0, g_root=0x2000 + vmid if virt else 0, sum=0,
+                   mxr_s1=0, mxr_g=0, pbmte_s1=0, pbmte_g=0)
 
 
 CONTEXTS = [
@@ -34,6 +35,73 @@ CONTEXTS = [
     make_ctx(0, 0, 0, s1_mode=0),
     make_ctx(3, 1, 7, vmid=4, g_mode=1),
 ]
+
+
+def context_key(ctx):
+    """Fields of a context as plain integers, the key of its generated mappings."""
+    return tuple(sorted((name, int(value)) for name, value in vars(ctx).items()))
+
+
+SIZE_PAGES = {PageSize.SIZE_4K: 1, PageSize.SIZE_64K: 16, PageSize.SIZE_2M: 1 << 9,
+              PageSize.SIZE_1G: 1 << 18, PageSize.SIZE_512G: 1 << 27}
+
+
+def _hash(*parts):
+    digest = hashlib.sha256(repr(parts).encode()).digest()
+    return int.from_bytes(digest[:8], "little")
+
+
+class PageTables:
+    """Walker stand-in: each context maps every page, with sizes and faults drawn from a hash."""
+
+    def __init__(self, seed, large_share=0.25, fault_share=0.05):
+        self.seed = seed
+        self.large_share = large_share
+        self.fault_share = fault_share
+        self.forced = {}
+
+    def force_size(self, ctx, vpn, size, s1_size):
+        self.forced[(context_key(ctx), vpn >> 9)] = (size, s1_size)
+
+    def layout(self, ctx, vpn):
+        key = (context_key(ctx), vpn >> 9)
+        if key in self.forced:
+            return self.forced[key]
+        draw = _hash(self.seed, "size", key) % 1000
+        if draw < 1000 * self.large_share * 0.4:
+            return PageSize.SIZE_64K, PageSize.SIZE_64K
+        if draw < 1000 * self.large_share * 0.7:
+            return PageSize.SIZE_2M, PageSize.SIZE_2M
+        if draw < 1000 * self.large_share * 0.85:
+            return PageSize.SIZE_4K, PageSize.SIZE_2M
+        if draw < 1000 * self.large_share:
+            return PageSize.SIZE_1G, PageSize.SIZE_1G
+        return PageSize.SIZE_4K, PageSize.SIZE_4K
+
+    def walk(self, vpn, ctx):
+        size, s1_size = self.layout(ctx, vpn)
+        mask = SIZE_PAGES[size] - 1
+        page = vpn & ~mask
+        h = _hash(self.seed, "page", context_key(ctx), page)
+        fault = (h % 1000) < 1000 * self.fault_share and ctx.enclave != 0
+        entry = {
+            "vpn": vpn, "size": size, "s1_size": s1_size, "enclave": ctx.enclave,
+            "virt": int(ctx.virt), "s1_bare": int(ctx.s1_mode == 0),
+            "g_bare": int(ctx.g_mode == 0), "asid": ctx.asid,
+            "is_global": int((h >> 12) % 8 == 0), "vmid": ctx.vmid,
+            "ppn": ((h >> 16) & ((1 << 28) - 1)) & ~mask, "s1_read": 1, "s1_write": (h >> 44) & 1,
+            "s1_execute": (h >> 45) & 1, "s1_user": (h >> 46) & 1, "s1_dirty": 1, "g_read": 1,
+            "g_write": 1, "g_execute": 1, "g_dirty": 1, "pbmt": 0,
+            "owner": [0, ctx.enclave, 3][(h >> 48) % 3], "owned": 1, "own_state": 0,
+            "rights": {"read": 1, "write": 1, "execute": 1}, "key": (h >> 52) & 0x3F,
+        }
+        if fault:
+            return {"status": FaultKind.PAGE, "level": 2, "gpa": 0, "table_ppn": 0,
+                    "implicit": 0, "own_denied": 0, "g_stage": 0, "s1_leaf": 0, "g_leaf": 0,
+                    "entry": entry}
+        return {"status": FaultKind.NONE, "level": 0, "gpa": vpn << 12 & ((1 << 50) - 1),
+                "table_ppn": 0, "implicit": 0, "own_denied": 0, "g_stage": 0, "s1_leaf": 1,
+                "g_leaf": 1, "entry": entry}
 
 
 def field_bits(handle, low, bits):
@@ -72,8 +140,8 @@ class Harness:
         self.itlb = [Slot(0, i) for i in range(ITLB_SLOTS)]
         self.dtlb = [Slot(1, i) for i in range(DTLB_SLOTS)]
         self.channel_slot = [None, None, None]
-        self.mq = MissQueueModel()
-        self.valid_entries = set()
+        self.mq = MissQueueView(MISS_QUEUE_DEPTH)
+        self.view = TlbView()
         self.walk_pending = []          # [due cycle, index, result]
         self.walk_ready_share = 1.0
         self.walk_delay = (4, 30)
@@ -138,7 +206,7 @@ class Harness:
                               and self.inval_pending is None and self.mq.open_count() == 0)
         if not done:
             busy = [(s.key, s.state) for s in self.itlb + self.dtlb if s.state != "idle"]
-            walks = [(e["vpn"], e["state"], e["index"], sorted(e["slots"])) for e in self.mq.entries]
+            walks = [(walk.vpn, walk.state, walk.index, sorted(walk.slots)) for walk in self.mq.walks]
             for name in ("tlb_l2_req_valid_i", "l2_tlb_req_ready_o", "wait_q", "fill_state_q", "fill_sram",
                          "needs_ports", "flag", "pointer_q", "running_q"):
                 self.dut._log.info("%s = %s", name, getattr(self.dut, name).value)
@@ -166,7 +234,7 @@ class Harness:
                 valid |= 1 << channel
                 if slot.first_valid is None:
                     slot.first_valid = self.cycle
-                word = pack(REQ_FIELDS, {"dtlb": slot.dtlb, "slot": slot.index, "vpn": slot.vpn,
+                word = pack(L2_REQ, {"dtlb": slot.dtlb, "slot": slot.index, "vpn": slot.vpn,
                                          "ctx": slot.ctx, "force_walk": int(slot.force)})
                 payload |= word << (channel * REQ_W)
         dut.tlb_l2_req_valid_i.value = valid
@@ -178,7 +246,7 @@ class Harness:
         dut.epoch_bump_valid_i.value = int(bump is not None)
         dut.epoch_bump_i.value = bump or 0
         dut.sdn_inval_valid_i.value = int(self.inval_pending is not None)
-        dut.sdn_inval_i.value = pack(INVAL_FIELDS, self.inval_pending) if self.inval_pending else 0
+        dut.sdn_inval_i.value = pack(INVAL, self.inval_pending) if self.inval_pending else 0
 
         # Walker: ready, and one completion a cycle, never with a bump or an invalidation offered
         walk_ready = int(self.rng.random() < self.walk_ready_share and not self.walker_hold)
@@ -190,7 +258,7 @@ class Harness:
                 completion = due[0]
                 self.walk_pending.remove(completion)
         dut.ptw_l2_walk_valid_i.value = int(completion is not None)
-        dut.ptw_l2_walk_resp_i.value = (pack(PTW_RESP_FIELDS, {"index": completion[1], "result": completion[2]})
+        dut.ptw_l2_walk_resp_i.value = (pack(WALK_RESP, {"index": completion[1], "result": completion[2]})
                                         if completion else 0)
 
         await ReadOnly()
@@ -215,7 +283,7 @@ class Harness:
         lane_valid = int(dut.l2_tlb_lookup_valid_o.value)
         for lane in range(2):
             if lane_valid >> lane & 1:
-                resp = unpack(LOOKUP_FIELDS, field_bits(dut.l2_tlb_lookup_resp_o, lane * LOOKUP_W, LOOKUP_W))
+                resp = unpack(L2_LOOKUP_RESP, field_bits(dut.l2_tlb_lookup_resp_o, lane * LOOKUP_W, LOOKUP_W))
                 self.check_answer(resp, stale)
 
         # Walk completion forwarded from the previous cycle
@@ -226,14 +294,14 @@ class Harness:
             if not walk_valid:
                 self.fail("walk completion not forwarded in the next cycle")
             else:
-                resp = unpack(WALK_RESP_FIELDS, int(dut.l2_tlb_walk_resp_o.value))
+                resp = unpack(L2_WALK_RESP, int(dut.l2_tlb_walk_resp_o.value))
                 self.check_forward(resp, entry, result, stale)
         elif walk_valid:
             self.fail("walk completion forwarded without a walk result")
 
         if int(dut.l2_tlb_queue_freed_o.value):
             self.freed_pulses += 1
-            self.mq.done_count = max(0, self.mq.done_count - 1)
+            self.mq.freed()
             for slot in self.itlb + self.dtlb:
                 if slot.state == "parked":
                     slot.state = "send"
@@ -242,24 +310,23 @@ class Harness:
         # Completion sent this cycle
         if completion is not None:
             _, index, result = completion
-            entry = next((e for e in self.mq.entries if e["index"] == index and e["state"] == "walk"), None)
-            if entry is None:
+            walk = self.mq.complete(index)
+            if walk is None:
                 self.fail(f"completion for index {index} with no walk")
             else:
-                entry["state"] = "done"
-                self.mq.done_count += 1
                 self.counts["completion"] += 1
-                if result["status"] == WALK_LEAF:
-                    self.valid_entries.add(freeze(result["entry"]))
-                self.forward_expect = (entry, result)
+                if result["status"] == FaultKind.NONE:
+                    self.view.fill(result["entry"])
+                self.forward_expect = (walk, result)
 
         # Walk request handshake
         walk_valid_req = int(dut.l2_ptw_walk_valid_o.value)
-        req = unpack(WALK_REQ_FIELDS, int(dut.l2_ptw_walk_req_o.value)) if walk_valid_req else None
+        word = int(dut.l2_ptw_walk_req_o.value) if walk_valid_req else None
+        req = unpack(WALK_REQ, word) if walk_valid_req else None
         if self.prev_walk is not None:
-            if req is None or freeze(req) != self.prev_walk:
+            if word != self.prev_walk:
                 self.fail("walk request changed or dropped before it was taken")
-        self.prev_walk = freeze(req) if (req is not None and not walk_ready) else None
+        self.prev_walk = word if (req is not None and not walk_ready) else None
         if req is not None and walk_ready:
             self.take_walk(req)
 
@@ -274,11 +341,11 @@ class Harness:
         # Clears take effect at the end of the cycle
         if bump is not None:
             self.counts["bump"] += 1
-            self.valid_entries = {e for e in self.valid_entries if not bump_match(dict(e), bump)}
+            self.view.bump(bump)
         if inval_taken:
             self.counts["inval"] += 1
             inval = self.inval_pending
-            self.valid_entries = {e for e in self.valid_entries if not inval_match(dict(e), inval)}
+            self.view.invalidate(inval)
             self.inval_pending = None
             self.inval_taken_cycle = self.cycle
 
@@ -295,55 +362,46 @@ class Harness:
             slot.first_valid = None
             return
         status = resp["status"]
-        if status == L2_HIT:
+        if status == L2Status.HIT:
             entry = resp["entry"]
             self.counts["hit"] += 1
             self.max_latency = max(self.max_latency, latency)
             if slot.force:
                 self.fail(f"force-walk request of slot {slot.key} hit")
-            if not entry_match(entry, slot.vpn, slot.ctx):
+            if not entry_matches(entry, slot.vpn, slot.ctx):
                 self.fail(f"slot {slot.key} hit an entry that does not match vpn {slot.vpn:#x}")
-            if freeze(entry) not in self.valid_entries:
+            elif self.view.check_hit(entry, slot.vpn, slot.ctx) is not None:
                 self.fail(f"slot {slot.key} hit an entry that is not valid: {entry}")
             slot.answers.append((self.cycle, "hit", latency, entry))
             slot.state = "idle"
-        elif status == L2_QUEUED:
+        elif status == L2Status.QUEUED:
             self.counts["queued"] += 1
-            entry = self.mq.find_open(slot.vpn, slot.ctx)
-            if entry is not None:
-                entry["slots"].add(slot.key)
+            if self.mq.open_walk(slot.vpn, slot.ctx) is None and self.mq.open_count() >= MISS_QUEUE_DEPTH:
+                self.fail(f"slot {slot.key} queued with {self.mq.open_count()} walks open")
+            _, joined = self.mq.miss(slot.vpn, slot.ctx, slot.key)
+            if joined:
                 self.counts["merge"] += 1
-            else:
-                if self.mq.open_count() >= MISS_QUEUE_DEPTH:
-                    self.fail(f"slot {slot.key} queued with {self.mq.open_count()} walks open")
-                self.mq.entries.append({"key": (slot.vpn, freeze(slot.ctx)), "vpn": slot.vpn,
-                                        "ctx": slot.ctx, "slots": {slot.key}, "index": None,
-                                        "state": "wait"})
             slot.answers.append((self.cycle, "queued", latency, None))
             slot.state = "waiting"
-        elif status == L2_QUEUE_FULL:
+        elif status == L2Status.QUEUE_FULL:
             self.counts["full"] += 1
-            if self.mq.find_open(slot.vpn, slot.ctx) is not None:
-                self.fail(f"slot {slot.key} refused although a walk of its page is open")
-            elif self.mq.open_count() + self.mq.done_count < MISS_QUEUE_DEPTH:
-                self.fail(f"slot {slot.key} refused with {self.mq.open_count()} walks open")
+            reason = self.mq.may_refuse(slot.vpn, slot.ctx)
+            if reason is not None:
+                self.fail(f"slot {slot.key} refused although {reason}")
             slot.answers.append((self.cycle, "full", latency, None))
             slot.state = "parked"
         else:
             self.fail(f"slot {slot.key} answered with status {status}")
 
     def take_walk(self, req):
-        key = (req["vpn"], freeze(req["ctx"]))
-        entry = next((e for e in self.mq.entries if e["key"] == key and e["state"] == "wait"), None)
-        if entry is None:
-            self.fail(f"walk request for vpn {req['vpn']:#x} that no miss asked for")
+        ctx = Context(**req["ctx"])
+        walk, problem = self.mq.start(req["vpn"], ctx, req["index"])
+        if problem is not None:
+            self.fail(f"walk request for vpn {req['vpn']:#x}: {problem}")
+        if walk is None:
             return
-        if any(e["index"] == req["index"] and e["state"] in ("walk", "done") for e in self.mq.entries):
-            self.fail(f"walk request reuses index {req['index']} still in flight")
-        entry["state"] = "walk"
-        entry["index"] = req["index"]
         self.counts["walks"] += 1
-        result = self.tables.walk(req["vpn"], req["ctx"])
+        result = self.tables.walk(req["vpn"], ctx)
         due = self.cycle + self.rng.randint(*self.walk_delay)
         self.walk_pending.append([due, req["index"], result])
         self.walk_pending.sort(key=lambda item: item[0])
@@ -351,12 +409,12 @@ class Harness:
     def check_forward(self, resp, entry, result, stale):
         itlb = {(0, i) for i in range(ITLB_SLOTS) if resp["itlb_slots"] >> i & 1}
         dtlb = {(1, i) for i in range(DTLB_SLOTS) if resp["dtlb_slots"] >> i & 1}
-        if itlb | dtlb != entry["slots"]:
-            self.fail(f"completion masks {sorted(itlb | dtlb)} expected {sorted(entry['slots'])}")
-        if freeze(resp["result"]) != freeze(result):
+        if itlb | dtlb != entry.slots:
+            self.fail(f"completion masks {sorted(itlb | dtlb)} expected {sorted(entry.slots)}")
+        if pack(WALK_RESULT, resp["result"]) != pack(WALK_RESULT, result):
             self.fail("completion result differs from the walker's")
-        self.mq.entries.remove(entry)
-        for key in entry["slots"]:
+        self.mq.forwarded(entry)
+        for key in entry.slots:
             slot = self.slot(*key)
             if slot.state != "waiting":
                 self.fail(f"completion for slot {key} in state {slot.state}")
@@ -400,16 +458,16 @@ async def hit_latency_three_channels(dut):
     await h.reset()
     ctx = CONTEXTS[0]
     rng = random.Random(3)
-    for kind in (SIZE_4K, SIZE_64K, SIZE_2M):
+    for kind in (PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M):
         pages = []
         targets = []
         for channel in range(3):
-            set_small = 0x10 * (channel + 1) + (5 if kind == SIZE_4K else 6) + (0 if kind != SIZE_2M else 2)
+            set_small = 0x10 * (channel + 1) + (5 if kind == PageSize.SIZE_4K else 6) + (0 if kind != PageSize.SIZE_2M else 2)
             set_large = (set_small >> 4) | (0x30 + 0x40 * channel)
             vpn = vpn_in_set(rng, set_small, set_large)
             # A 64 KiB entry in the 64 KiB probe set, so every lookup needs both ports
             large_vpn = (rng.randrange(1 << 10) << 12) | (set_large << 4)
-            h.tables.force_size(ctx, large_vpn, SIZE_64K, SIZE_64K)
+            h.tables.force_size(ctx, large_vpn, PageSize.SIZE_64K, PageSize.SIZE_64K)
             pages.append((large_vpn, ctx))
             h.tables.force_size(ctx, vpn, kind, kind)
             pages.append((vpn, ctx))
@@ -437,7 +495,7 @@ async def hit_latency_queue_full(dut):
     ctx = CONTEXTS[1]
     rng = random.Random(5)
     hits = []
-    for size in (SIZE_4K, SIZE_64K, SIZE_1G):
+    for size in (PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_1G):
         vpn = (rng.randrange(1 << 20) << 18) | rng.randrange(1 << 12)
         h.tables.force_size(ctx, vpn, size, size)
         hits.append(vpn)
@@ -447,7 +505,7 @@ async def hit_latency_queue_full(dut):
     h.walker_hold = True
     for index in range(8):
         vpn = 0x4000000 + index * 0x1000 + 0x7
-        h.tables.force_size(ctx, vpn, SIZE_4K, SIZE_4K)
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
         h.request(1, index, vpn, ctx)
     await h.run(20)
     assert h.mq.open_count() == 8, f"{h.mq.open_count()} walks open"
@@ -485,7 +543,7 @@ async def merge_onto_walk(dut):
     await h.reset()
     h.walk_delay = (20, 20)
     vpn = 0x123456
-    h.tables.force_size(CONTEXTS[0], vpn, SIZE_4K, SIZE_4K)
+    h.tables.force_size(CONTEXTS[0], vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
     h.request(1, 0, vpn, CONTEXTS[0])
     h.request(1, 1, vpn, CONTEXTS[0])
     h.request(0, 0, vpn, CONTEXTS[0])
@@ -502,20 +560,20 @@ async def merge_onto_walk(dut):
 
 def random_inval(rng, ctx, vpn):
     kind = rng.randrange(6)
-    inval = {"virt": ctx["virt"], "g_stage": 0, "addr_valid": 0, "vpn": 0, "asid_valid": 0, "asid": 0,
+    inval = {"virt": ctx.virt, "g_stage": 0, "addr_valid": 0, "vpn": 0, "asid_valid": 0, "asid": 0,
              "vmid_valid": 0, "vmid": 0}
     if kind == 0:
         pass
     elif kind == 1:
-        inval.update(asid_valid=1, asid=ctx["asid"], vmid_valid=ctx["virt"], vmid=ctx["vmid"])
+        inval.update(asid_valid=1, asid=ctx.asid, vmid_valid=ctx.virt, vmid=ctx.vmid)
     elif kind == 2:
-        inval.update(addr_valid=1, vpn=vpn, vmid_valid=ctx["virt"], vmid=ctx["vmid"])
+        inval.update(addr_valid=1, vpn=vpn, vmid_valid=ctx.virt, vmid=ctx.vmid)
     elif kind == 3:
-        inval.update(addr_valid=1, vpn=vpn, asid_valid=1, asid=ctx["asid"])
+        inval.update(addr_valid=1, vpn=vpn, asid_valid=1, asid=ctx.asid)
     elif kind == 4:
-        inval.update(g_stage=1, virt=0, vmid_valid=1, vmid=ctx["vmid"])
+        inval.update(g_stage=1, virt=0, vmid_valid=1, vmid=ctx.vmid)
     else:
-        inval.update(virt=1, vmid_valid=1, vmid=ctx["vmid"])
+        inval.update(virt=1, vmid_valid=1, vmid=ctx.vmid)
     return inval
 
 
@@ -563,14 +621,14 @@ async def sweep_blocks_covered_hits(dut):
     for index in range(12):
         ctx = covered_ctx if index % 2 == 0 else other_ctx
         vpn = (index << 12) | rng.randrange(256)
-        h.tables.force_size(ctx, vpn, SIZE_4K, SIZE_4K)
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
         pages.append((vpn, ctx))
     h.tables.fault_share = 0.0
     await fill_pages(h, pages)
     covered = [p for p in pages if p[1] is covered_ctx]
     others = [p for p in pages if p[1] is other_ctx]
     h.inval_pending = {"virt": 0, "g_stage": 0, "addr_valid": 0, "vpn": 0, "asid_valid": 1,
-                       "asid": covered_ctx["asid"], "vmid_valid": 0, "vmid": 0}
+                       "asid": covered_ctx.asid, "vmid_valid": 0, "vmid": 0}
     await h.run(2)
     assert h.inval_pending is None
     start = h.busy_cycles
@@ -598,7 +656,7 @@ async def address_fence_fragments(dut):
     await h.reset()
     ctx = CONTEXTS[0]
     base = 0x40000
-    h.tables.force_size(ctx, base, SIZE_4K, SIZE_2M)
+    h.tables.force_size(ctx, base, PageSize.SIZE_4K, PageSize.SIZE_2M)
     h.tables.fault_share = 0.0
     fragments = [base + 0x3, base + 0x85, base + 0x1F0]
     await fill_pages(h, [(vpn, ctx) for vpn in fragments])
@@ -630,9 +688,9 @@ async def address_fence_probe(dut):
     small = 0x12345
     large = 0x2A3B7
     other = 0x12346
-    h.tables.force_size(ctx, small, SIZE_4K, SIZE_4K)
-    h.tables.force_size(ctx, large, SIZE_64K, SIZE_64K)
-    h.tables.force_size(ctx, other, SIZE_4K, SIZE_4K)
+    h.tables.force_size(ctx, small, PageSize.SIZE_4K, PageSize.SIZE_4K)
+    h.tables.force_size(ctx, large, PageSize.SIZE_64K, PageSize.SIZE_64K)
+    h.tables.force_size(ctx, other, PageSize.SIZE_4K, PageSize.SIZE_4K)
     await fill_pages(h, [(small, ctx), (large, ctx), (other, ctx)])
     for vpn in (small, large):
         h.inval_pending = {"virt": 0, "g_stage": 0, "addr_valid": 1, "vpn": vpn, "asid_valid": 0,
@@ -658,7 +716,7 @@ async def bump_clears_owner_and_requester(dut):
     h.tables.fault_share = 0.0
     pages = []
     for index, ctx in enumerate((CONTEXTS[0], CONTEXTS[1], CONTEXTS[4], CONTEXTS[3])):
-        for size in (SIZE_4K, SIZE_2M):
+        for size in (PageSize.SIZE_4K, PageSize.SIZE_2M):
             vpn = (index << 20) | (size << 14) | 0x21
             h.tables.force_size(ctx, vpn, size, size)
             pages.append((vpn, ctx))
@@ -672,7 +730,7 @@ async def bump_clears_owner_and_requester(dut):
     h.walk_delay = (100, 100)
     for vpn, ctx in pages:
         entry = h.tables.walk(vpn, ctx)["entry"]
-        expected = "queued" if bump_match(entry, enclave) else "hit"
+        expected = "queued" if bump_covers_entry(entry, enclave) else "hit"
         h.request(0, 2, vpn, ctx)
         await h.run(4)
         assert h.slot(0, 2).answers[-1][1] == expected, f"vpn {vpn:#x} enclave {ctx['enclave']} owner {entry['owner']}"
@@ -692,10 +750,10 @@ async def fill_beside_lone_lookups(dut):
     pages = []
     for index in range(4):
         vpn = ((index + 1) << 12) | 0x40 | index
-        h.tables.force_size(ctx, vpn, SIZE_4K, SIZE_4K)
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
         pages.append(vpn)
     miss = (0x9 << 12) | 0x25
-    h.tables.force_size(ctx, miss, SIZE_4K, SIZE_4K)
+    h.tables.force_size(ctx, miss, PageSize.SIZE_4K, PageSize.SIZE_4K)
     await fill_pages(h, [(vpn, ctx) for vpn in pages], dtlb=0)
 
     # Channel 0 alone: an ITLB slot always waits to send, so a request is valid every cycle.
