@@ -65,7 +65,8 @@ def test_gstage_leaves(world, g_mode, size, gpa, pa, probe, expected):
     assert result.ok, result.describe()
     assert result.paddr == expected
     assert result.g_size == size and result.s1_size == PageSize.SIZE_4K
-    assert result.size == PageSize.SIZE_4K
+    # A bare stage 1 has no leaf to limit the installed size
+    assert result.size == size
     assert result.guest_page == probe >> 12
 
 

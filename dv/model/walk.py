@@ -478,7 +478,10 @@ class Walker:
                 implicit=fault.implicit, owner=fault.owner, stage=fault.stage, level=fault.level,
                 reason=fault.reason, reads=self._trace())
         answer = outcome.answer
-        size = _smallest(outcome.s1_size, outcome.g_size, _granule_size(answer.granule))
+        # A bare stage has no leaf, so it does not limit the installed size
+        s1_limit = outcome.s1_size if ctx.s1_mode != S1Mode.BARE else None
+        size = _smallest(s1_limit, outcome.g_size, _granule_size(answer.granule),
+                         PageSize.SIZE_512G)
         return Result(
             paddr=outcome.paddr, key=answer.entry.key, pbmt=outcome.pbmt,
             owner=answer.entry.owner, stage="leaf", s1_size=outcome.s1_size,
