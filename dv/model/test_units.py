@@ -7,9 +7,9 @@ import pytest
 from . import (Access, Allocator, Context, FaultKind, GMode, Granule, Memory, OwnConfig,
                OwnEntry, OwnershipTable, OwnState, PageSize, Priv, Request, S1Mode, owned_by,
                translate)
-from .cases import CaseBuilder, case_files, load_cases
 from .ownership import OwnAnswer
 from .packing import TLB_ENTRY, WALK_RESP, WALK_RESULT, pack, unpack
+from .test_cases import build_all
 from .units import (MissQueueView, TlbView, answer_kind, bump_covers_context,
                     bump_covers_entry, entry_matches, inval_covers_context, inval_covers_entry,
                     request_result, request_vaddr, walk_result)
@@ -180,17 +180,8 @@ def test_word_errors_fault_only_that_word(world):
     assert translate(w.memory, w.context(virt=False), Request(VA + 0x1000)).fault != FaultKind.ACCESS
 
 
-def case_accesses():
-    memory = Memory()
-    builder = CaseBuilder(memory, Allocator(0x8200_0000, 0x0200_0000))
-    accesses = []
-    for case in load_cases(case_files()):
-        accesses += builder.build(case).accesses
-    return memory, accesses
-
-
 def test_walk_cases_agree_with_translation():
-    memory, accesses = case_accesses()
+    memory, accesses = build_all()
     checked = 0
     for access in accesses:
         vpn = access.request.vaddr >> 12 & ((1 << 38) - 1)

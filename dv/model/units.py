@@ -2,8 +2,8 @@
 
 from dataclasses import dataclass, field
 
-from .constants import (GPA_MASK, PAGE_BYTES, PTE_D, PTE_G, PTE_PBMT_SHIFT, PTE_R, PTE_U,
-                        PTE_W, PTE_X, Access, FaultKind, GMode, Granule, PageSize, Pbmt, Priv,
+from .constants import (GPA_MASK, PAGE_BYTES, PTE_D, PTE_PBMT_SHIFT, PTE_R, PTE_U,
+                        PTE_W, PTE_X, Access, FaultKind, GMode, Granule, PageSize, Priv,
                         S1Mode)
 from .ownership import OwnConfig, rights
 from .packing import TLB_ENTRY, pack
