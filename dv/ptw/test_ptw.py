@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge
 from model import Access, FaultKind, GMode, PageSize, S1Mode
 from model.constants import PTE_A, PTE_D, PTE_G, PTE_N, PTE_R, PTE_U, PTE_V, PTE_W, PTE_X
 from model.units import answer_kind, inval_covers_context
-from ptw_env import GStage, PtwEnv, S1Stage, make_pte, size_pages
+from ptw_env import GStage, PtwEnv, S1Stage, make_pte, pte_ppn, size_pages
 
 MODE_NAMES = {(S1Mode.BARE, GMode.BARE): "Bare/Bare", (S1Mode.SV39, GMode.BARE): "Sv39/Bare",
               (S1Mode.SV48, GMode.BARE): "Sv48/Bare", (S1Mode.BARE, GMode.SV39X4): "Bare/Sv39x4",
@@ -356,8 +356,9 @@ def g_cases():
          FaultKind.GUEST_PAGE, 0),
         ("G non-leaf U", S1Mode.SV39, GMode.SV39X4, lambda c: c.update(table(c, 2, 2), set_bits=PTE_U),
          FaultKind.GUEST_PAGE, 1),
-        ("G N with bad ppn", S1Mode.BARE, GMode.SV48X4, lambda c: c.update(final(c, 0), set_bits=PTE_N),
-         FaultKind.GUEST_PAGE, 0),
+        ("G N with bad ppn", S1Mode.BARE, GMode.SV48X4, lambda c: (
+            c.set_ppn(final(c, 0), (pte_ppn(c.memory.get(final(c, 0))) & ~0xF) | 0x4),
+            c.update(final(c, 0), set_bits=PTE_N)), FaultKind.GUEST_PAGE, 0),
         ("hgatp root beyond PA", S1Mode.SV39, GMode.SV39X4, lambda c: c.set_ctx(g_root=1 << 30),
          FaultKind.ACCESS, 1),
         ("bare stage 1 GPA too wide", S1Mode.BARE, GMode.SV39X4, lambda c: setattr(c, "vpn", c.vpn | (1 << 32)),
