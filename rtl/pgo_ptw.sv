@@ -41,6 +41,7 @@ module pgo_ptw
     input logic   sdn_inval_valid_i,
     input inval_t sdn_inval_i,
     input logic   l2_sdn_inval_ready_i,
+    input logic   epoch_hold_i,
 
     // Checked results not yet handed to the miss queue
     output logic ptw_epoch_busy_o
@@ -387,6 +388,7 @@ module pgo_ptw
         .walker_slot_i           (slot_handover[s]),
         .walker_slot_stale_i     (slot_handover_stale[s]),
         .ptw_slot_stale_i        (slot_stale[s]),
+        .epoch_slot_hold_i       (epoch_hold_i),
         .slot_ptw_ctx_o          (slot_ctx[s]),
         .slot_own_req_valid_o    (own_valid[WALKERS+s]),
         .slot_own_req_o          (own_req[WALKERS+s]),

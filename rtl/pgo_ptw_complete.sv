@@ -4,7 +4,8 @@
 // waits for the response port. It builds the walk result in two steps, when it takes the walk and
 // when the check answers, so that the response port only selects a registered result. A walk that
 // an invalidation or bump covers here, or that comes marked stale from its walker, is sent back to
-// a walker from the start, once its check has answered.
+// a walker from the start, once its check has answered. A fault taken while a bump waits is held
+// back until the bump is done, so that only results checked before the wait keep it waiting.
 
 module pgo_ptw_complete
   import pgo_pkg::*;
@@ -20,6 +21,7 @@ module pgo_ptw_complete
     input  handover_t  walker_slot_i,
     input  logic       walker_slot_stale_i,
     input  logic       ptw_slot_stale_i,
+    input  logic       epoch_slot_hold_i,
     output xlate_ctx_t slot_ptw_ctx_o,
 
     // Data page check
@@ -48,7 +50,8 @@ module pgo_ptw_complete
     SLOT_CHECK_WAIT = 3'd2,
     SLOT_RESPOND    = 3'd3,
     SLOT_RESTART    = 3'd4,
-    SLOT_WALKING    = 3'd5
+    SLOT_WALKING    = 3'd5,
+    SLOT_HELD       = 3'd6
   } slot_state_e;
 
   localparam logic [READ_TAG_W-1:0] TAG = READ_TAG_W'(WALKERS + INDEX);
@@ -72,8 +75,17 @@ module pgo_ptw_complete
       SLOT_FREE, SLOT_WALKING: begin
         if (walker_slot_valid_i && walker_slot_stale_i) begin
           state_d = SLOT_RESTART;
+        end else if (walker_slot_valid_i && walker_slot_i.fault) begin
+          state_d = epoch_slot_hold_i ? SLOT_HELD : SLOT_RESPOND;
         end else if (walker_slot_valid_i) begin
-          state_d = walker_slot_i.fault ? SLOT_RESPOND : SLOT_CHECK;
+          state_d = SLOT_CHECK;
+        end
+      end
+      SLOT_HELD: begin
+        if (stale_seen) begin
+          state_d = SLOT_RESTART;
+        end else if (!epoch_slot_hold_i) begin
+          state_d = SLOT_RESPOND;
         end
       end
       SLOT_CHECK: begin

@@ -4,8 +4,9 @@
 // next cycle and answered from a register one cycle after that. The stage-1 cache gives the host
 // page and key index of the deepest table that it holds for the address, the G-stage cache the
 // host page of a guest page. An invalidation clears every entry that it could cover, ignoring the
-// address. A bump of an enclave clears the stage-1 entries of that requester, and a host bump
-// clears nothing, because G-stage and host-owned table pages make no walk depend on the host.
+// address. A bump of an enclave clears the stage-1 entries of that requester, the host included,
+// so that a table page handed away is never read again through a cached pointer. No bump clears
+// the G-stage cache, whose host pages are all checked again when they are used.
 
 module pgo_pwc
   import pgo_pkg::*;
@@ -74,7 +75,7 @@ module pgo_pwc
   endfunction
 
   function automatic logic s1_bump_match(pwc_s1_entry_t entry, bump_t bump);
-    return (bump.enclave != '0) && (entry.enclave == bump.enclave);
+    return entry.enclave == bump.enclave;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

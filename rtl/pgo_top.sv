@@ -356,6 +356,7 @@ module pgo_top
     .sdn_inval_valid_i   (sdn_inval_valid),
     .sdn_inval_i         (sdn_inval),
     .l2_sdn_inval_ready_i(l2_sdn_inval_ready),
+    .epoch_hold_i        (epoch_own_hold),
     .ptw_epoch_busy_o    (ptw_epoch_busy)
   );
 

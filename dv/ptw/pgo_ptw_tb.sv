@@ -24,7 +24,8 @@ module pgo_ptw_tb
     input  logic [     $bits(bump_t)-1:0] epoch_bump_i,
     input  logic                          sdn_inval_valid_i,
     input  logic [    $bits(inval_t)-1:0] sdn_inval_i,
-    input  logic                          l2_sdn_inval_ready_i
+    input  logic                          l2_sdn_inval_ready_i,
+    input  logic                          epoch_hold_i
 );
 
   walk_resp_t walk_resp;
@@ -54,6 +55,7 @@ module pgo_ptw_tb
       .sdn_inval_valid_i   (sdn_inval_valid_i),
       .sdn_inval_i         (inval_t'(sdn_inval_i)),
       .l2_sdn_inval_ready_i(l2_sdn_inval_ready_i),
+      .epoch_hold_i        (epoch_hold_i),
       .ptw_epoch_busy_o    ()
   );
 

@@ -323,7 +323,7 @@ class PtwEnv:
         cocotb.start_soon(Clock(dut.clk_i, CLOCK_PS, unit="ps").start())
         for name in ("l2_ptw_walk_valid_i", "own_ptw_req_ready_i", "own_ptw_resp_valid_i",
                      "axi_ptw_read_ready_i", "axi_ptw_resp_valid_i", "epoch_bump_valid_i",
-                     "sdn_inval_valid_i", "l2_sdn_inval_ready_i"):
+                     "sdn_inval_valid_i", "l2_sdn_inval_ready_i", "epoch_hold_i"):
             getattr(dut, name).value = 0
         for name in ("l2_ptw_walk_req_i", "own_ptw_resp_i", "axi_ptw_resp_i", "epoch_bump_i",
                      "sdn_inval_i"):
