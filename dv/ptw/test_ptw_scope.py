@@ -7,9 +7,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
-import ptw_types as types
 from model import (Access, Allocator, GMode, GuestSpace, HostSpace, Memory, OwnershipTable,
-                   PageSize, PageTable, Priv, Request, S1Mode, own_lookup, owned_by, translate)
+                   PageSize, PageTable, Priv, Request, S1Mode, own_lookup, owned_by, packing,
+                   translate)
 from model.walk import Context
 
 CLOCK_PS = 12500
@@ -112,7 +112,8 @@ class ScopeBench:
         for name in ("l2_ptw_walk_valid_i", "own_ptw_req_ready_i", "own_ptw_resp_valid_i",
                      "axi_ptw_read_ready_i", "axi_ptw_resp_valid_i", "epoch_bump_valid_i",
                      "sdn_inval_valid_i", "l2_sdn_inval_ready_i", "l2_ptw_walk_req_i",
-                     "own_ptw_resp_i", "axi_ptw_resp_i", "epoch_bump_i", "sdn_inval_i"):
+                     "own_ptw_resp_i", "axi_ptw_resp_i", "epoch_bump_i", "sdn_inval_i",
+                     "epoch_hold_i"):
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
         await Timer(3 * CLOCK_PS, unit="ps")
@@ -131,8 +132,8 @@ class ScopeBench:
         """One walk from request to answer; returns the result and the PTE reads it made."""
         self.reads = []
         first = len(self.responses)
-        self.request = types.pack(types.WALK_REQ, dict(index=index, vpn=va >> 12,
-                                                       ctx=context_fields(space.ctx)))
+        self.request = packing.pack(packing.WALK_REQ, dict(index=index, vpn=va >> 12,
+                                                           ctx=context_fields(space.ctx)))
         for _ in range(limit):
             await FallingEdge(self.dut.clk_i)
             if len(self.responses) > first:
@@ -182,33 +183,33 @@ class ScopeBench:
                     inval = value
             self.injected = []
             dut.epoch_bump_valid_i.value = int(bump is not None)
-            dut.epoch_bump_i.value = types.pack(types.BUMP, dict(enclave=bump or 0))
+            dut.epoch_bump_i.value = packing.pack(packing.BUMP, dict(enclave=bump or 0))
             dut.sdn_inval_valid_i.value = int(inval is not None)
-            dut.sdn_inval_i.value = types.pack(types.INVAL, inval or {})
+            dut.sdn_inval_i.value = packing.pack(packing.INVAL, inval or {})
 
             await ReadOnly()
             if self.request is not None and value_of(dut.ptw_l2_walk_ready_o):
                 self.request = None
             if value_of(dut.ptw_axi_read_valid_o):
-                read = types.unpack(types.READ_REQ, value_of(dut.ptw_axi_read_o))
+                read = packing.unpack(packing.READ_REQ, value_of(dut.ptw_axi_read_o))
                 self.reads.append(read["addr"])
                 data = self.memory.read64(read["addr"])
-                self.read_answers.append((self.cycle + self.read_latency, types.pack(
-                    types.READ_RESP, dict(tag=read["tag"], data=data, error=0))))
+                self.read_answers.append((self.cycle + self.read_latency, packing.pack(
+                    packing.READ_RESP, dict(tag=read["tag"], data=data, error=0))))
                 action = self.events.pop(len(self.reads), None)
                 if action:
                     action()
             if value_of(dut.ptw_own_req_valid_o):
-                check = types.unpack(types.OWN_REQ, value_of(dut.ptw_own_req_o))
+                check = packing.unpack(packing.OWN_REQ, value_of(dut.ptw_own_req_o))
                 answer = own_lookup(self.memory, self.own.config(), check["ppn"] << 12)
                 entry = answer.entry
-                self.own_answers.append((self.cycle + self.own_latency, types.pack(
-                    types.OWN_RESP, dict(tag=check["tag"], granule=int(answer.granule),
+                self.own_answers.append((self.cycle + self.own_latency, packing.pack(
+                    packing.OWN_RESP, dict(tag=check["tag"], granule=int(answer.granule),
                                          error=int(answer.error),
                                          entry=dict(owned=int(entry.owned), owner=entry.owner,
                                                     state=int(entry.state), key=entry.key)))))
             if value_of(dut.ptw_l2_walk_valid_o):
-                self.responses.append(types.unpack(types.WALK_RESP,
+                self.responses.append(packing.unpack(packing.WALK_RESP,
                                                    value_of(dut.ptw_l2_walk_resp_o)))
 
     def inject(self, kind, value):
