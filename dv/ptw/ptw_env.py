@@ -316,6 +316,11 @@ class PtwEnv:
         self.current_req = None
         self.running = False
         self.in_reset = False
+        self.hold = False
+        self.check_hooks = []
+        self.check_log = []
+        self.read_log = []
+        self.busy_log = None
 
     # Setup
     async def start(self):
@@ -458,11 +463,17 @@ class PtwEnv:
                     owned=entry.owned, owner=entry.owner, state=entry.state, key=entry.key),
                     granule=answer.granule, error=answer.error)
                 self.own_tags.discard(tag)
+                for check in reversed(self.check_log):
+                    if check["tag"] == tag and check["answer"] is None:
+                        check["answer"] = self.cycle
+                        break
             else:
                 dut.own_ptw_resp_valid_i.value = 0
 
+            # While a bump waits the ownership checker takes no new check
+            dut.epoch_hold_i.value = int(self.hold)
             read_ready = int(self.rng.random() < self.read_ready_chance)
-            own_ready = int(self.rng.random() < self.own_ready_chance)
+            own_ready = int(self.rng.random() < self.own_ready_chance and not self.hold)
             dut.axi_ptw_read_ready_i.value = read_ready
             dut.own_ptw_req_ready_i.value = own_ready
 
@@ -482,6 +493,8 @@ class PtwEnv:
                 self.stale_events[self.cycle] = events
 
             await ReadOnly()
+            if self.busy_log is not None:
+                self.busy_log[self.cycle] = value_of(dut.u_ptw.ptw_epoch_busy_o)
 
             # Handshakes at the coming edge
             if self.current_req is not None and value_of(dut.ptw_l2_walk_ready_o):
@@ -499,6 +512,7 @@ class PtwEnv:
                 self.read_pending.append((due, tag, self.memory.get(addr), int(self.memory.read_error(addr))))
                 self.reads += 1
                 self.read_addresses.append(addr)
+                self.read_log.append((addr, self.cycle, due))
                 if addr & 7:
                     self.errors.append(f"cycle {self.cycle}: unaligned PTE read {addr:#x}")
                 # A table page is read with the key index of its ownership entry
@@ -515,6 +529,10 @@ class PtwEnv:
                 due = self.cycle + self.own_latency + self.rng.randint(0, self.own_jitter)
                 self.own_pending.append((due, tag, self.ownership.page(request["ppn"])))
                 self.checks += 1
+                check = dict(tag=tag, ppn=request["ppn"], cycle=self.cycle, answer=None)
+                self.check_log.append(check)
+                for hook in self.check_hooks:
+                    hook(check)
             if value_of(dut.ptw_l2_walk_valid_o):
                 self.collect(packing.unpack(packing.WALK_RESP, value_of(dut.ptw_l2_walk_resp_o)))
 

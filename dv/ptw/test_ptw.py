@@ -287,8 +287,7 @@ def s1_cases():
         ("table PPN beyond PA", S1Mode.SV48, lambda c: c.set_ppn(c.s1_addr(2), 1 << 29), FaultKind.ACCESS),
         ("root beyond PA", S1Mode.SV39, lambda c: c.set_ctx(s1_root=c.ctx.s1_root | (1 << 35)),
          FaultKind.ACCESS),
-        ("non-canonical Sv39", S1Mode.SV39, lambda c: setattr(c, "vpn", c.vpn ^ (1 << 30)), FaultKind.PAGE),
-        ("non-canonical Sv48", S1Mode.SV48, lambda c: setattr(c, "vpn", c.vpn ^ (1 << 36)), FaultKind.PAGE),
+        # Out-of-range requests are answered in the L1 miss slot and never reach a walker
         ("table page of another enclave", S1Mode.SV39, lambda c: c.env.ownership.set_page(
             c.space.s1.host_of[c.s1_table_guest(1)], c.ctx.enclave + 1), FaultKind.ACCESS),
         ("table page shared", S1Mode.SV48, lambda c: c.env.ownership.set_page(
@@ -361,10 +360,7 @@ def g_cases():
             c.update(final(c, 0), set_bits=PTE_N)), FaultKind.GUEST_PAGE, 0),
         ("hgatp root beyond PA", S1Mode.SV39, GMode.SV39X4, lambda c: c.set_ctx(g_root=1 << 30),
          FaultKind.ACCESS, 1),
-        ("bare stage 1 GPA too wide", S1Mode.BARE, GMode.SV39X4, lambda c: setattr(c, "vpn", c.vpn | (1 << 32)),
-         FaultKind.GUEST_PAGE, 0),
-        ("bare stages PA too wide", S1Mode.BARE, GMode.BARE, lambda c: setattr(c, "vpn", c.vpn | (1 << 31)),
-         FaultKind.ACCESS, 0),
+        # Out-of-range requests are answered in the L1 miss slot and never reach a walker
     ]
 
 
@@ -427,8 +423,7 @@ def leaf_order_cases():
          lambda c: (c.update(final(c, 0), clear_bits=PTE_W), c.set_ppn(final(c, 0), 1 << 32)),
          FaultKind.ACCESS, 1, 1, dict(s1_bare=1, g_read=1, g_write=0), FaultKind.GUEST_PAGE,
          FaultKind.ACCESS),
-        ("bare stage 1, GPA too wide", S1Mode.BARE, GMode.SV39X4, lambda c: setattr(c, "vpn", c.vpn | (1 << 31)),
-         FaultKind.GUEST_PAGE, 1, 0, dict(s1_bare=1), FaultKind.GUEST_PAGE, FaultKind.GUEST_PAGE),
+        # Out-of-range requests are answered in the L1 miss slot and never reach a walker
     ]
 
 
@@ -617,6 +612,10 @@ async def test_stale_every_cycle(dut):
             for _ in range(4):
                 await FallingEdge(dut.clk_i)
 
+        # A bump clears only the requester's stage-1 walk-cache entries, so the G-stage entries
+        # of a first walk stay for every later one. The reference walk starts from that state.
+        await prepare()
+        await run_walks(env, [(ctx, vpn)])
         await prepare()
         submitted = env.cycle
         first = len(env.responses)
@@ -637,6 +636,90 @@ async def test_stale_every_cycle(dut):
             assert cycle != at, f"answered in the stale cycle {at}"
             late += cycle > env.cycle - 10 and cycle - (at - offset) > answer
         assert late, "no walk was delayed by its restart"
+
+
+@cocotb.test()
+async def test_epoch_hold(dut):
+    """While a bump waits (hold high, no new check taken), a leaf whose data-page check was taken
+    before the hold is answered when the check comes back, and walks that end in a fault without
+    a check stay unanswered until the hold falls. The walkers' busy output is high while the
+    checked leaf waits and low while only faults are held, or the bump could never go ahead."""
+    env = PtwEnv(dut, seed=21)
+    env.read_latency = 40
+    env.own_latency = 40
+    await env.start()
+    space = Space(env, S1Mode.SV39, GMode.BARE, asid=0x900, vmid=0)
+    ctx = space.ctx
+    enclave = env.ownership.enclave
+
+    # Four pages of one leaf table: two leaves, an invalid PTE and a PTE that reads with an error
+    base = space.random_vpn(PageSize.SIZE_4K) & ~0x1FF
+    targets, ptes = {}, {}
+    for offset in (0, 2, 3):
+        targets[offset] = space.random_target(PageSize.SIZE_4K, DATA_HOST_FIRST)
+        env.ownership.set_page(targets[offset], enclave)
+        ptes[offset] = space.s1.map(base + offset, targets[offset], PageSize.SIZE_4K)
+        assert ptes[offset] is not None, f"page {base + offset:#x} could not be mapped"
+    env.memory.set_word_error(ptes[3])
+    leaf, faults = base + 2, (base + 1, base + 3)
+    for vpn, status in ((leaf, FaultKind.NONE), (faults[0], FaultKind.PAGE), (faults[1], FaultKind.ACCESS)):
+        assert env.expected(ctx, vpn).status == status, f"the model gives vpn {vpn:#x} another status"
+
+    # Non-leaf levels into the walk cache, so that the faulting walks need no check
+    await run_walks(env, [(ctx, base)])
+
+    rise = {}
+
+    def hold_on_leaf_check(check):
+        if check["ppn"] == targets[2] and not env.hold:
+            env.hold = True
+            rise["cycle"] = check["cycle"] + 1
+            rise["check"] = check
+
+    env.check_hooks.append(hold_on_leaf_check)
+    env.busy_log = {}
+    first = len(env.responses)
+    env.submit(ctx, leaf)
+    while not env.hold:
+        await FallingEdge(dut.clk_i)
+    for vpn in faults:
+        env.submit(ctx, vpn)
+    while env.cycle < rise["cycle"] + 300:
+        await FallingEdge(dut.clk_i)
+    env.hold = False
+    fall = env.cycle + 1
+    await env.drain()
+    env.check_errors()
+    env.check_hooks.remove(hold_on_leaf_check)
+
+    answers = {vpn: cycle for cycle, _, vpn, _, _ in env.responses[first:]}
+    assert set(answers) == {leaf, *faults}, f"answers for {sorted(answers)}"
+    fault_reads = [due for addr, cycle, due in env.read_log if cycle >= rise["cycle"]]
+    ready = max(fault_reads + [answers[leaf]])
+    dut._log.info(f"hold from cycle {rise['cycle']} to {fall}: leaf answered at {answers[leaf]}, "
+                  f"faults at {[answers[vpn] for vpn in faults]}, last fault read back at {ready}")
+    problems = []
+    if len(fault_reads) != len(faults):
+        problems.append(f"{len(fault_reads)} PTE reads during the hold, the faulting walks need "
+                        f"{len(faults)}")
+    if ready + 100 > fall:
+        problems.append("the faulting walks were not over well before the hold fell")
+    check = rise["check"]
+    if not rise["cycle"] < check["answer"] < answers[leaf] < fall:
+        problems.append(f"leaf checked at {check['answer']} and answered at {answers[leaf]}, "
+                        f"expected inside the hold from {rise['cycle']} to {fall}")
+    for vpn in faults:
+        if answers[vpn] < fall:
+            problems.append(f"fault of vpn {vpn:#x} answered at {answers[vpn]}, before the hold fell")
+    idle = [cycle for cycle in range(check["answer"] + 1, answers[leaf] + 1)
+            if not env.busy_log[cycle]]
+    if idle:
+        problems.append(f"busy low at cycles {idle[:4]} with the checked leaf not yet answered")
+    held = [cycle for cycle in range(ready + 50, fall) if env.busy_log[cycle]]
+    if held:
+        problems.append(f"busy high at cycles {held[:4]} with only faults held")
+    env.busy_log = None
+    assert not problems, "; ".join(problems)
 
 
 @cocotb.test()
