@@ -825,17 +825,68 @@ async def stale_walk_across_shootdown(dut):
     await reclaim_across(va, pte, lambda: space.stage1.map(va, new_pa, PageSize.SIZE_4K, "rwx"),
                          "PTE read held")
 
-    # Ownership word of the data page held, then the page given away
+    # Ownership word of the data page held, then the page given away. A bump waits for the
+    # check in progress, so neither the local EPOCH_BUMP nor the shootdown can finish until the
+    # read is released.
+    initiator = 2
     data_block = env.data(PageSize.SIZE_2M)
     data_pa = data_block + 0x5000
     env.own_page(data_pa, KB4, enclave, uniform=False)
     va = pages[3][0] + 0x10_0000
     space.map(va, data_pa, PageSize.SIZE_4K, "rwx")
     await env.flush_ownership()
+    old = env.expected(node, va, Access.LOAD)
+    old_epoch = env.model.epoch(node, enclave)
+    env.require(old.ok, f"the page is not mapped for the enclave: {old.describe()}")
     word = env.own.page_entry_address(data_pa) & ~7
-    request = await reclaim_across(
-        va, word, lambda: env.own.set_page(data_pa, owned_by(7, key=7)), "ownership read held")
-    env.require(request.fault, "the reclaimed page was granted")
+    reads = bench.reads[node]
+    reads.hold = hold_once(word)
+    env.hold([node])
+    request = bench.cores[node].load(va, priv=1)
+    await bench.wait_for(lambda: reads.held, 2000, f"the held read of {word:#x}")
+    env.own.set_page(data_pa, owned_by(7, key=7))
+    denied = env.expected(node, va, Access.LOAD)
+    env.require(not denied.ok, f"the page given away still translates: {denied.describe()}")
+    bump = cocotb.start_soon(env.epoch_bump(node, enclave))
+    await env.shootdown(initiator, enclave, wait=False)
+    held_until = bench.cycle + 400
+    while bench.cycle < held_until:
+        status = await env.sd_status(initiator)
+        env.require(not status & regs.SD_DONE,
+                    f"DONE at cycle {bench.cycle} with an ownership read held")
+    env.require(not bump.done(), "EPOCH_BUMP was taken with an ownership check in progress")
+    env.require(request.resp is None, f"answered with its read held: {request.describe()}")
+
+    # The old word completes the check: the load either keeps the old translation under the
+    # old epoch, and DONE then waits for its token, or it is denied
+    reads.hold = None
+    reads.release()
+    await bench.wait_request(request, 3000)
+    bench.log.info("ownership read held: %s; the model gave %s before the change and %s after",
+                   request.describe(), old.describe(), denied.describe())
+    if request.fault:
+        env.require(request.resp["cause"] == denied.cause,
+                    f"ownership read held: {request.describe()}, the model denies with cause "
+                    f"{denied.cause}")
+    else:
+        env.require((request.resp["paddr"], request.resp["key"], request.epoch_tag)
+                    == (old.paddr, old.key, (enclave, old_epoch)),
+                    f"ownership read held: {request.describe()}, the old translation is "
+                    f"{old.describe()} under epoch {old_epoch}")
+        await bump
+        until = bench.cycle + 200
+        while bench.cycle < until:
+            status = await env.sd_status(initiator)
+            env.require(not status & regs.SD_DONE,
+                        f"DONE at cycle {bench.cycle} before the token of {request.describe()}")
+    env.release(node)
+    await bump
+    record = await env.wait_done(initiator)
+    if not request.fault:
+        env.require(request.retire_cycle is not None
+                    and request.retire_cycle < record["done_cycle"],
+                    f"DONE at cycle {record['done_cycle']}, the old translation retired at "
+                    f"{request.retire_cycle}")
     for other in range(NODES):
         request = await env.access(other, LOAD, va + 8, priv=1)
         env.require(request.fault, f"node {other}: reclaimed page granted after DONE: "

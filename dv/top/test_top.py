@@ -605,29 +605,76 @@ async def reclaim_every_initiator(dut):
 @cocotb.test()
 async def dr1_table_read_across_reclaim(dut):
     env = await begin(dut, 109)
-    enclave = 5
+    enclave, node, initiator = 5, 0, 1
     space = enclave_space(env, enclave)
     va = 0x8_0000_0000
     pa = env.data()
     env.set_own_entry(pa, owned_by(enclave, key=enclave))
     space.map(va, pa, PageSize.SIZE_4K, "rw")
-    await env.select(0, space)
+    await env.select(node, space)
     await env.flush_ownership()
+    old = expected(env, node, va + 0x30, LOAD)
+    old_epoch = env.model.epoch(node, enclave)
+    require(env, old.ok, f"the page is not mapped for the enclave: {old.describe()}")
+    core = env.bench.cores[node]
+    core.hold_tokens()
+
+    # Ownership read of the data page's entry held in the memory
     word = env.own.page_entry_address(pa) & ~7
-    read = env.bench.reads[0]
+    read = env.bench.reads[node]
     read.hold = lambda item: item["addr"] == word
-    request = env.bench.cores[0].load(va + 0x30)
+    request = core.load(va + 0x30)
     await env.bench.wait_for(lambda: read.held, 2000, "the ownership read of the data page")
     read.hold = None
+
+    # Reclaim with the read held. A bump waits for the check in progress, so neither the local
+    # EPOCH_BUMP nor the shootdown can finish.
     env.set_own_entry(pa, FREE)
     env.own_dirty = False
-    await env.epoch_bump(0, enclave)
-    await env.shootdown(1, enclave)
+    denied = expected(env, node, va + 0x30, LOAD)
+    require(env, not denied.ok, f"the freed page still translates: {denied.describe()}")
+    bump = cocotb.start_soon(env.epoch_bump(node, enclave))
+    await env.shootdown(initiator, enclave, wait=False)
+    monitor = env.bench.monitors[initiator]
+    held_until = env.bench.cycle + 400
+    while env.bench.cycle < held_until:
+        status = await monitor.read(regs.SD_STATUS)
+        require(env, not status & regs.SD_DONE,
+                f"DONE at cycle {env.bench.cycle} with an ownership read held")
+    require(env, not bump.done(), "EPOCH_BUMP was taken with an ownership check in progress")
+    require(env, request.resp is None, f"answered with its read held: {request.describe()}")
+
+    # The old word completes the check: the load either keeps the old translation under the
+    # old epoch, and DONE then waits for its token, or it is denied
     read.release()
     await env.bench.wait_request(request)
-    require(env, request.fault, f"a stale ownership word answered the check: {request.describe()}")
-    again = await faulted(env, 0, LOAD, va + 0x38)
-    require(env, again.resp["cause"] == 5, f"reclaimed page after DONE: {again.describe()}")
+    if request.fault:
+        require(env, request.resp["cause"] == denied.cause,
+                f"load across the reclaim: {request.describe()}, the model denies with cause "
+                f"{denied.cause}")
+    else:
+        require(env, (request.resp["paddr"], request.resp["key"], request.epoch_tag)
+                == (old.paddr, old.key, (enclave, old_epoch)),
+                f"load across the reclaim: {request.describe()}, the old translation is "
+                f"{old.describe()} under epoch {old_epoch}")
+        await bump
+        until = env.bench.cycle + 200
+        while env.bench.cycle < until:
+            status = await monitor.read(regs.SD_STATUS)
+            require(env, not status & regs.SD_DONE,
+                    f"DONE at cycle {env.bench.cycle} before the token of {request.describe()}")
+    core.release_tokens()
+    await bump
+    record = await env.wait_done(initiator)
+    if not request.fault:
+        require(env, request.retire_cycle is not None
+                and request.retire_cycle < record["done_cycle"],
+                f"DONE at cycle {record['done_cycle']}, the old translation retired at "
+                f"{request.retire_cycle}")
+    dut._log.info(f"load across the reclaim: {request.describe()}; DONE at {record['done_cycle']}")
+
+    again = await faulted(env, node, LOAD, va + 0x38)
+    require(env, again.resp["cause"] == denied.cause, f"reclaimed page after DONE: {again.describe()}")
     await env.finish()
 
 
