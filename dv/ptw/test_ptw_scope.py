@@ -334,8 +334,9 @@ async def covering_fence_restarts_walk(dut):
 @cocotb.test()
 async def host_bump_restarts_nothing(dut):
     """A host bump in mid-walk restarts neither a host walk nor an enclave walk, stage-1 and
-    G-stage alike, and the walk caches keep their entries: a second walk of the same table
-    reads the leaf level only."""
+    G-stage alike. It clears the host's stage-1 walk-cache entries, so a second host walk of the
+    same table reads every stage-1 level again through the G-stage cache, which keeps its
+    entries, while a second enclave walk reads the leaf level only."""
     bench = await begin(dut, enclave=0)
     problems = []
     for number, (enclave, s1_mode, g_mode) in enumerate(((0, S1Mode.SV39, GMode.BARE),
@@ -352,9 +353,10 @@ async def host_bump_restarts_nothing(dut):
                                     lambda: bench.inject("bump", 0), at_read=2)
         problems += found
 
-        # Non-leaf levels and the G-stage leaves of the tables stay cached across a host bump
+        # A host bump drops the host's stage-1 pointers and keeps the G-stage leaves of the tables
         bench.inject("bump", 0)
-        warm = 1 + (LEVELS[g_mode] if g_mode != GMode.BARE else 0)
+        final_gstage = LEVELS[g_mode] if g_mode != GMode.BARE else 0
+        warm = (LEVELS[s1_mode] if enclave == 0 else 1) + final_gstage
         found, _ = await check_walk(bench, space, va + 0x1000, warm, f"{name}, warm")
         problems += found
     assert not problems, "; ".join(problems)

@@ -54,15 +54,15 @@ module pgo_pwc_checker
       g_victim
   )]);
 
-  // An entry leaves only by an invalidation, by a bump of an enclave other than the host, or as
+  // A stage-1 entry leaves only by an invalidation, by a bump of its requester, or as
   // the victim of a dropped fill
-  logic                      enclave_bump;
+  logic                      bump_taken;
   logic                      s1_keep_q;
   logic                      g_keep_q;
   logic [PWC_S1_ENTRIES-1:0] s1_valid_last_q;
   logic [ PWC_G_ENTRIES-1:0] g_valid_last_q;
 
-  assign enclave_bump = epoch_bump_valid_i && (epoch_bump_i.enclave != '0);
+  assign bump_taken = epoch_bump_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -71,7 +71,7 @@ module pgo_pwc_checker
       s1_valid_last_q <= '0;
       g_valid_last_q  <= '0;
     end else begin
-      s1_keep_q <= !sdn_inval_taken_i && !enclave_bump
+      s1_keep_q <= !sdn_inval_taken_i && !bump_taken
                    && !(ptw_pwc_s1_fill_valid_i && ptw_pwc_s1_fill_drop_i);
       g_keep_q <= !sdn_inval_taken_i && !(ptw_pwc_g_fill_valid_i && ptw_pwc_g_fill_drop_i);
       s1_valid_last_q <= s1_valid_q;
@@ -106,7 +106,7 @@ module pgo_pwc_checker
   end
 
   bump_clears_requester :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) enclave_bump |=> s1_requester == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bump_taken |=> s1_requester == '0);
 
   // hfence.gvma leaves no entry that depends on the G-stage of its VMID, stage-1 entries of
   // guests included, because those hold host pages of VS-stage tables
