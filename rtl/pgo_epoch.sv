@@ -1,8 +1,9 @@
 // Epochs of the 64 enclaves and their counters of accesses outstanding under the current
-// and the previous epoch. A bump is taken in one cycle and broadcast from a register in the
-// next, and the epoch and both counters of the enclave change at the end of the broadcast
-// cycle, when the arrays clear its entries. Captures come in the response cycle and name
-// the epoch as it stood a cycle earlier, when the entry was read.
+// and the previous epoch. A bump from the ring node first waits in a one-entry stage, which
+// holds off new ownership checks, until the checks in progress and the results on their way
+// to the core have drained. It is then broadcast from a register, and the epoch and both
+// counters change at the end of the broadcast cycle. A bump into epoch 0 or 128 with old
+// accesses outstanding is parked per enclave instead, and enters the wait once they retire.
 
 module pgo_epoch
   import pgo_pkg::*;
@@ -11,7 +12,7 @@ module pgo_epoch
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
-    // Bump requests and drain state for the ring node
+    // Bump requests, and per enclave whether no bump is pending and the previous counter is empty
     input  logic                                           sdn_epoch_bump_valid_i,
     input  logic            [ENCLAVE_W-1:0]                sdn_epoch_bump_enclave_i,
     output logic                                           epoch_sdn_bump_ready_o,
@@ -38,9 +39,6 @@ module pgo_epoch
     input  logic            [                 1:0]         tlb_epoch_busy_i,
     output logic                                           epoch_own_hold_o
 );
-
-  // Placeholder until the bump wait is built
-  assign epoch_own_hold_o = 1'b0;
 
   localparam int unsigned TOTAL_W = COUNT_W + 1;
   localparam logic [TOTAL_W-1:0] TOTAL_LIMIT = TOTAL_W'(OUTSTANDING_LIMIT);
@@ -92,12 +90,33 @@ module pgo_epoch
   logic       [ ENCLAVES-1:0]               bumped_select_q;
   logic       [  EPOCH_W-1:0]               bumped_epoch_q;
 
-  logic       [ ENCLAVES-1:0]               wrap_wait;
-  logic                                     bump_taken;
+  // Bump wait and parked bumps
+  logic                                     wait_valid_q;
+  logic       [ENCLAVE_W-1:0]               wait_enclave_q;
+  logic       [ ENCLAVES-1:0]               wait_select_q;
+  logic       [ ENCLAVES-1:0]               parked_q;
+  logic                                     hold_q;
+
+  logic       [ ENCLAVES-1:0]               pending;
+  logic       [ ENCLAVES-1:0]               half_way;
+  logic       [ ENCLAVES-1:0]               unpark_ready;
+  logic                                     unpark_any;
+  logic       [ENCLAVE_W-1:0]               unpark_enclave;
+  logic       [ ENCLAVES-1:0]               unpark_select;
+  logic                                     request_pending;
+  logic                                     request_park;
+  logic                                     wait_open;
+  logic                                     bump_accept;
+  logic                                     park_from_port;
+  logic                                     wait_from_port;
+  logic                                     unpark;
+  logic                                     wait_enter;
+  logic                                     wait_valid_d;
+  logic                                     busy_any;
+  logic                                     bump_fire;
   logic       [  COUNT_W-1:0]               bump_previous;
   logic       [  COUNT_W-1:0]               bump_current;
   logic       [  COUNT_W-1:0]               bump_moved;
-  logic       [ ENCLAVES-1:0]               bump_decode;
   logic       [ CHANNELS-1:0]               token_next_epoch;
   logic       [ ENCLAVES-1:0]               counter_load;
   logic       [ ENCLAVES-1:0][ COUNT_W-1:0] current_d;
@@ -108,21 +127,98 @@ module pgo_epoch
   logic       [  TALLY_W-1:0]               applied_count;
   logic       [  TOTAL_W-1:0]               total_d;
 
-  // Bump handshake
-  // A bump into epoch 0 or 128 waits for an empty previous counter, so that every tag held
-  // there stays less than 128 epochs behind and never aliases the current epoch.
+  // Bump requests
+  // A request of an enclave that already has a bump waiting or parked merges into it, since
+  // that bump takes effect after the request and so serves it too. A bump into epoch 0 or 128
+  // parks while the previous counter holds accesses, so that every tag held there stays less
+  // than 128 epochs behind and never aliases the current epoch. In the cycle after the
+  // enclave's broadcast the counter may still gain a capture, so the park is decided there
+  // as if it had.
+  assign pending = wait_select_q | parked_q;
+
   always_comb begin
     for (int e = 0; e < ENCLAVES; e++) begin
-      wrap_wait[e] = (epoch_q[e][EPOCH_W-2:0] == '1) && (previous_q[e] != '0);
+      half_way[e]     = epoch_q[e][EPOCH_W-2:0] == '1;
+      unpark_ready[e] = parked_q[e] && (previous_q[e] == '0);
     end
   end
 
-  assign epoch_sdn_bump_ready_o = running_q && !bump_valid_q
-                                  && !wrap_wait[sdn_epoch_bump_enclave_i];
-  assign bump_taken = sdn_epoch_bump_valid_i && epoch_sdn_bump_ready_o;
+  assign request_pending = pending[sdn_epoch_bump_enclave_i];
+  assign request_park = half_way[sdn_epoch_bump_enclave_i]
+                        && ((previous_q[sdn_epoch_bump_enclave_i] != '0)
+                            || bumped_select_q[sdn_epoch_bump_enclave_i]);
 
-  // The counters that a bump adds are chosen by a one-hot select, decoded when the bump is
-  // taken, to keep the decode off the path into the counters.
+  // Drained parked bumps go ahead of new ones, lowest enclave first
+  always_comb begin
+    unpark_any     = 1'b0;
+    unpark_enclave = '0;
+    for (int e = ENCLAVES - 1; e >= 0; e--) begin
+      if (unpark_ready[e]) begin
+        unpark_any     = 1'b1;
+        unpark_enclave = ENCLAVE_W'(e);
+      end
+    end
+  end
+
+  assign wait_open = !wait_valid_q && !unpark_any;
+
+  // A new bump of the enclave in broadcast waits a cycle for the epoch it starts from
+  assign epoch_sdn_bump_ready_o = running_q
+                                  && (request_pending
+                                      || (!bump_select_q[sdn_epoch_bump_enclave_i]
+                                          && (request_park || wait_open)));
+  assign bump_accept = sdn_epoch_bump_valid_i && epoch_sdn_bump_ready_o;
+  assign park_from_port = bump_accept && !request_pending && request_park;
+  assign wait_from_port = bump_accept && !request_pending && !request_park;
+  assign unpark = running_q && !wait_valid_q && unpark_any;
+  assign wait_enter = wait_from_port || unpark;
+
+  always_comb begin
+    for (int e = 0; e < ENCLAVES; e++) begin
+      unpark_select[e] = unpark && (unpark_enclave == ENCLAVE_W'(e));
+    end
+  end
+
+  // Bump wait
+  // The hold is registered and keeps new ownership checks out. A check accepted in the cycle
+  // before the hold rose already shows in the checker's busy, so the bump may take effect
+  // once the hold and every busy input have been seen together for one cycle. Bumps are
+  // broadcast at least two cycles apart.
+  assign busy_any = own_epoch_busy_i || ptw_epoch_busy_i || l2_epoch_busy_i
+                    || (|tlb_epoch_busy_i);
+  assign bump_fire = wait_valid_q && hold_q && !busy_any && !bump_valid_q;
+  assign wait_valid_d = wait_enter || (wait_valid_q && !bump_fire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_valid_q   <= 1'b0;
+      wait_enclave_q <= '0;
+      wait_select_q  <= '0;
+      parked_q       <= '0;
+      hold_q         <= 1'b0;
+    end else begin
+      wait_valid_q <= wait_valid_d;
+      hold_q       <= wait_valid_d || sdn_epoch_bump_valid_i;
+      if (unpark) begin
+        wait_enclave_q <= unpark_enclave;
+        wait_select_q  <= unpark_select;
+      end else if (wait_from_port) begin
+        wait_enclave_q <= sdn_epoch_bump_enclave_i;
+        wait_select_q  <= ENCLAVES'(1) << sdn_epoch_bump_enclave_i;
+      end else if (bump_fire) begin
+        wait_select_q <= '0;
+      end
+      if (park_from_port || unpark) begin
+        parked_q <= (parked_q & ~unpark_select)
+                    | (park_from_port ? ENCLAVES'(1) << sdn_epoch_bump_enclave_i : '0);
+      end
+    end
+  end
+
+  assign epoch_own_hold_o = hold_q;
+
+  // The counters that a bump adds are chosen by a one-hot select, registered when the bump
+  // fires, to keep the decode off the path into the counters.
   always_comb begin
     bump_previous = '0;
     bump_current  = '0;
@@ -136,12 +232,6 @@ module pgo_epoch
 
   assign epoch_bump_valid_o = bump_valid_q;
   assign epoch_bump_o.enclave = bump_enclave_q;
-
-  always_comb begin
-    for (int e = 0; e < ENCLAVES; e++) begin
-      bump_decode[e] = bump_taken && (sdn_epoch_bump_enclave_i == ENCLAVE_W'(e));
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -157,14 +247,14 @@ module pgo_epoch
       bumped_epoch_q    <= '0;
     end else begin
       running_q       <= 1'b1;
-      bump_valid_q    <= bump_taken;
+      bump_valid_q    <= bump_fire;
       bumped_valid_q  <= bump_valid_q;
-      bump_select_q   <= bump_decode;
+      bump_select_q   <= bump_fire ? wait_select_q : '0;
       bumped_select_q <= bump_select_q;
-      if (bump_taken) begin
-        bump_enclave_q <= sdn_epoch_bump_enclave_i;
-        bump_epoch_q <= epoch_q[sdn_epoch_bump_enclave_i];
-        bump_next_epoch_q <= epoch_q[sdn_epoch_bump_enclave_i] + EPOCH_W'(1);
+      if (bump_fire) begin
+        bump_enclave_q    <= wait_enclave_q;
+        bump_epoch_q      <= epoch_q[wait_enclave_q];
+        bump_next_epoch_q <= epoch_q[wait_enclave_q] + EPOCH_W'(1);
       end
       if (bump_valid_q) begin
         bumped_enclave_q <= bump_enclave_q;
@@ -284,8 +374,10 @@ module pgo_epoch
 
     assign counter_load[e] = bump_here || (|capture_here) || (|token_here);
 
-    // Drained, unless the counter move or an old-epoch capture lands in this cycle
-    assign epoch_sdn_prev_zero_o[e] = (previous_q[e] == '0) && !bump_here && !(|capture_previous);
+    // Drained once no bump of the enclave waits or is parked, and unless the counter move or
+    // an old-epoch capture lands in this cycle
+    assign epoch_sdn_prev_zero_o[e] = (previous_q[e] == '0) && !bump_here && !(|capture_previous)
+                                      && !pending[e];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

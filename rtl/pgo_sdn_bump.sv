@@ -1,8 +1,10 @@
 // Bump arbiter and drain waits of the ring node. Each local part (one per initiator's
 // command and one for the shootdown started here) asks for a bump of its enclave, then waits
-// until that enclave's previous counter reads zero. The requests and EPOCH_BUMP share the
-// single bump port round robin, and a taken bump serves every part waiting to bump the same
-// enclave, as one bump does in the protocol model.
+// until the epoch unit reports that enclave drained, which it does only once the bump has
+// taken effect and the previous counter is zero. The requests and EPOCH_BUMP share the bump
+// port round robin, and a taken bump serves every part waiting to bump the same enclave, as
+// one bump does in the protocol model. The epoch unit takes a bump into its wait stage, parks
+// it, or merges it into one already pending, so a parked bump never holds the port.
 
 module pgo_sdn_bump
   import pgo_pkg::*;
@@ -26,7 +28,6 @@ module pgo_sdn_bump
     output logic                                sdn_epoch_bump_valid_o,
     output logic [ENCLAVE_W-1:0]                sdn_epoch_bump_enclave_o,
     input  logic                                epoch_sdn_bump_ready_i,
-    input  logic                                epoch_bump_valid_i,
     input  logic [ ENCLAVES-1:0]                epoch_sdn_prev_zero_i
 );
 
@@ -35,7 +36,6 @@ module pgo_sdn_bump
   typedef enum logic [1:0] {
     PART_IDLE,
     PART_BUMP,
-    PART_BROADCAST,
     PART_WAIT
   } part_phase_e;
 
@@ -136,8 +136,8 @@ module pgo_sdn_bump
 
   assign part_ring_done_o = drained;
 
-  // The wait starts after the broadcast cycle, when the current counter has moved into the
-  // previous one.
+  // The drained flag is low from the cycle after the bump is taken until the current counter
+  // has moved into the previous one and that has emptied.
   for (genvar p = 0; p < PARTS; p++) begin : g_part
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -153,11 +153,6 @@ module pgo_sdn_bump
           case (phase_q[p])
             PART_BUMP: begin
               if (served[p]) begin
-                phase_q[p] <= PART_BROADCAST;
-              end
-            end
-            PART_BROADCAST: begin
-              if (epoch_bump_valid_i) begin
                 phase_q[p] <= PART_WAIT;
               end
             end

@@ -154,7 +154,7 @@ bind pgo_top pgo_cover u_cover (
     .sweep_pending       (u_l2tlb.u_sweep.pending_o),
     .epoch_bump_valid    (epoch_bump_valid),
     .sdn_epoch_bump_valid(sdn_epoch_bump_valid),
-    .wrap_wait           (u_epoch.wrap_wait[sdn_epoch_bump_enclave]),
+    .wrap_wait           (u_epoch.park_from_port),
     .walker_restart      ({
       (u_ptw.gen_walker[3].u_walker.state_q != 5'd0) && (u_ptw.gen_walker[3].u_walker.state_d == 5'd1),
       (u_ptw.gen_walker[2].u_walker.state_q != 5'd0) && (u_ptw.gen_walker[2].u_walker.state_d == 5'd1),
