@@ -3,9 +3,11 @@
 // Every accepted check holds a slot until it is answered, and passes a two-stage pipeline:
 // the first stage looks up the region descriptor, the second the word of page entries. A
 // miss parks the slot on a table read (merged onto a read in flight to the same word), and
-// the returning data wakes the slot, which runs the pipeline again carrying that data. A
-// bump or an ownership register write flushes the cache and sends every check in flight
-// back to the start, and reads in flight at that time fill nothing when they return.
+// the returning data wakes the slot, which runs the pipeline again carrying that data. An
+// ownership register write flushes the cache and sends every check in flight back to the
+// start, and reads in flight at that time fill nothing when they return. A bump only
+// flushes the cache, because the epoch unit holds off new checks and lets the bump take
+// effect only once every check and table read here has finished.
 
 module pgo_own
   import pgo_pkg::*;
@@ -35,9 +37,6 @@ module pgo_own
     input  logic epoch_own_hold_i,
     output logic own_epoch_busy_o
 );
-
-  // Placeholder until the bump wait is built
-  assign own_epoch_busy_o = 1'b0;
 
   localparam int unsigned SLOTS = 8;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
@@ -88,9 +87,11 @@ module pgo_own
     STEP_WORD      = 2'd2
   } step_e;
 
-  logic flush;
+  logic stale;
+  logic cache_flush;
 
-  assign flush = epoch_bump_valid_i || regs_own_flush_i;
+  assign stale = regs_own_flush_i;
+  assign cache_flush = epoch_bump_valid_i || regs_own_flush_i;
 
   // Reset release
   logic active_q;
@@ -131,7 +132,7 @@ module pgo_own
 
   assign resp_take    = axi_own_resp_valid_i;
   assign resp_read    = axi_own_resp_i.tag[READ_W-1:0];
-  assign resp_current = resp_take && !read_stale_q[resp_read] && !flush;
+  assign resp_current = resp_take && !read_stale_q[resp_read] && !stale;
   assign fill_valid   = resp_current && !axi_own_resp_i.error;
   assign fill_addr    = read_addr_q[resp_read];
 
@@ -147,7 +148,7 @@ module pgo_own
       .fill_valid_i (fill_valid),
       .fill_addr_i  (fill_addr),
       .fill_data_i  (axi_own_resp_i.data),
-      .flush_i      (flush)
+      .flush_i      (cache_flush)
   );
 
   // Pipeline launch: replays first, then new checks
@@ -175,7 +176,7 @@ module pgo_own
     end
   end
 
-  assign own_ptw_req_ready_o = active_q && free_any && !ready_any;
+  assign own_ptw_req_ready_o = active_q && free_any && !ready_any && !epoch_own_hold_i;
   assign launch_replay       = ready_any;
   assign launch_new          = ptw_own_req_valid_i && own_ptw_req_ready_o;
 
@@ -187,14 +188,14 @@ module pgo_own
   logic   [AXI_DATA_W-1:0] p1_data_q;
   logic                    p1_redo_q;
 
-  // A launch in a flush cycle may carry data read before the flush, so it is redone.
+  // A launch in a stale cycle may carry data read before the register write, so it is redone.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p1_valid_q <= 1'b0;
       p1_redo_q  <= 1'b0;
     end else begin
       p1_valid_q <= launch_replay || launch_new;
-      p1_redo_q  <= flush;
+      p1_redo_q  <= stale;
     end
   end
 
@@ -289,7 +290,7 @@ module pgo_own
       p2_redo_q  <= 1'b0;
     end else begin
       p2_valid_q <= p1_valid_q;
-      p2_redo_q  <= p1_redo_q || flush;
+      p2_redo_q  <= p1_redo_q || stale;
     end
   end
 
@@ -320,7 +321,7 @@ module pgo_own
   assign cache_lookup_addr[1] = p2_addr_q;
   assign p2_hit = cache_hit[1] || (fill_valid && (fill_addr == p2_addr_q));
   assign p2_word = cache_hit[1] ? cache_data[1] : axi_own_resp_i.data;
-  assign p2_live = p2_valid_q && !p2_redo_q && !flush;
+  assign p2_live = p2_valid_q && !p2_redo_q && !stale;
 
   assign p2_answer     = p2_live && ((p2_step_q == STEP_ANSWER) || ((p2_step_q == STEP_WORD) && p2_hit));
   assign p2_desc_found = p2_live && (p2_step_q == STEP_DESC_MISS) && p2_hit;
@@ -399,7 +400,7 @@ module pgo_own
           end else begin
             slot_state_q[i] <= SLOT_WAIT_FREE;
           end
-        end else if (flush && (slot_state_q[i] != SLOT_FREE) && (slot_state_q[i] != SLOT_PIPE)) begin
+        end else if (stale && (slot_state_q[i] != SLOT_FREE) && (slot_state_q[i] != SLOT_PIPE)) begin
           slot_state_q[i] <= SLOT_READY;
         end else if ((slot_state_q[i] == SLOT_WAIT_READ) && resp_take
                      && (slot_read_q[i] == resp_read)) begin
@@ -424,7 +425,7 @@ module pgo_own
         slot_data_q[i]       <= p2_word;
         slot_read_q[i]       <= merge_any ? merge_read : read_free;
         slot_word_level_q[i] <= (p2_step_q == STEP_WORD);
-      end else if (flush && (slot_state_q[i] != SLOT_PIPE)) begin
+      end else if (stale && (slot_state_q[i] != SLOT_PIPE)) begin
         slot_carry_q[i] <= CARRY_NONE;
       end else if ((slot_state_q[i] == SLOT_WAIT_READ) && resp_take
                    && (slot_read_q[i] == resp_read)) begin
@@ -465,7 +466,7 @@ module pgo_own
         end else if (resp_take && (resp_read == READ_W'(r))) begin
           read_valid_q[r] <= 1'b0;
           read_stale_q[r] <= 1'b0;
-        end else if (flush) begin
+        end else if (stale) begin
           read_stale_q[r] <= read_valid_q[r];
         end
       end
@@ -486,6 +487,20 @@ module pgo_own
       issue_queue_q[issue_tail_q] <= read_free;
     end
   end
+
+  // Bump wait
+  // Busy while a check holds a slot or waits in the answer register, and while any table
+  // read is allocated, stale ones included, so that no read is in flight across a bump.
+  logic slots_busy;
+
+  always_comb begin
+    slots_busy = 1'b0;
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      slots_busy = slots_busy || (slot_state_q[i] != SLOT_FREE);
+    end
+  end
+
+  assign own_epoch_busy_o = slots_busy || resp_valid_q || (|read_valid_q);
 
   // Requester and kind are judged by the walker from the returned entry
   logic unused_request;
