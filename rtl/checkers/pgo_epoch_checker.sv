@@ -1,9 +1,23 @@
-// Assertions on the epoch counters and the bump broadcast
+// Assertions on the epoch counters, the bump wait and the bump broadcast
 
 module pgo_epoch_checker
   import pgo_pkg::*;
 #(
-    localparam int unsigned CHANNELS = 3
+    // Longest read latency of the memory, from the address handshake to the data
+    parameter  int unsigned MEMORY_LATENCY = 200,
+    localparam int unsigned CHANNELS       = 3,
+    // A bump waits for the ownership checks accepted before the hold rose. There are at most
+    // eight, each with a descriptor read and then a page-entry read, through four table-read
+    // slots. The four walkers hold at most four reads, so a table read never waits for one of
+    // the eight read IDs. Scheduled greedily, the sixteen reads take at most 16 / 4 + 2 rounds,
+    // and reads made stale by an ownership-register write just before can hold the slots for
+    // one more round. Each round adds 16 cycles of wake-up, replay, allocation and read-port
+    // arbitration. The last result then needs up to 160 cycles to reach the core, most of it
+    // for an L2 sweep of 128 cycles that can hold back its fill.
+    localparam int unsigned READ_ROUNDS    = 7,
+    localparam int unsigned ROUND_CYCLES   = MEMORY_LATENCY + 16,
+    localparam int unsigned DELIVERY       = 160,
+    localparam int unsigned BUMP_WAIT_LIMIT = READ_ROUNDS * ROUND_CYCLES + DELIVERY
 ) (
     input logic                               clk_i,
     input logic                               rst_ni,
@@ -18,15 +32,31 @@ module pgo_epoch_checker
     input logic  [ ENCLAVES-1:0][COUNT_W-1:0] current_q,
     input logic  [ ENCLAVES-1:0][COUNT_W-1:0] previous_q,
     input logic  [    COUNT_W:0]              total_q,
-    input logic  [ CHANNELS-1:0]              token_dropped
+    input logic  [ CHANNELS-1:0]              token_dropped,
+
+    // Bump wait
+    input logic                               own_epoch_busy_i,
+    input logic                               ptw_epoch_busy_i,
+    input logic                               l2_epoch_busy_i,
+    input logic  [                1:0]        tlb_epoch_busy_i,
+    input logic                               epoch_own_hold_o,
+    input logic                               wait_valid_q,
+    input logic  [ENCLAVE_W-1:0]              wait_enclave_q,
+    input logic  [ ENCLAVES-1:0]              parked_q,
+    input logic                               bump_fire,
+    input logic                               unpark,
+    input logic  [ENCLAVE_W-1:0]              unpark_enclave
 );
 
   localparam int unsigned SUM_W = COUNT_W + ENCLAVE_W + 2;
 
-  logic             bump_taken;
-  logic [SUM_W-1:0] counter_sum;
+  localparam int unsigned WAIT_W = $clog2(BUMP_WAIT_LIMIT + 1);
 
-  assign bump_taken = sdn_epoch_bump_valid_i && epoch_sdn_bump_ready_o;
+  logic [SUM_W-1:0] counter_sum;
+  logic             busy_any;
+
+  assign busy_any = own_epoch_busy_i || ptw_epoch_busy_i || l2_epoch_busy_i
+                    || (|tlb_epoch_busy_i);
 
   // Broadcast of the previous cycle and the epoch it started from
   logic                 broadcast_seen_q;
@@ -66,21 +96,63 @@ module pgo_epoch_checker
       sdn_epoch_bump_enclave_i
   ));
 
-  // A bump into epoch 0 or 128 is taken only with an empty previous counter
+  // A bump into epoch 0 or 128 takes effect only with an empty previous counter, and only a
+  // bump into one of those epochs parks
   wrap_bump_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bump_taken && (epoch_q[sdn_epoch_bump_enclave_i][EPOCH_W-2:0] == '1)
-      |-> previous_q[sdn_epoch_bump_enclave_i] == '0);
+    epoch_bump_valid_o && (epoch_q[epoch_bump_o.enclave][EPOCH_W-2:0] == '1)
+      |-> previous_q[epoch_bump_o.enclave] == '0);
 
-  // Exactly one broadcast for each taken bump, in the next cycle
-  broadcast_after_taken :
+  unpark_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bump_taken |=> epoch_bump_valid_o && (epoch_bump_o.enclave == $past(
-      sdn_epoch_bump_enclave_i
+    unpark |-> parked_q[unpark_enclave] && (previous_q[unpark_enclave] == '0));
+
+  parked_never_broadcast :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    epoch_bump_valid_o |-> !parked_q[epoch_bump_o.enclave]);
+
+  always_comb begin
+    for (int e = 0; e < ENCLAVES; e++) begin
+      if (rst_ni && parked_q[e]) begin
+        parked_epoch : assert (epoch_q[e][EPOCH_W-2:0] == '1);
+      end
+    end
+  end
+
+  // A bump takes effect in the cycle after it fires, and fires only from the wait stage
+  // with the hold up and nothing busy, so every check was answered before it
+  broadcast_after_fire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bump_fire |=> epoch_bump_valid_o && (epoch_bump_o.enclave == $past(
+      wait_enclave_q
   )));
 
-  broadcast_only_when_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_bump_valid_o |-> $past(bump_taken));
+  broadcast_only_when_fired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_bump_valid_o |-> $past(bump_fire));
+
+  broadcast_after_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    epoch_bump_valid_o |-> $past(epoch_own_hold_o) && $past(!busy_any));
+
+  hold_while_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_valid_q |-> epoch_own_hold_o);
+
+  // The wait is bounded
+  logic [WAIT_W-1:0] wait_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_cycles_q <= '0;
+    end else if (!wait_valid_q || bump_fire) begin
+      wait_cycles_q <= '0;
+    end else if (wait_cycles_q != WAIT_W'(BUMP_WAIT_LIMIT)) begin
+      wait_cycles_q <= wait_cycles_q + WAIT_W'(1);
+    end
+  end
+
+  bump_wait_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wait_cycles_q < WAIT_W'(BUMP_WAIT_LIMIT));
 
   broadcast_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,4 +1,4 @@
-// Assertions on the ownership checker, including the stale rules in its own terms
+// Assertions on the ownership checker, including the stale rules and the bump wait
 
 module pgo_own_checker
   import pgo_pkg::*;
@@ -19,9 +19,12 @@ module pgo_own_checker
     input logic        axi_own_resp_valid_i,
     input read_resp_t  axi_own_resp_i,
     input own_config_t regs_own_config_i,
+    input logic        epoch_bump_valid_i,
+    input logic        epoch_own_hold_i,
+    input logic        own_epoch_busy_o,
 
     // Internal state
-    input logic                          flush,
+    input logic                          stale,
     input logic                          fill_valid,
     input logic                          p1_valid_q,
     input logic                          p1_redo_q,
@@ -72,6 +75,16 @@ module pgo_own_checker
   end
 
   logic slots_clean;
+  logic slots_free;
+
+  always_comb begin
+    slots_free = 1'b1;
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      if (slot_state_q[i] != SLOT_FREE) begin
+        slots_free = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     slots_clean = 1'b1;
@@ -132,19 +145,34 @@ module pgo_own_checker
   // Stale data neither fills the cache nor answers a check
   fill_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_valid |-> !flush && !read_stale_q[axi_own_resp_i.tag[$clog2(
+    fill_valid |-> !stale && !read_stale_q[axi_own_resp_i.tag[$clog2(
       READS
   )-1:0]]);
 
-  no_answer_after_flush :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush |=> !own_ptw_resp_valid_o);
+  no_answer_after_stale :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stale |=> !own_ptw_resp_valid_o);
 
-  flush_clears_slots :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush |=> slots_clean);
+  stale_clears_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stale |=> slots_clean);
 
-  flush_redoes_pipe :
+  stale_redoes_pipe :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    flush |=> (!p1_valid_q || p1_redo_q) && (!p2_valid_q || p2_redo_q));
+    stale |=> (!p1_valid_q || p1_redo_q) && (!p2_valid_q || p2_redo_q));
+
+  // Bump wait: no check starts under the hold, busy covers every check and read open at the
+  // ports, and nothing is in flight when a bump takes effect
+  hold_blocks_checks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    epoch_own_hold_i |-> !own_ptw_req_ready_o);
+
+  idle_when_not_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !own_epoch_busy_o |-> (check_open_q == '0) && (read_open_q == '0) && (read_valid_q == '0));
+
+  bump_nothing_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    epoch_bump_valid_i |-> (check_open_q == '0) && (read_open_q == '0) && (read_valid_q == '0)
+      && !p1_valid_q && !p2_valid_q && !own_ptw_resp_valid_o && slots_free);
 
   no_merge_on_stale :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
