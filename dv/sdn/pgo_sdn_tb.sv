@@ -10,7 +10,8 @@ module pgo_sdn_tb
     localparam int unsigned INVAL_W    = $bits(inval_t),
     localparam int unsigned RING_W     = $bits(ring_msg_t),
     localparam int unsigned STATUS_W   = $bits(sd_status_t),
-    localparam int unsigned READBACK_W = $bits(epoch_readback_t)
+    localparam int unsigned READBACK_W = $bits(epoch_readback_t),
+    localparam int unsigned BUSY_W     = 5
 ) (
     input  logic                                clk_i,
     input  logic [                   NODES-1:0] rst_ni,
@@ -34,6 +35,9 @@ module pgo_sdn_tb
     output logic [  NODES*CHANNELS*EPOCH_W-1:0] capture_epoch_o,
     input  logic [          NODES*CHANNELS-1:0] retire_valid_i,
     input  logic [    NODES*CHANNELS*TAG_W-1:0] retire_tag_i,
+    // Bump wait: busy of the ownership checker, walkers, L2, fetch and data TLBs per node
+    input  logic [            NODES*BUSY_W-1:0] epoch_busy_i,
+    output logic [                   NODES-1:0] own_hold_o,
     // Fences and the arrays
     input  logic [                   NODES-1:0] fence_valid_i,
     input  logic [           NODES*FENCE_W-1:0] fence_req_i,
@@ -100,11 +104,11 @@ module pgo_sdn_tb
         .regs_epoch_enclave_i       (readback_enclave_i[n*ENCLAVE_W+:ENCLAVE_W]),
         .epoch_regs_readback_o      (readback),
         .epoch_regs_underflow_o     (underflow_o[n]),
-        .own_epoch_busy_i           (1'b0),
-        .ptw_epoch_busy_i           (1'b0),
-        .l2_epoch_busy_i            (1'b0),
-        .tlb_epoch_busy_i           (2'b00),
-        .epoch_own_hold_o           ()
+        .own_epoch_busy_i           (epoch_busy_i[n*BUSY_W]),
+        .ptw_epoch_busy_i           (epoch_busy_i[n*BUSY_W+1]),
+        .l2_epoch_busy_i            (epoch_busy_i[n*BUSY_W+2]),
+        .tlb_epoch_busy_i           (epoch_busy_i[n*BUSY_W+3+:2]),
+        .epoch_own_hold_o           (own_hold_o[n])
     );
 
     pgo_sdn #(
@@ -127,7 +131,6 @@ module pgo_sdn_tb
         .sdn_epoch_bump_valid_o     (sdn_epoch_bump_valid),
         .sdn_epoch_bump_enclave_o   (sdn_epoch_bump_enclave),
         .epoch_sdn_bump_ready_i     (epoch_sdn_bump_ready),
-        .epoch_bump_valid_i         (epoch_bump_valid),
         .epoch_sdn_prev_zero_i      (epoch_sdn_prev_zero),
         .core_fence_valid_i         (fence_valid_i[n]),
         .core_fence_ready_o         (fence_ready_o[n]),

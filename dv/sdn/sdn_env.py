@@ -17,6 +17,7 @@ TAG_W = 14
 RING_W = 16
 STATUS_W = 3
 READBACK_W = 24
+BUSY_W = 5                      # ownership checker, walkers, L2, fetch TLB, data TLB
 FENCE_W = 100
 INVAL_W = 73
 SD_TIMEOUT_RESET = 0x10000
@@ -123,6 +124,7 @@ class NodeDrive:
         self.fence = None
         self.fences = deque()
         self.readback = 0
+        self.busy = 0
 
 
 class SdnEnv:
@@ -197,7 +199,7 @@ class SdnEnv:
         words = dict(rst=0, quiesce=0, bump_valid=0, bump_enclave=0, shootdown_valid=0,
                      shootdown_enclave=0, shootdown_all=0, timeout=0, readback=0, capture_valid=0,
                      capture_enclave=0, retire_valid=0, retire_tag=0, fence_valid=0, fence_req=0,
-                     inval_ready=0, inval_busy=0)
+                     inval_ready=0, inval_busy=0, epoch_busy=0)
         for n, drive in enumerate(self.drive):
             words["rst"] |= drive.up << n
             words["quiesce"] |= drive.quiesce << n
@@ -211,6 +213,7 @@ class SdnEnv:
                 words["shootdown_all"] |= int(scope_all) << n
             words["timeout"] = put(words["timeout"], n, 32, drive.timeout)
             words["readback"] = put(words["readback"], n, ENCLAVE_W, drive.readback)
+            words["epoch_busy"] = put(words["epoch_busy"], n, BUSY_W, drive.busy)
             for c in range(CHANNELS):
                 index = n * CHANNELS + c
                 if drive.captures[c] is not None:
@@ -246,6 +249,7 @@ class SdnEnv:
         dut.fence_req_i.value = words["fence_req"]
         dut.inval_ready_i.value = words["inval_ready"]
         dut.inval_busy_i.value = words["inval_busy"]
+        dut.epoch_busy_i.value = words["epoch_busy"]
 
     # Outputs of this cycle
 
@@ -264,6 +268,7 @@ class SdnEnv:
         capture_epoch = int(dut.capture_epoch_o.value)
         readback = int(dut.readback_o.value)
         underflow = int(dut.underflow_o.value)
+        hold = int(dut.own_hold_o.value)
 
         obs = []
         messages = []
@@ -303,6 +308,7 @@ class SdnEnv:
             obs.append(dict(
                 up=drive.up, quiesce=drive.quiesce, ring=message, write=write,
                 status=((state >> 2) & 1, (state >> 1) & 1, state & 1), taken=taken,
+                requested=(sdn_valid >> n) & 1, hold=(hold >> n) & 1, busy=drive.busy != 0,
                 captures=[e for e in drive.captures if e is not None],
                 tokens=[(a.enclave, a.epoch) for a in drive.tokens if a is not None]))
 

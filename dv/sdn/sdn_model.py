@@ -52,38 +52,89 @@ class Flight:
 # Epochs
 
 class EpochModel:
-    """Epochs and counters of one instance, as the specification orders them within a cycle.
+    """Epochs, counters and the bump wait of one instance, as the specification orders them
+    within a cycle.
 
-    A bump taken in cycle c is broadcast in c+1, and the epoch and counters change at the end
-    of c+1. A response's tag is the epoch as it stood in the cycle before its capture. Tokens
-    are applied one cycle after they arrive, after the counter move and before the captures.
+    A bump request taken at the port merges into a bump of its enclave that is already
+    pending, parks if it would enter epoch 0 or 128 while the previous counter is not empty
+    (or the enclave was broadcast in the cycle before), or else enters the one-entry wait.
+    The wait is offered first to the lowest parked enclave whose previous counter has
+    drained. The hold is registered: it is high in the cycle after one in which a bump waits
+    or the ring node presents a bump. A waiting bump fires in a cycle in which it has waited
+    since an earlier cycle, the hold is high, no busy input is high and no bump is broadcast,
+    and it is broadcast in the next cycle, at whose end the epoch and counters change. A
+    response's tag is the epoch as it stood in the cycle before its capture. Tokens are
+    applied one cycle after they arrive, after the counter move and before the captures.
     """
 
     def __init__(self):
         self.epoch = [0] * ENCLAVES
         self.current = [0] * ENCLAVES
         self.previous = [0] * ENCLAVES
-        self.taken = None           # enclave of a bump taken in the last cycle
+        self.taken = None           # enclave fired in the last cycle, broadcast in this one
         self.broadcast = None       # enclave broadcast in the last cycle
         self.tokens = []            # tokens of the last cycle
+        self.waiting = None         # (enclave, cycle it entered the wait)
+        self.parked = set()
+        self.hold = 0               # expected hold in this cycle
+        self.cycle = 0
 
     def tag_epoch(self, enclave):
         if self.broadcast == enclave:
             return (self.epoch[enclave] - 1) % EPOCHS
         return self.epoch[enclave]
 
+    def pending(self, enclave):
+        return enclave in self.parked or (self.waiting is not None and self.waiting[0] == enclave)
+
     def drained(self, enclave, captures):
-        """prev-zero of this cycle, before the end-of-cycle update."""
-        if self.previous[enclave] != 0 or self.taken == enclave:
+        """The drained flag of this cycle, before the end-of-cycle update."""
+        if self.previous[enclave] != 0 or self.taken == enclave or self.pending(enclave):
             return False
         after = self.epoch[enclave] + (1 if self.taken == enclave else 0)
         return not any(e == enclave and self.tag_epoch(e) != after % EPOCHS for e in captures)
 
-    def wrap_blocked(self, enclave):
-        return (self.epoch[enclave] + 1) % (EPOCHS // 2) == 0 and self.previous[enclave] != 0
+    def half_way(self, enclave):
+        return (self.epoch[enclave] + 1) % (EPOCHS // 2) == 0
 
-    def step(self, taken, captures, tokens):
-        """Advance one cycle. taken: enclave of a bump taken in this cycle or None."""
+    def bump(self, accepted, requested, hold, busy):
+        """The bump wait of this cycle. accepted: enclave taken at the port or None; requested:
+        the ring node presents a bump; hold: the hold seen; busy: any busy input high.
+        Returns the enclave that fires, or None. Raises ModelError on an illegal step."""
+        if hold != self.hold:
+            raise ModelError(f"hold {hold}, expected {self.hold}")
+        eligible = sorted(e for e in self.parked if self.previous[e] == 0)
+        entered = None
+        if self.waiting is None and eligible:
+            entered = eligible[0]
+            self.parked.discard(entered)
+        if accepted is not None:
+            if self.pending(accepted) or entered == accepted:
+                pass
+            elif self.taken == accepted:
+                raise ModelError(f"bump of enclave {accepted} taken in its own broadcast cycle")
+            elif self.half_way(accepted) and (self.previous[accepted] != 0 or self.broadcast == accepted):
+                self.parked.add(accepted)
+            elif self.waiting is not None or entered is not None:
+                raise ModelError(f"bump of enclave {accepted} taken while the wait is occupied or "
+                                 "a drained parked bump is due")
+            else:
+                entered = accepted
+        fired = None
+        if self.waiting is not None and self.waiting[1] < self.cycle and hold and not busy \
+                and self.taken is None:
+            fired = self.waiting[0]
+            if self.half_way(fired) and self.previous[fired] != 0:
+                raise ModelError(f"bump of enclave {fired} into epoch {(self.epoch[fired] + 1) % EPOCHS} "
+                                 "fires with old accesses outstanding")
+            self.waiting = None
+        if entered is not None:
+            self.waiting = (entered, self.cycle)
+        self.hold = int(self.waiting is not None or bool(requested))
+        return fired
+
+    def step(self, fired, captures, tokens):
+        """Advance one cycle. fired: enclave whose bump fires in this cycle, or None."""
         tags = [self.tag_epoch(e) for e in captures]
         moving = self.taken
         if moving is not None:
@@ -99,8 +150,9 @@ class EpochModel:
             counter = self.current if tag == self.epoch[enclave] else self.previous
             counter[enclave] += 1
         self.broadcast = moving
-        self.taken = taken
+        self.taken = fired
         self.tokens = list(tokens)
+        self.cycle += 1
         return tags
 
 
@@ -113,6 +165,7 @@ class Part:
     since: int                  # arrival or accept cycle
     seq: int = 0
     command_id: int = None
+    attached: bool = False      # a bump of its enclave was taken after it arrived
     bumped: int = None          # broadcast cycle of the bump that served it
     complete: int = None
 
@@ -189,8 +242,10 @@ class RingModel:
     def step(self, obs):
         """One cycle. obs[n] holds what node n showed in this cycle:
         up, quiesce, ring (Message), write (None or (enclave, scope_all, timeout, accepted)),
-        status ((busy, done, timeout)), taken (enclave of a bump taken, or None),
-        captures (enclaves), tokens ((enclave, epoch)).
+        status ((busy, done, timeout)), taken (enclave of a bump taken at the epoch unit's
+        port, or None), requested (a bump presented there), hold (the hold to the ownership
+        checker), busy (any busy input of the bump wait), captures (enclaves), tokens
+        ((enclave, epoch)).
         Returns, per node, the epochs that the captures must carry."""
         self.cycle += 1
         c = self.cycle
@@ -220,11 +275,14 @@ class RingModel:
             self._drains(node, obs[n]["captures"])
             taken = obs[n]["taken"]
             if taken is not None:
-                if node.epochs.wrap_blocked(taken):
-                    self.fail(f"node {n} bump of enclave {taken} into epoch "
-                              f"{(node.epochs.epoch[taken] + 1) % EPOCHS} taken with old accesses outstanding")
-                self._serve(node, taken)
-            tags.append(node.epochs.step(taken, obs[n]["captures"], obs[n]["tokens"]))
+                self._attach(node, taken)
+            try:
+                fired = node.epochs.bump(taken, obs[n]["requested"], obs[n]["hold"], obs[n]["busy"])
+            except ModelError as error:
+                self.fail(f"node {n}: {error}")
+            if fired is not None:
+                self._serve(node, fired)
+            tags.append(node.epochs.step(fired, obs[n]["captures"], obs[n]["tokens"]))
 
         # Ring outputs
         for n, node in enumerate(self.nodes):
@@ -269,11 +327,17 @@ class RingModel:
             parts.append(node.shootdown.own)
         return parts
 
-    def _serve(self, node, enclave):
-        # The bump is broadcast in the next cycle; it serves every part of its enclave that
-        # arrived before it was taken.
+    def _attach(self, node, enclave):
+        # A bump taken at the port, or merged into one pending, serves every part of its
+        # enclave that arrived before it was taken.
         for part in self._parts(node):
             if part.enclave == enclave and part.bumped is None and part.since < self.cycle:
+                part.attached = True
+
+    def _serve(self, node, enclave):
+        # The bump fires now and is broadcast in the next cycle
+        for part in self._parts(node):
+            if part.enclave == enclave and part.bumped is None and part.attached:
                 part.bumped = self.cycle + 1
 
     def _drains(self, node, captures):

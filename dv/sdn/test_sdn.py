@@ -2,7 +2,7 @@
 
 import cocotb
 
-from sdn_env import NODES, SdnEnv
+from sdn_env import BUSY_W, NODES, SdnEnv
 
 IDLE_TARGET = 48
 TRAFFIC_TARGET = 8
@@ -32,16 +32,20 @@ async def bump_to(env, enclave, epoch, nodes=range(NODES)):
     """EPOCH_BUMP the enclave at every node until its epoch is the given one."""
     for n in nodes:
         env.drive[n].readback = enclave
+
+    def settled(n):
+        epochs = env.model.nodes[n].epochs
+        return env.drive[n].bump is None and not epochs.pending(enclave) and epochs.taken != enclave
+
     while True:
         behind = [n for n in nodes if env.model.nodes[n].epochs.epoch[enclave] != epoch]
         if not behind:
             return
         for n in behind:
-            if env.drive[n].bump is None and env.model.nodes[n].epochs.taken is None:
+            if settled(n):
                 env.drive[n].bump = enclave
         await env.cycles(1)
-        await env.until(lambda: all(env.drive[n].bump is None for n in nodes), 50, "bumps taken")
-        await env.cycles(2)
+        await env.until(lambda: all(settled(n) for n in nodes), 50, "bumps in effect")
 
 
 async def reset_node(env, n, hold=6, quiesce=2):
@@ -407,6 +411,7 @@ async def random_run(dut, seed, cycles):
         env.drive[n].timeout = rng.choice((0, 150, 400, 1000))
         env.drive[n].readback = rng.choice(enclaves)
         env.l2[n].ready_chance = 0.7
+    busy_until = [0] * NODES
     start = env.cycle
     while env.cycle - start < cycles:
         for n in range(NODES):
@@ -414,6 +419,12 @@ async def random_run(dut, seed, cycles):
             node = env.model.nodes[n]
             if not drive.up or drive.quiesce:
                 continue
+            # Busy in bursts of up to 60 cycles, as checks and results on their way would be
+            if drive.busy and env.cycle >= busy_until[n]:
+                drive.busy = 0
+            elif not drive.busy and rng.random() < 0.02:
+                drive.busy = rng.randrange(1, 1 << BUSY_W)
+                busy_until[n] = env.cycle + rng.randrange(1, 60)
             roll = rng.random()
             if roll < 0.03:
                 drive.shootdown = (rng.choice(enclaves), rng.random() < 0.8)
@@ -435,6 +446,8 @@ async def random_run(dut, seed, cycles):
                 cocotb.start_soon(reset_node(env, n, hold=rng.randrange(1, 80), quiesce=rng.randrange(2, 5)))
         await env.cycles(1)
     # Drain everything and let the ring go quiet
+    for n in range(NODES):
+        env.drive[n].busy = 0
     await env.cycles(100)
     for n in range(NODES):
         await env.retire_all(n)
@@ -521,26 +534,116 @@ async def acknowledgment_beside_command(dut):
 
 
 @cocotb.test()
-async def wrap_wait_holds_port(dut):
-    """A bump into epoch 128 waits for the enclave's old accesses, holding the bump port
-    stable, while a command of another enclave waits behind it."""
+async def wrap_bump_parks(dut):
+    """A bump into epoch 128 with an old access outstanding parks. EPOCH_BUMP completes at
+    once, a second EPOCH_BUMP of the enclave merges into the parked bump, and a bump and a
+    shootdown of another enclave pass it. A shootdown of the parked enclave completes only
+    after the access retired and the parked bump took effect, which raises the epoch by one."""
     env = await started(dut, seed=14)
     enclave, other = 44, 45
     await bump_to(env, enclave, 126, nodes=[0])
     env.translate(0, enclave)
     await env.cycles(2)
     await bump_to(env, enclave, 127, nodes=[0])
-    assert env.model.nodes[0].epochs.previous[enclave] == 1
-    env.drive[0].bump = enclave
-    await env.cycles(3)
+    epochs = env.model.nodes[0].epochs
+    assert epochs.previous[enclave] == 1
+    await env.epoch_bump(0, enclave, limit=6)
+    assert enclave in epochs.parked, "bump into epoch 128 not parked"
+    await env.epoch_bump(0, enclave, limit=6)
+    other_before = epochs.epoch[other]
     accepted, _ = await env.shootdown(2, other)
     assert accepted
-    env.drive[3].bump = other
+    await env.epoch_bump(0, other, limit=40)
+    outcome, visible, cycle = await env.outcome(2, limit=100)
+    assert outcome == "done", outcome
+    dut._log.info("shootdown of enclave %d done %d cycles after its write, beside the parked bump",
+                  other, visible - cycle)
+    assert epochs.epoch[other] != other_before
+    accepted, _ = await env.shootdown(1, enclave)
+    assert accepted
     await env.cycles(60)
-    assert env.drive[0].bump == enclave, "bump into epoch 128 taken with an old access outstanding"
-    assert env.model.status(2)[0] == 1
+    assert env.model.status(1)[0] == 1, "done while the parked bump waits"
+    assert epochs.epoch[enclave] == 127 and enclave in epochs.parked
     await env.retire_all(0)
-    await env.until(lambda: env.drive[0].bump is None, 20, "EPOCH_BUMP into epoch 128")
-    assert (await env.outcome(2))[0] == "done"
-    assert env.model.nodes[0].epochs.epoch[enclave] == 128
+    assert (await env.outcome(1))[0] == "done"
+    assert epochs.epoch[enclave] == 128, epochs.epoch[enclave]
+    await env.settle()
+
+
+@cocotb.test()
+async def parked_bumps_drain_in_order(dut):
+    """Bumps of three enclaves park at one node, a fourth passes them, and each parked bump
+    takes effect once its own old access retires, whatever the order of the retirements."""
+    env = await started(dut, seed=16)
+    enclaves = (50, 51, 52)
+    for enclave in enclaves:
+        await bump_to(env, enclave, 126, nodes=[2])
+        env.translate(2, enclave)
+        await env.cycles(2)
+        await bump_to(env, enclave, 127, nodes=[2])
+    epochs = env.model.nodes[2].epochs
+    for enclave in enclaves:
+        await env.epoch_bump(2, enclave, limit=6)
+    assert epochs.parked == set(enclaves)
+    await env.epoch_bump(2, 53, limit=20)
+    await env.cycles(5)
+    assert epochs.epoch[53] == 1
+    for enclave in (51, 52, 50):
+        access = next(a for a in env.outstanding[2] if a.enclave == enclave)
+        env.retire(access)
+        await env.until(lambda: epochs.epoch[enclave] == 128, 20, f"parked bump of enclave {enclave}")
+        assert all(epochs.epoch[e] == 127 for e in enclaves if e in epochs.parked)
+    await env.settle()
+
+
+@cocotb.test()
+async def bump_waits_for_busy(dut):
+    """A bump waits while any busy input of its node is high, holds new ownership checks off
+    meanwhile, and takes effect once busy has been low for a cycle. EPOCH_BUMP completes when
+    its bump enters the wait, a second one of another enclave waits behind it, and a
+    shootdown is done only after the bump at every node has taken effect."""
+    env = await started(dut, seed=15)
+    enclave, second = 17, 18
+    for bit in range(BUSY_W):
+        node = bit % NODES
+        epochs = env.model.nodes[node].epochs
+        env.drive[node].busy = 1 << bit
+        before = epochs.epoch[enclave]
+        accepted, _ = await env.shootdown((node + 1) % NODES, enclave)
+        assert accepted
+        await env.cycles(80)
+        assert epochs.epoch[enclave] == before, "bump took effect while busy"
+        assert (int(dut.own_hold_o.value) >> node) & 1, "no hold while a bump waits"
+        assert env.model.status((node + 1) % NODES)[0] == 1, "done while a bump waits"
+        env.drive[node].busy = 0
+        outcome, visible, _ = await env.outcome((node + 1) % NODES, limit=40)
+        assert outcome == "done"
+        assert epochs.epoch[enclave] == (before + 1) % 256
+        await env.cycles(2)
+        assert not (int(dut.own_hold_o.value) >> node) & 1, "hold left high"
+
+    # EPOCH_BUMP under busy, and a second one behind it
+    epochs = env.model.nodes[3].epochs
+    env.drive[3].busy = 0b00100
+    await env.epoch_bump(3, enclave, limit=6)
+    env.drive[3].bump = second
+    await env.cycles(30)
+    assert env.drive[3].bump == second, "a second bump entered an occupied wait"
+    before = (epochs.epoch[enclave], epochs.epoch[second])
+    env.drive[3].busy = 0
+    await env.until(lambda: env.drive[3].bump is None, 10, "second EPOCH_BUMP taken")
+    await env.cycles(6)
+    assert (epochs.epoch[enclave], epochs.epoch[second]) == ((before[0] + 1) % 256, (before[1] + 1) % 256)
+
+    # Busy that drops for single cycles lets the bump through in one of them
+    env.drive[1].busy = 0b00001
+    accepted, _ = await env.shootdown(1, enclave, scope_all=False)
+    assert accepted
+    for _ in range(10):
+        await env.cycles(7)
+        env.drive[1].busy = 0
+        await env.cycles(1)
+        env.drive[1].busy = 0b10000
+    env.drive[1].busy = 0
+    assert (await env.outcome(1))[0] == "done"
     await env.settle()
