@@ -20,7 +20,8 @@ module pgo_own_formal
     input logic                  axi_own_resp_error_i,
     input own_config_t           regs_own_config_i,
     input logic                  regs_own_flush_i,
-    input logic                  epoch_bump_valid_i
+    input logic                  epoch_bump_valid_i,
+    input logic                  epoch_own_hold_i
 );
 
   localparam int unsigned TAGS = 1 << READ_TAG_W;
@@ -49,6 +50,7 @@ module pgo_own_formal
   logic       own_ptw_req_ready_o;
   logic       own_ptw_resp_valid_o;
   own_resp_t  own_ptw_resp_o;
+  logic       own_epoch_busy_o;
   logic       own_axi_read_valid_o;
   read_req_t  own_axi_read_o;
   read_resp_t axi_own_resp;
@@ -69,8 +71,8 @@ module pgo_own_formal
       .regs_own_config_i   (regs_own_config_i),
       .regs_own_flush_i    (regs_own_flush_i),
       .epoch_bump_valid_i  (epoch_bump_valid_i),
-      .epoch_own_hold_i    (1'b0),
-      .own_epoch_busy_o    ()
+      .epoch_own_hold_i    (epoch_own_hold_i),
+      .own_epoch_busy_o    (own_epoch_busy_o)
   );
 
   // Flush count, the marker of the current data
@@ -149,9 +151,13 @@ module pgo_own_formal
 
   // Environment
   own_config_t config_q;
+  logic        bump_allowed_q;
 
+  // The epoch unit lets a bump take effect only after a cycle with the hold up and the
+  // checker idle
   always_ff @(posedge clk_i) begin
-    config_q <= regs_own_config_i;
+    config_q       <= regs_own_config_i;
+    bump_allowed_q <= epoch_own_hold_i && !own_epoch_busy_o;
   end
 
   always_comb begin
@@ -159,6 +165,7 @@ module pgo_own_formal
       assume (regs_own_config_i == config_q);
       assume (regs_own_config_i.enable);
       assume (regs_own_config_i.base[PA_W-1:PA_W-2] == 2'b00);
+      assume (!epoch_bump_valid_i || bump_allowed_q);
       assume (!req_fire || !check_open_q[ptw_own_req_i.tag]);
       assume (!axi_own_resp_valid_i || read_open_q[axi_own_resp_tag_i]);
       if (axi_own_resp_valid_i && !resp_addr[TABLE_FLAG]) begin
