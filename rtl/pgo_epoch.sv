@@ -96,6 +96,7 @@ module pgo_epoch
   logic       [ ENCLAVES-1:0]               wait_select_q;
   logic       [ ENCLAVES-1:0]               parked_q;
   logic                                     hold_q;
+  logic                                     requested_q;
 
   logic       [ ENCLAVES-1:0]               pending;
   logic       [ ENCLAVES-1:0]               half_way;
@@ -183,7 +184,9 @@ module pgo_epoch
   // The hold is registered and keeps new ownership checks out. A check accepted in the cycle
   // before the hold rose already shows in the checker's busy, so the bump may take effect
   // once the hold and every busy input have been seen together for one cycle. Bumps are
-  // broadcast at least two cycles apart.
+  // broadcast at least two cycles apart. The hold also covers the cycle after a request at
+  // the port, when the ring node reloads its request register, so that bumps queued back to
+  // back keep it up and only the first of them waits for checks.
   assign busy_any = own_epoch_busy_i || ptw_epoch_busy_i || l2_epoch_busy_i
                     || (|tlb_epoch_busy_i);
   assign bump_fire = wait_valid_q && hold_q && !busy_any && !bump_valid_q;
@@ -196,9 +199,11 @@ module pgo_epoch
       wait_select_q  <= '0;
       parked_q       <= '0;
       hold_q         <= 1'b0;
+      requested_q    <= 1'b0;
     end else begin
       wait_valid_q <= wait_valid_d;
-      hold_q       <= wait_valid_d || sdn_epoch_bump_valid_i;
+      requested_q  <= sdn_epoch_bump_valid_i;
+      hold_q       <= wait_enter || wait_valid_q || sdn_epoch_bump_valid_i || requested_q;
       if (unpark) begin
         wait_enclave_q <= unpark_enclave;
         wait_select_q  <= unpark_select;
