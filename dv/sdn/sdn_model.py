@@ -60,7 +60,8 @@ class EpochModel:
     (or the enclave was broadcast in the cycle before), or else enters the one-entry wait.
     The wait is offered first to the lowest parked enclave whose previous counter has
     drained. The hold is registered: it is high in the cycle after one in which a bump waits
-    or the ring node presents a bump. A waiting bump fires in a cycle in which it has waited
+    (at the start of the cycle or from its end) or the ring node presents a bump, and in the
+    cycle after that one. A waiting bump fires in a cycle in which it has waited
     since an earlier cycle, the hold is high, no busy input is high and no bump is broadcast,
     and it is broadcast in the next cycle, at whose end the epoch and counters change. A
     response's tag is the epoch as it stood in the cycle before its capture. Tokens are
@@ -77,6 +78,7 @@ class EpochModel:
         self.waiting = None         # (enclave, cycle it entered the wait)
         self.parked = set()
         self.hold = 0               # expected hold in this cycle
+        self.requested = False      # the ring node presented a bump in the last cycle
         self.cycle = 0
 
     def tag_epoch(self, enclave):
@@ -104,6 +106,7 @@ class EpochModel:
         if hold != self.hold:
             raise ModelError(f"hold {hold}, expected {self.hold}")
         eligible = sorted(e for e in self.parked if self.previous[e] == 0)
+        waited = self.waiting is not None
         entered = None
         if self.waiting is None and eligible:
             entered = eligible[0]
@@ -130,7 +133,8 @@ class EpochModel:
             self.waiting = None
         if entered is not None:
             self.waiting = (entered, self.cycle)
-        self.hold = int(self.waiting is not None or bool(requested))
+        self.hold = int(waited or entered is not None or bool(requested) or self.requested)
+        self.requested = bool(requested)
         return fired
 
     def step(self, fired, captures, tokens):

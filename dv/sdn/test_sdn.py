@@ -616,8 +616,11 @@ async def bump_waits_for_busy(dut):
         assert (int(dut.own_hold_o.value) >> node) & 1, "no hold while a bump waits"
         assert env.model.status((node + 1) % NODES)[0] == 1, "done while a bump waits"
         env.drive[node].busy = 0
+        released = env.cycle + 1
         outcome, visible, _ = await env.outcome((node + 1) % NODES, limit=40)
         assert outcome == "done"
+        dut._log.info("busy input %d of node %d: SD_STATUS.done %d cycles after it fell", bit, node,
+                      visible - released)
         assert epochs.epoch[enclave] == (before + 1) % 256
         await env.cycles(2)
         assert not (int(dut.own_hold_o.value) >> node) & 1, "hold left high"
