@@ -36,7 +36,7 @@ module pgo_epoch
     input  logic                                           own_epoch_busy_i,
     input  logic                                           ptw_epoch_busy_i,
     input  logic                                           l2_epoch_busy_i,
-    input  logic            [                 1:0]         tlb_epoch_busy_i,
+    input  logic            [          1:0]                tlb_epoch_busy_i,
     output logic                                           epoch_own_hold_o
 );
 
@@ -187,8 +187,7 @@ module pgo_epoch
   // broadcast at least two cycles apart. The hold also covers the cycle after a request at
   // the port, when the ring node reloads its request register, so that bumps queued back to
   // back keep it up and only the first of them waits for checks.
-  assign busy_any = own_epoch_busy_i || ptw_epoch_busy_i || l2_epoch_busy_i
-                    || (|tlb_epoch_busy_i);
+  assign busy_any = own_epoch_busy_i || ptw_epoch_busy_i || l2_epoch_busy_i || (|tlb_epoch_busy_i);
   assign bump_fire = wait_valid_q && hold_q && !busy_any && !bump_valid_q;
   assign wait_valid_d = wait_enter || (wait_valid_q && !bump_fire);
 

@@ -4,8 +4,8 @@ module pgo_epoch_checker
   import pgo_pkg::*;
 #(
     // Longest read latency of the memory, from the address handshake to the data
-    parameter  int unsigned MEMORY_LATENCY = 200,
-    localparam int unsigned CHANNELS       = 3,
+    parameter  int unsigned MEMORY_LATENCY  = 200,
+    localparam int unsigned CHANNELS        = 3,
     // A bump waits for the ownership checks accepted before the hold rose. There are at most
     // eight, each with a descriptor read and then a page-entry read, through four table-read
     // slots. The four walkers hold at most four reads, so a table read never waits for one of
@@ -14,9 +14,9 @@ module pgo_epoch_checker
     // one more round. Each round adds 16 cycles of wake-up, replay, allocation and read-port
     // arbitration. The last result then needs up to 160 cycles to reach the core, most of it
     // for an L2 sweep of 128 cycles that can hold back its fill.
-    localparam int unsigned READ_ROUNDS    = 7,
-    localparam int unsigned ROUND_CYCLES   = MEMORY_LATENCY + 16,
-    localparam int unsigned DELIVERY       = 160,
+    localparam int unsigned READ_ROUNDS     = 7,
+    localparam int unsigned ROUND_CYCLES    = MEMORY_LATENCY + 16,
+    localparam int unsigned DELIVERY        = 160,
     localparam int unsigned BUMP_WAIT_LIMIT = READ_ROUNDS * ROUND_CYCLES + DELIVERY
 ) (
     input logic                               clk_i,
@@ -35,17 +35,17 @@ module pgo_epoch_checker
     input logic  [ CHANNELS-1:0]              token_dropped,
 
     // Bump wait
-    input logic                               own_epoch_busy_i,
-    input logic                               ptw_epoch_busy_i,
-    input logic                               l2_epoch_busy_i,
-    input logic  [                1:0]        tlb_epoch_busy_i,
-    input logic                               epoch_own_hold_o,
-    input logic                               wait_valid_q,
-    input logic  [ENCLAVE_W-1:0]              wait_enclave_q,
-    input logic  [ ENCLAVES-1:0]              parked_q,
-    input logic                               bump_fire,
-    input logic                               unpark,
-    input logic  [ENCLAVE_W-1:0]              unpark_enclave
+    input logic                 own_epoch_busy_i,
+    input logic                 ptw_epoch_busy_i,
+    input logic                 l2_epoch_busy_i,
+    input logic [          1:0] tlb_epoch_busy_i,
+    input logic                 epoch_own_hold_o,
+    input logic                 wait_valid_q,
+    input logic [ENCLAVE_W-1:0] wait_enclave_q,
+    input logic [ ENCLAVES-1:0] parked_q,
+    input logic                 bump_fire,
+    input logic                 unpark,
+    input logic [ENCLAVE_W-1:0] unpark_enclave
 );
 
   localparam int unsigned SUM_W = COUNT_W + ENCLAVE_W + 2;
@@ -55,8 +55,7 @@ module pgo_epoch_checker
   logic [SUM_W-1:0] counter_sum;
   logic             busy_any;
 
-  assign busy_any = own_epoch_busy_i || ptw_epoch_busy_i || l2_epoch_busy_i
-                    || (|tlb_epoch_busy_i);
+  assign busy_any = own_epoch_busy_i || ptw_epoch_busy_i || l2_epoch_busy_i || (|tlb_epoch_busy_i);
 
   // Broadcast of the previous cycle and the epoch it started from
   logic                 broadcast_seen_q;
@@ -131,8 +130,11 @@ module pgo_epoch_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_bump_valid_o |-> $past(bump_fire));
 
   broadcast_after_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    epoch_bump_valid_o |-> $past(epoch_own_hold_o) && $past(!busy_any));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_bump_valid_o |-> $past(
+      epoch_own_hold_o
+  ) && $past(
+      !busy_any
+  ));
 
   hold_while_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_valid_q |-> epoch_own_hold_o);
@@ -151,8 +153,7 @@ module pgo_epoch_checker
   end
 
   bump_wait_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wait_cycles_q < WAIT_W'(BUMP_WAIT_LIMIT));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_cycles_q < WAIT_W'(BUMP_WAIT_LIMIT));
 
   broadcast_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
