@@ -600,8 +600,9 @@ async def parked_bumps_drain_in_order(dut):
 async def bump_waits_for_busy(dut):
     """A bump waits while any busy input of its node is high, holds new ownership checks off
     meanwhile, and takes effect once busy has been low for a cycle. EPOCH_BUMP completes when
-    its bump enters the wait, a second one of another enclave waits behind it, and a
-    shootdown is done only after the bump at every node has taken effect."""
+    its bump enters the wait, a second one of another enclave waits behind it, fences are
+    done while it waits, and a shootdown is done only after the bump at every node has taken
+    effect."""
     env = await started(dut, seed=15)
     enclave, second = 17, 18
     for bit in range(BUSY_W):
@@ -625,13 +626,17 @@ async def bump_waits_for_busy(dut):
         await env.cycles(2)
         assert not (int(dut.own_hold_o.value) >> node) & 1, "hold left high"
 
-    # EPOCH_BUMP under busy, and a second one behind it
+    # EPOCH_BUMP under busy, and a second one behind it. Fences go on meanwhile.
     epochs = env.model.nodes[3].epochs
     env.drive[3].busy = 0b00100
     await env.epoch_bump(3, enclave, limit=6)
     env.drive[3].bump = second
-    await env.cycles(30)
+    for kind in (0, 1, 2, 7):
+        env.fence(3, kind=kind, id_valid=1, id=5, vmid=3)
+    await env.fences_idle(3, limit=30)
+    await env.cycles(10)
     assert env.drive[3].bump == second, "a second bump entered an occupied wait"
+    assert epochs.waiting is not None and epochs.waiting[0] == enclave
     before = (epochs.epoch[enclave], epochs.epoch[second])
     env.drive[3].busy = 0
     await env.until(lambda: env.drive[3].bump is None, 10, "second EPOCH_BUMP taken")
