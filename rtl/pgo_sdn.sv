@@ -28,6 +28,8 @@ module pgo_sdn
     output logic                           sdn_epoch_bump_valid_o,
     output logic           [ENCLAVE_W-1:0] sdn_epoch_bump_enclave_o,
     input  logic                           epoch_sdn_bump_ready_i,
+    input  logic                           epoch_bump_valid_i,
+    input  bump_t                          epoch_bump_i,
     input  logic           [ ENCLAVES-1:0] epoch_sdn_prev_zero_i,
     // Fences
     input  logic                           core_fence_valid_i,
@@ -84,6 +86,8 @@ module pgo_sdn
       .sdn_epoch_bump_valid_o  (sdn_epoch_bump_valid_o),
       .sdn_epoch_bump_enclave_o(sdn_epoch_bump_enclave_o),
       .epoch_sdn_bump_ready_i  (epoch_sdn_bump_ready_i),
+      .epoch_bump_valid_i      (epoch_bump_valid_i),
+      .epoch_bump_i            (epoch_bump_i),
       .epoch_sdn_prev_zero_i   (epoch_sdn_prev_zero_i)
   );
 

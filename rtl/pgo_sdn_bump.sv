@@ -4,7 +4,8 @@
 // taken effect and the previous counter is zero. The requests and EPOCH_BUMP share the bump
 // port round robin, and a taken bump serves every part waiting to bump the same enclave, as
 // one bump does in the protocol model. The epoch unit takes a bump into its wait stage, parks
-// it, or merges it into one already pending, so a parked bump never holds the port.
+// it, or merges it into one already pending, so a parked bump never holds the port. EPOCH_BUMP
+// completes in the cycle in which the bump that serves it is broadcast.
 
 module pgo_sdn_bump
   import pgo_pkg::*;
@@ -13,22 +14,24 @@ module pgo_sdn_bump
     localparam int unsigned REQUESTERS = PARTS + 1,
     localparam int unsigned MONITOR    = PARTS
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // Local parts
-    input  logic [    PARTS-1:0]                ring_part_start_i,
-    input  logic [    PARTS-1:0]                ring_part_cancel_i,
-    input  logic [    PARTS-1:0][ENCLAVE_W-1:0] ring_part_enclave_i,
-    output logic [    PARTS-1:0]                part_ring_done_o,
+    input  logic  [    PARTS-1:0]                ring_part_start_i,
+    input  logic  [    PARTS-1:0]                ring_part_cancel_i,
+    input  logic  [    PARTS-1:0][ENCLAVE_W-1:0] ring_part_enclave_i,
+    output logic  [    PARTS-1:0]                part_ring_done_o,
     // EPOCH_BUMP
-    input  logic                                regs_sdn_bump_valid_i,
-    input  logic [ENCLAVE_W-1:0]                regs_sdn_bump_enclave_i,
-    output logic                                sdn_regs_bump_ready_o,
+    input  logic                                 regs_sdn_bump_valid_i,
+    input  logic  [ENCLAVE_W-1:0]                regs_sdn_bump_enclave_i,
+    output logic                                 sdn_regs_bump_ready_o,
     // Epoch unit
-    output logic                                sdn_epoch_bump_valid_o,
-    output logic [ENCLAVE_W-1:0]                sdn_epoch_bump_enclave_o,
-    input  logic                                epoch_sdn_bump_ready_i,
-    input  logic [ ENCLAVES-1:0]                epoch_sdn_prev_zero_i
+    output logic                                 sdn_epoch_bump_valid_o,
+    output logic  [ENCLAVE_W-1:0]                sdn_epoch_bump_enclave_o,
+    input  logic                                 epoch_sdn_bump_ready_i,
+    input  logic                                 epoch_bump_valid_i,
+    input  bump_t                                epoch_bump_i,
+    input  logic  [ ENCLAVES-1:0]                epoch_sdn_prev_zero_i
 );
 
   localparam int unsigned POINTER_W = $clog2(REQUESTERS);
@@ -44,6 +47,7 @@ module pgo_sdn_bump
   logic                                        bump_valid_q;
   logic        [ ENCLAVE_W-1:0]                bump_enclave_q;
   logic        [ POINTER_W-1:0]                pointer_q;
+  logic                                        monitor_taken_q;
 
   logic        [REQUESTERS-1:0]                request;
   logic        [REQUESTERS-1:0][ENCLAVE_W-1:0] request_enclave;
@@ -62,7 +66,7 @@ module pgo_sdn_bump
       request[p]         = phase_q[p] == PART_BUMP;
       request_enclave[p] = enclave_q[p];
     end
-    request[MONITOR]         = regs_sdn_bump_valid_i;
+    request[MONITOR]         = regs_sdn_bump_valid_i && !monitor_taken_q;
     request_enclave[MONITOR] = regs_sdn_bump_enclave_i;
   end
 
@@ -121,10 +125,29 @@ module pgo_sdn_bump
     end
   end
 
-  assign sdn_epoch_bump_valid_o = bump_valid_q;
+  assign sdn_epoch_bump_valid_o   = bump_valid_q;
   assign sdn_epoch_bump_enclave_o = bump_enclave_q;
-  assign sdn_regs_bump_ready_o    = taken && regs_sdn_bump_valid_i
-                                    && (regs_sdn_bump_enclave_i == bump_enclave_q);
+
+  // EPOCH_BUMP
+  // The write is served by the first bump of its enclave taken while it waits, from any
+  // requester, and completes when that bump is broadcast. A bump taken for the enclave is
+  // never broadcast in the cycle it is taken, so the broadcast that follows is its own.
+  logic monitor_take;
+
+  assign monitor_take = taken && regs_sdn_bump_valid_i && !monitor_taken_q
+                        && (regs_sdn_bump_enclave_i == bump_enclave_q);
+  assign sdn_regs_bump_ready_o = monitor_taken_q && epoch_bump_valid_i
+                                 && (epoch_bump_i.enclave == regs_sdn_bump_enclave_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      monitor_taken_q <= 1'b0;
+    end else if (monitor_take) begin
+      monitor_taken_q <= 1'b1;
+    end else if (sdn_regs_bump_ready_o) begin
+      monitor_taken_q <= 1'b0;
+    end
+  end
 
   // Parts
   always_comb begin

@@ -20,6 +20,8 @@ module pgo_sdn_checker
     input logic                       sdn_epoch_bump_valid_o,
     input logic       [ENCLAVE_W-1:0] sdn_epoch_bump_enclave_o,
     input logic                       epoch_sdn_bump_ready_i,
+    input logic                       epoch_bump_valid_i,
+    input bump_t                      epoch_bump_i,
     input logic                       core_fence_valid_i,
     input logic                       core_fence_ready_o,
     input fence_req_t                 core_fence_req_i,
@@ -106,10 +108,25 @@ module pgo_sdn_checker
       sdn_epoch_bump_enclave_o
   ));
 
-  monitor_bump_taken :
+  // EPOCH_BUMP completes in the broadcast cycle of a bump of its enclave, which was taken
+  // at the epoch unit's port after the write began
+  logic monitor_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      monitor_seen_q <= 1'b0;
+    end else if (sdn_regs_bump_ready_o) begin
+      monitor_seen_q <= 1'b0;
+    end else if (regs_sdn_bump_valid_i && sdn_epoch_bump_valid_o && epoch_sdn_bump_ready_i
+                 && (sdn_epoch_bump_enclave_o == regs_sdn_bump_enclave_i)) begin
+      monitor_seen_q <= 1'b1;
+    end
+  end
+
+  monitor_bump_effect :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sdn_regs_bump_ready_o |-> regs_sdn_bump_valid_i && sdn_epoch_bump_valid_o &&
-      epoch_sdn_bump_ready_i && (sdn_epoch_bump_enclave_o == regs_sdn_bump_enclave_i));
+    sdn_regs_bump_ready_o |-> regs_sdn_bump_valid_i && monitor_seen_q && epoch_bump_valid_i &&
+      (epoch_bump_i.enclave == regs_sdn_bump_enclave_i));
 
   // Shootdown status
   accept_needs_request :
