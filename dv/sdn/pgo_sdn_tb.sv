@@ -131,6 +131,8 @@ module pgo_sdn_tb
         .sdn_epoch_bump_valid_o     (sdn_epoch_bump_valid),
         .sdn_epoch_bump_enclave_o   (sdn_epoch_bump_enclave),
         .epoch_sdn_bump_ready_i     (epoch_sdn_bump_ready),
+        .epoch_bump_valid_i         (epoch_bump_valid),
+        .epoch_bump_i               (epoch_bump),
         .epoch_sdn_prev_zero_i      (epoch_sdn_prev_zero),
         .core_fence_valid_i         (fence_valid_i[n]),
         .core_fence_ready_o         (fence_ready_o[n]),

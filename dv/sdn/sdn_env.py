@@ -336,6 +336,9 @@ class SdnEnv:
             # Monitor handshakes
             drive.shootdown = None
             if drive.bump is not None and (bump_ready >> n) & 1:
+                if self.model.nodes[n].epochs.broadcast != drive.bump:
+                    raise ModelError(f"cycle {cycle}: node {n} EPOCH_BUMP of enclave {drive.bump} "
+                                     "completes outside the broadcast of a bump of its enclave")
                 self.bumps_done.append((n, drive.bump, cycle))
                 drive.bump = None
             elif (bump_ready >> n) & 1:

@@ -535,10 +535,11 @@ async def acknowledgment_beside_command(dut):
 
 @cocotb.test()
 async def wrap_bump_parks(dut):
-    """A bump into epoch 128 with an old access outstanding parks. EPOCH_BUMP completes at
-    once, a second EPOCH_BUMP of the enclave merges into the parked bump, and a bump and a
-    shootdown of another enclave pass it. A shootdown of the parked enclave completes only
-    after the access retired and the parked bump took effect, which raises the epoch by one."""
+    """A bump into epoch 128 with an old access outstanding parks without holding the bump
+    port. Its EPOCH_BUMP completes only when the bump takes effect, a shootdown of another
+    enclave passes it, and a shootdown of the parked enclave merges into it and completes
+    only after the access retired and the parked bump took effect, which raises the epoch by
+    one."""
     env = await started(dut, seed=14)
     enclave, other = 44, 45
     await bump_to(env, enclave, 126, nodes=[0])
@@ -547,24 +548,22 @@ async def wrap_bump_parks(dut):
     await bump_to(env, enclave, 127, nodes=[0])
     epochs = env.model.nodes[0].epochs
     assert epochs.previous[enclave] == 1
-    await env.epoch_bump(0, enclave, limit=6)
-    assert enclave in epochs.parked, "bump into epoch 128 not parked"
-    await env.epoch_bump(0, enclave, limit=6)
-    other_before = epochs.epoch[other]
+    env.drive[0].bump = enclave
+    await env.until(lambda: enclave in epochs.parked, 10, "bump into epoch 128 parked")
     accepted, _ = await env.shootdown(2, other)
     assert accepted
-    await env.epoch_bump(0, other, limit=40)
     outcome, visible, cycle = await env.outcome(2, limit=100)
     assert outcome == "done", outcome
     dut._log.info("shootdown of enclave %d done %d cycles after its write, beside the parked bump",
                   other, visible - cycle)
-    assert epochs.epoch[other] != other_before
     accepted, _ = await env.shootdown(1, enclave)
     assert accepted
     await env.cycles(60)
     assert env.model.status(1)[0] == 1, "done while the parked bump waits"
+    assert env.drive[0].bump == enclave, "EPOCH_BUMP completed while its bump is parked"
     assert epochs.epoch[enclave] == 127 and enclave in epochs.parked
     await env.retire_all(0)
+    await env.until(lambda: env.drive[0].bump is None, 20, "EPOCH_BUMP into epoch 128")
     assert (await env.outcome(1))[0] == "done"
     assert epochs.epoch[enclave] == 128, epochs.epoch[enclave]
     await env.settle()
@@ -572,8 +571,9 @@ async def wrap_bump_parks(dut):
 
 @cocotb.test()
 async def parked_bumps_drain_in_order(dut):
-    """Bumps of three enclaves park at one node, a fourth passes them, and each parked bump
-    takes effect once its own old access retires, whatever the order of the retirements."""
+    """Shootdowns of three enclaves from three initiators park their bumps at one node, an
+    EPOCH_BUMP of a fourth enclave passes them, and each parked bump takes effect once its own
+    old access retires, whatever the order of the retirements."""
     env = await started(dut, seed=16)
     enclaves = (50, 51, 52)
     for enclave in enclaves:
@@ -582,17 +582,19 @@ async def parked_bumps_drain_in_order(dut):
         await env.cycles(2)
         await bump_to(env, enclave, 127, nodes=[2])
     epochs = env.model.nodes[2].epochs
-    for enclave in enclaves:
-        await env.epoch_bump(2, enclave, limit=6)
-    assert epochs.parked == set(enclaves)
+    for initiator, enclave in zip((0, 1, 3), enclaves):
+        env.drive[initiator].shootdown = (enclave, True)
+    await env.cycles(1)
+    assert all(write[4] for write in env.writes[-3:])
+    await env.until(lambda: epochs.parked == set(enclaves), 40, "three parked bumps")
     await env.epoch_bump(2, 53, limit=20)
-    await env.cycles(5)
     assert epochs.epoch[53] == 1
-    for enclave in (51, 52, 50):
+    for initiator, enclave in ((1, 51), (3, 52), (0, 50)):
         access = next(a for a in env.outstanding[2] if a.enclave == enclave)
         env.retire(access)
         await env.until(lambda: epochs.epoch[enclave] == 128, 20, f"parked bump of enclave {enclave}")
         assert all(epochs.epoch[e] == 127 for e in enclaves if e in epochs.parked)
+        assert (await env.outcome(initiator, limit=40))[0] == "done"
     await env.settle()
 
 
@@ -600,9 +602,8 @@ async def parked_bumps_drain_in_order(dut):
 async def bump_waits_for_busy(dut):
     """A bump waits while any busy input of its node is high, holds new ownership checks off
     meanwhile, and takes effect once busy has been low for a cycle. EPOCH_BUMP completes when
-    its bump enters the wait, a second one of another enclave waits behind it, fences are
-    done while it waits, and a shootdown is done only after the bump at every node has taken
-    effect."""
+    its bump takes effect, a bump of another enclave waits behind it, fences are done while it
+    waits, and a shootdown is done only after the bump at every node has taken effect."""
     env = await started(dut, seed=15)
     enclave, second = 17, 18
     for bit in range(BUSY_W):
@@ -626,21 +627,24 @@ async def bump_waits_for_busy(dut):
         await env.cycles(2)
         assert not (int(dut.own_hold_o.value) >> node) & 1, "hold left high"
 
-    # EPOCH_BUMP under busy, and a second one behind it. Fences go on meanwhile.
+    # EPOCH_BUMP under busy, and a shootdown part of another enclave behind it. Fences go on
+    # meanwhile.
     epochs = env.model.nodes[3].epochs
     env.drive[3].busy = 0b00100
-    await env.epoch_bump(3, enclave, limit=6)
-    env.drive[3].bump = second
+    env.drive[3].bump = enclave
+    accepted, _ = await env.shootdown(0, second)
+    assert accepted
     for kind in (0, 1, 2, 7):
         env.fence(3, kind=kind, id_valid=1, id=5, vmid=3)
     await env.fences_idle(3, limit=30)
     await env.cycles(10)
-    assert env.drive[3].bump == second, "a second bump entered an occupied wait"
+    assert env.drive[3].bump == enclave, "EPOCH_BUMP completed before its bump took effect"
     assert epochs.waiting is not None and epochs.waiting[0] == enclave
+    assert env.model.nodes[3].pending[0].bumped is None, "a second bump entered an occupied wait"
     before = (epochs.epoch[enclave], epochs.epoch[second])
     env.drive[3].busy = 0
-    await env.until(lambda: env.drive[3].bump is None, 10, "second EPOCH_BUMP taken")
-    await env.cycles(6)
+    await env.until(lambda: env.drive[3].bump is None, 10, "EPOCH_BUMP")
+    assert (await env.outcome(0, limit=30))[0] == "done"
     assert (epochs.epoch[enclave], epochs.epoch[second]) == ((before[0] + 1) % 256, (before[1] + 1) % 256)
 
     # Busy that drops for single cycles lets the bump through in one of them
