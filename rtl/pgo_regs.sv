@@ -3,7 +3,7 @@
 // The core writes its translation CSRs through a valid-only port and we keep legal copies,
 // dropping a satp or vsatp write whose MODE we do not support. The APB completer
 // decodes in the setup phase and answers in the first access cycle, except EPOCH_BUMP,
-// which holds PREADY low until the bump is taken. Interrupt sources are edge-captured into
+// which holds PREADY low until the bump takes effect. Interrupt sources are edge-captured into
 // IRQ_STATUS and ERROR, and irq_o is registered.
 
 module pgo_regs
@@ -330,7 +330,7 @@ module pgo_regs
   assign apb_pslverr_o = access_done && (access_error_q || shootdown_refused);
   assign apb_prdata_o  = access_q ? read_data_q : '0;
 
-  // Commands to the ring node: bump held until taken, shootdown for its access cycle
+  // Commands to the ring node: bump held until it takes effect, shootdown for its access cycle
   logic [ENCLAVE_W-1:0] command_enclave_q;
   logic                 command_scope_all_q;
 
