@@ -174,7 +174,6 @@ module pgo_l1_answer
       logic         [SLOTS-1:0] source;
       xlate_req_t               chosen_req;
       xlate_ctx_t               chosen_ctx;
-      logic                     chosen_out_of_range;
       logic                     chosen_lookup;
       logic                     walk_chosen;
       walk_status_e             walk_check;
@@ -184,19 +183,17 @@ module pgo_l1_answer
       answer_t      [      1:0] lane_answer;
       answer_t                  walk_answer;
 
-      source              = '0;
-      walk_chosen         = 1'b0;
-      walk_check          = WALK_LEAF;
-      chosen_req          = '0;
-      chosen_ctx          = '0;
-      chosen_out_of_range = 1'b0;
-      chosen_lookup       = 1'b0;
+      source        = '0;
+      walk_chosen   = 1'b0;
+      walk_check    = WALK_LEAF;
+      chosen_req    = '0;
+      chosen_ctx    = '0;
+      chosen_lookup = 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
         if (new_select[p][s]) begin
           source[slot_follow_i[s]?leader_i[s] : SLOT_W'(s)] = 1'b1;
           chosen_req = chosen_req | req_i[s];
           chosen_ctx = chosen_ctx | ctx_i[s];
-          chosen_out_of_range = chosen_out_of_range | out_of_range_i[s];
           chosen_lookup = chosen_lookup | lookup_group_i[s];
         end
       end
@@ -222,23 +219,11 @@ module pgo_l1_answer
         lane_result[k] = '0;
         lane_result[k].status = WALK_LEAF;
         lane_result[k].entry = l2_lookup_resp_i[k].entry;
-        lane_answer[k] = answer_of(
-          lane_result[k],
-          chosen_req.vaddr,
-          chosen_req.access,
-          chosen_req.hlvx,
-          chosen_ctx,
-          chosen_out_of_range
-        );
+        lane_answer[k] = answer_of(lane_result[k], chosen_req.vaddr, chosen_req.access,
+                                   chosen_req.hlvx, chosen_ctx, 1'b0);
       end
-      walk_answer = answer_of(
-        l2_walk_result_i,
-        chosen_req.vaddr,
-        chosen_req.access,
-        chosen_req.hlvx,
-        chosen_ctx,
-        chosen_out_of_range
-      );
+      walk_answer = answer_of(l2_walk_result_i, chosen_req.vaddr, chosen_req.access,
+                              chosen_req.hlvx, chosen_ctx, 1'b0);
       if (!chosen_lookup) begin
         new_answer[p] = walk_answer;
       end else if (lane_chosen[1]) begin
@@ -249,11 +234,10 @@ module pgo_l1_answer
 
       if (chosen_lookup) begin
         for (int k = 0; k < 2; k++) begin
-          if (lane_chosen[k] && (l2_lookup_resp_i[k].status == L2_HIT)
-              && (lane_allowed[k] || chosen_out_of_range)) begin
+          if (lane_chosen[k] && (l2_lookup_resp_i[k].status == L2_HIT) && lane_allowed[k]) begin
             new_valid[p] = 1'b1;
           end
-          if (lane_chosen[k] && lane_allowed[k] && !chosen_out_of_range) begin
+          if (lane_chosen[k] && lane_allowed[k]) begin
             new_enclave[p] = l2_lookup_resp_i[k].entry.owner;
           end
         end
@@ -261,7 +245,7 @@ module pgo_l1_answer
         walk_chosen = l2_walk_valid_i && (|(walk_mask_i & slot_walk_i & source));
         walk_check = result_check(l2_walk_result_i, chosen_req.access, chosen_req.hlvx, chosen_ctx);
         new_valid[p] = walk_chosen;
-        if ((walk_check == WALK_LEAF) && !chosen_out_of_range) begin
+        if (walk_check == WALK_LEAF) begin
           new_enclave[p] = l2_walk_result_i.entry.owner;
         end
       end

@@ -265,7 +265,7 @@ module pgo_l1_slots
                                ctx_q[s]) != WALK_LEAF;
         end
       end
-      resend_d[s] = result_from_hit[s] && !out_of_range_q[s] && denied;
+      resend_d[s] = result_from_hit[s] && denied;
     end
   end
 

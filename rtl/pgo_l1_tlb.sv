@@ -88,7 +88,7 @@ module pgo_l1_tlb
       accept[p] = core_tlb_valid_i[p] && tlb_core_ready_o[p];
       hit_accept[p] = accept[p] && lookup_pass[p];
       alloc_valid[p] = accept[p] && !lookup_pass[p];
-      alloc_force_walk[p] = !lookup_in_range[p] || lookup_hit[p];
+      alloc_force_walk[p] = lookup_hit[p];
       lookup_touch[p] = accept[p] && lookup_in_range[p] && lookup_hit[p];
     end
   end
