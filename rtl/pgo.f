@@ -6,6 +6,7 @@ rtl/pgo_l1_array.sv
 rtl/pgo_l1_fill.sv
 rtl/pgo_l1_answer.sv
 rtl/pgo_l1_slots.sv
+rtl/pgo_l1_miss.sv
 rtl/pgo_l1_tlb.sv
 rtl/pgo_itlb.sv
 rtl/pgo_dtlb.sv

@@ -53,9 +53,6 @@ module pgo_dtlb
     output logic dtlb_epoch_busy_o
 );
 
-  // Placeholder until the bump wait is built
-  assign dtlb_epoch_busy_o = 1'b0;
-
   logic        [1:0] core_valid;
   logic        [1:0] core_ready;
   xlate_req_t  [1:0] core_req;
@@ -106,7 +103,8 @@ module pgo_dtlb
       .l2_tlb_walk_resp_i         (l2_tlb_walk_resp_i),
       .l2_tlb_queue_freed_i       (l2_tlb_queue_freed_i),
       .tlb_fault_log_valid_o      (dtlb_fault_log_valid_o),
-      .tlb_fault_log_o            (dtlb_fault_log_o)
+      .tlb_fault_log_o            (dtlb_fault_log_o),
+      .tlb_epoch_busy_o           (dtlb_epoch_busy_o)
   );
 
 endmodule

@@ -46,9 +46,6 @@ module pgo_itlb
     output logic itlb_epoch_busy_o
 );
 
-  // Placeholder until the bump wait is built
-  assign itlb_epoch_busy_o = 1'b0;
-
   pgo_l1_tlb #(
       .ENTRIES (ITLB_ENTRIES),
       .SLOTS   (ITLB_SLOTS),
@@ -83,7 +80,8 @@ module pgo_itlb
       .l2_tlb_walk_resp_i         (l2_tlb_walk_resp_i),
       .l2_tlb_queue_freed_i       (l2_tlb_queue_freed_i),
       .tlb_fault_log_valid_o      (itlb_fault_log_valid_o),
-      .tlb_fault_log_o            (itlb_fault_log_o)
+      .tlb_fault_log_o            (itlb_fault_log_o),
+      .tlb_epoch_busy_o           (itlb_epoch_busy_o)
   );
 
 endmodule

@@ -34,7 +34,7 @@ module pgo_l1_answer
     input logic                        l2_walk_valid_i,
     input walk_result_t                l2_walk_result_i,
     input logic            [SLOTS-1:0] walk_mask_i,
-    input logic                        stale_i,
+    input logic            [SLOTS-1:0] slot_stale_i,
 
     input  logic [PORTS-1:0] port_accept_i,
     output logic [SLOTS-1:0] answered_o,
@@ -174,6 +174,7 @@ module pgo_l1_answer
       logic         [SLOTS-1:0] source;
       xlate_req_t               chosen_req;
       xlate_ctx_t               chosen_ctx;
+      logic                     chosen_stale;
       logic                     chosen_lookup;
       logic                     walk_chosen;
       walk_status_e             walk_check;
@@ -188,12 +189,14 @@ module pgo_l1_answer
       walk_check    = WALK_LEAF;
       chosen_req    = '0;
       chosen_ctx    = '0;
+      chosen_stale  = 1'b0;
       chosen_lookup = 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
         if (new_select[p][s]) begin
           source[slot_follow_i[s]?leader_i[s] : SLOT_W'(s)] = 1'b1;
           chosen_req = chosen_req | req_i[s];
           chosen_ctx = chosen_ctx | ctx_i[s];
+          chosen_stale = chosen_stale | slot_stale_i[s];
           chosen_lookup = chosen_lookup | lookup_group_i[s];
         end
       end
@@ -249,7 +252,7 @@ module pgo_l1_answer
           new_enclave[p] = l2_walk_result_i.entry.owner;
         end
       end
-      new_valid[p] = new_valid[p] && !stale_i;
+      new_valid[p] = new_valid[p] && !chosen_stale;
     end
   end
 

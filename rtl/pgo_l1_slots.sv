@@ -47,8 +47,13 @@ module pgo_l1_slots
     input  l2_walk_resp_t                  l2_walk_resp_i,
     input  logic                           l2_queue_freed_i,
 
-    // Bump or taken invalidation in this cycle
-    input logic stale_i,
+    // Bump and taken invalidation in this cycle
+    input logic   bump_valid_i,
+    input logic   inval_taken_i,
+    input inval_t inval_i,
+
+    // Walk results held for the core
+    output logic walk_held_o,
 
     // State for the fill ports
     output logic       [CHANNELS-1:0]             sent_valid_o,
@@ -91,6 +96,8 @@ module pgo_l1_slots
   xlate_ctx_t   [SLOTS-1:0]             ctx_q;
   logic         [SLOTS-1:0]             force_walk_q;
   logic         [SLOTS-1:0]             force_walk_d;
+  logic         [SLOTS-1:0]             walked_q;
+  logic         [SLOTS-1:0]             walked_d;
   logic         [SLOTS-1:0]             out_of_range_q;
   logic         [SLOTS-1:0][SLOT_W-1:0] leader_q;
   walk_result_t [SLOTS-1:0]             result_q;
@@ -108,6 +115,16 @@ module pgo_l1_slots
       slot_send[s] = (state_q[s] == SLOT_SEND) && !out_of_range_q[s];
       slot_done[s] = state_q[s] == SLOT_DONE;
       slot_walk[s] = state_q[s] == SLOT_WALK;
+    end
+  end
+
+  // A result reaching a slot goes stale on any bump, and on an invalidation only if the
+  // invalidation covers the slot's context
+  logic [SLOTS-1:0] slot_stale;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_stale[s] = bump_valid_i || (inval_taken_i && inval_covers_ctx(ctx_q[s], inval_i));
     end
   end
 
@@ -242,7 +259,7 @@ module pgo_l1_slots
           source_hit         = l2_lookup_resp_i[k].status == L2_HIT;
         end
       end
-      result_final[s] = !stale_i
+      result_final[s] = !slot_stale[s]
           && (source_hit || (l2_walk_valid_i && walk_mask[source] && source_walk));
     end
   end
@@ -307,7 +324,7 @@ module pgo_l1_slots
       .l2_walk_valid_i   (l2_walk_valid_i),
       .l2_walk_result_i  (l2_walk_resp_i.result),
       .walk_mask_i       (walk_mask),
-      .stale_i           (stale_i),
+      .slot_stale_i      (slot_stale),
       .port_accept_i     (port_accept_i),
       .answered_o        (answered),
       .answer_valid_o    (answer_valid_o),
@@ -397,6 +414,7 @@ module pgo_l1_slots
     for (int s = 0; s < SLOTS; s++) begin
       state_d[s]      = state_q[s];
       force_walk_d[s] = force_walk_q[s];
+      walked_d[s]     = walked_q[s];
 
       case (state_q[s])
         SLOT_SEND: begin
@@ -409,7 +427,7 @@ module pgo_l1_slots
           end
         end
         SLOT_LOOKUP: begin
-          if (!lane_here[s] || stale_i) begin
+          if (!lane_here[s] || slot_stale[s]) begin
             state_d[s] = SLOT_SEND;
           end else if (lane_status[s] == L2_QUEUED) begin
             state_d[s] = SLOT_WALK;
@@ -420,7 +438,7 @@ module pgo_l1_slots
           end
         end
         SLOT_WALK: begin
-          if (walk_here[s] && stale_i) begin
+          if (walk_here[s] && slot_stale[s]) begin
             state_d[s] = SLOT_SEND;
           end
         end
@@ -432,9 +450,9 @@ module pgo_l1_slots
         SLOT_DONE: begin
           if (answered[s]) begin
             state_d[s] = SLOT_FREE;
-          end else if (stale_i && !out_of_range_q[s]) begin
-            // A finished answer that has not left by a bump or invalidation is fetched again.
-            // A range fault reads no entry, so it stays.
+          end else if (slot_stale[s] && !out_of_range_q[s]) begin
+            // A finished answer that has not left by a bump or a covering invalidation is
+            // fetched again. A range fault reads no entry, so it stays.
             state_d[s] = SLOT_SEND;
           end
         end
@@ -443,6 +461,7 @@ module pgo_l1_slots
       endcase
 
       if (result_final[s]) begin
+        walked_d[s] = !result_from_hit[s];
         if (resend_d[s]) begin
           state_d[s]      = SLOT_SEND;
           force_walk_d[s] = 1'b1;
@@ -457,6 +476,7 @@ module pgo_l1_slots
         if (alloc_slot[p][s]) begin
           state_d[s]      = merge[p] ? SLOT_FOLLOW : SLOT_SEND;
           force_walk_d[s] = alloc_force_walk_i[p];
+          walked_d[s]     = 1'b0;
         end
       end
     end
@@ -466,10 +486,12 @@ module pgo_l1_slots
     if (!rst_ni) begin
       state_q      <= {SLOTS{SLOT_FREE}};
       force_walk_q <= '0;
+      walked_q     <= '0;
       turn_q       <= 1'b0;
     end else begin
       state_q      <= state_d;
       force_walk_q <= force_walk_d;
+      walked_q     <= walked_d;
       turn_q       <= !turn_q;
     end
   end
@@ -563,5 +585,8 @@ module pgo_l1_slots
   assign slot_ctx_o   = ctx_q;
   assign sent_slot_o  = hold_slot_q;
   assign walk_slots_o = walk_mask & slot_walk;
+
+  // A walk result waiting in a finished slot keeps a bump from taking effect
+  assign walk_held_o  = |(walked_q & slot_done);
 
 endmodule

@@ -52,14 +52,15 @@ module pgo_l1_tlb
 
     // Violation log
     output logic        [PORTS-1:0] tlb_fault_log_valid_o,
-    output log_record_t [PORTS-1:0] tlb_fault_log_o
+    output log_record_t [PORTS-1:0] tlb_fault_log_o,
+
+    // Walk results in the miss slots not yet answered
+    output logic tlb_epoch_busy_o
 );
 
-  logic stale;
   logic inval_taken;
 
   assign inval_taken = sdn_inval_valid_i && l2_sdn_inval_ready_i;
-  assign stale       = inval_taken || epoch_bump_valid_i;
 
   // Lookup stage
   logic       [PORTS-1:0][VPN_W-1:0] lookup_vpn;
@@ -134,28 +135,22 @@ module pgo_l1_tlb
       .bump_i         (epoch_bump_i)
   );
 
-  // Miss slots
-  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  // Miss slots and fill ports
+  logic        [PORTS-1:0]                slot_free;
+  logic        [PORTS-1:0]                answer_due;
+  logic        [PORTS-1:0]                answer_valid;
+  xlate_resp_t [PORTS-1:0]                answer;
+  logic        [PORTS-1:0][ENCLAVE_W-1:0] answer_enclave;
+  logic        [PORTS-1:0]                answer_log_valid;
+  log_record_t [PORTS-1:0]                answer_log;
 
-  logic        [CHANNELS-1:0]                sent_valid;
-  logic        [CHANNELS-1:0][   SLOT_W-1:0] sent_slot;
-  logic        [   SLOTS-1:0]                walk_slots;
-  logic        [   SLOTS-1:0][    VPN_W-1:0] slot_vpn;
-  xlate_ctx_t  [   SLOTS-1:0]                slot_ctx;
-  logic        [   PORTS-1:0]                slot_free;
-  logic        [   PORTS-1:0]                answer_due;
-  logic        [   PORTS-1:0]                answer_valid;
-  xlate_resp_t [   PORTS-1:0]                answer;
-  logic        [   PORTS-1:0][ENCLAVE_W-1:0] answer_enclave;
-  logic        [   PORTS-1:0]                answer_log_valid;
-  log_record_t [   PORTS-1:0]                answer_log;
-
-  pgo_l1_slots #(
+  pgo_l1_miss #(
       .SLOTS   (SLOTS),
       .PORTS   (PORTS),
       .CHANNELS(CHANNELS),
+      .WRITES  (WRITES),
       .IS_DTLB (IS_DTLB)
-  ) u_slots (
+  ) u_miss (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .alloc_valid_i       (alloc_valid),
@@ -179,53 +174,17 @@ module pgo_l1_tlb
       .l2_walk_valid_i     (l2_tlb_walk_valid_i),
       .l2_walk_resp_i      (l2_tlb_walk_resp_i),
       .l2_queue_freed_i    (l2_tlb_queue_freed_i),
-      .stale_i             (stale),
-      .sent_valid_o        (sent_valid),
-      .sent_slot_o         (sent_slot),
-      .walk_slots_o        (walk_slots),
-      .slot_vpn_o          (slot_vpn),
-      .slot_ctx_o          (slot_ctx)
-  );
-
-  // Fill ports
-  logic       [CHANNELS-1:0][VPN_W-1:0] request_vpn;
-  xlate_ctx_t [CHANNELS-1:0]            request_ctx;
-
-  always_comb begin
-    for (int k = 0; k < CHANNELS; k++) begin
-      request_vpn[k] = tlb_l2_req_o[k].vpn;
-      request_ctx[k] = tlb_l2_req_o[k].ctx;
-    end
-  end
-
-  pgo_l1_fill #(
-      .SLOTS   (SLOTS),
-      .CHANNELS(CHANNELS),
-      .WRITES  (WRITES),
-      .IS_DTLB (IS_DTLB)
-  ) u_fill (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .l2_lookup_valid_i(l2_tlb_lookup_valid_i),
-      .l2_lookup_resp_i (l2_tlb_lookup_resp_i),
-      .l2_walk_valid_i  (l2_tlb_walk_valid_i),
-      .l2_walk_leaf_i   (l2_tlb_walk_resp_i.result.status == WALK_LEAF),
-      .l2_walk_entry_i  (l2_tlb_walk_resp_i.result.entry),
-      .request_vpn_i    (request_vpn),
-      .request_ctx_i    (request_ctx),
-      .sent_valid_i     (sent_valid),
-      .sent_slot_i      (sent_slot),
-      .walk_slots_i     (walk_slots),
-      .slot_vpn_i       (slot_vpn),
-      .slot_ctx_i       (slot_ctx),
-      .stale_i          (stale),
-      .probe_load_o     (probe_load),
-      .probe_vpn_o      (probe_vpn),
-      .probe_ctx_o      (probe_ctx),
-      .write_load_o     (write_load),
-      .write_valid_o    (write_valid),
-      .write_entry_o    (write_entry),
-      .write_source_o   (write_source)
+      .bump_valid_i        (epoch_bump_valid_i),
+      .inval_taken_i       (inval_taken),
+      .inval_i             (sdn_inval_i),
+      .walk_held_o         (tlb_epoch_busy_o),
+      .probe_load_o        (probe_load),
+      .probe_vpn_o         (probe_vpn),
+      .probe_ctx_o         (probe_ctx),
+      .write_load_o        (write_load),
+      .write_valid_o       (write_valid),
+      .write_entry_o       (write_entry),
+      .write_source_o      (write_source)
   );
 
   // Ready is gated by the reset itself, which is released synchronously, so the ports are

@@ -5,7 +5,7 @@ MUTANT_PROOF_MUTANTS := m02 m05
 MUTANT_PROOF_UNITS := itlb dtlb
 
 # Mutated copy of the tree by the mutant runner's own functions, then the mutated slots and
-# the miss path around them under names of their own, so that both designs load together
+# the miss path module around them under names of their own, so that both designs load together
 define mutant_proof_copy
 @$(PYTHON) -c 'import sys; from pathlib import Path; sys.path.insert(0, "dv/mutants"); import run; \
 	run.BUILD = Path("build/equiv_l1/miter"); rows = [row for row in run.read_table()[1] if row["id"] == "$(1)"]; \
@@ -13,11 +13,11 @@ define mutant_proof_copy
 	print(f"mutant-proof $(1): {where}"); sys.exit(root is None)'
 @sed 's/^module pgo_l1_slots\b/module pgo_l1_slots_mutant/' build/equiv_l1/miter/$(1)/rtl/pgo_l1_slots.sv \
 	> build/equiv_l1/miter/$(1)/pgo_l1_slots_mutant.sv
-@sed -e 's/^module pgo_l1_miss_path\b/module pgo_l1_miss_path_mutant/' \
-	-e 's/^\(\s*\)pgo_l1_slots #(/\1pgo_l1_slots_mutant #(/' formal/mutants/pgo_l1_miss_path.sv \
-	> build/equiv_l1/miter/$(1)/pgo_l1_miss_path_mutant.sv
+@sed -e 's/^module pgo_l1_miss\b/module pgo_l1_miss_mutant/' \
+	-e 's/^\(\s*\)pgo_l1_slots #(/\1pgo_l1_slots_mutant #(/' rtl/pgo_l1_miss.sv \
+	> build/equiv_l1/miter/$(1)/pgo_l1_miss_mutant.sv
 @test $$(diff rtl/pgo_l1_slots.sv build/equiv_l1/miter/$(1)/pgo_l1_slots_mutant.sv | grep -c '^>') -eq 2 && \
-	test $$(grep -c '_mutant\b' build/equiv_l1/miter/$(1)/pgo_l1_miss_path_mutant.sv) -eq 2 || \
+	test $$(grep -c '_mutant\b' build/equiv_l1/miter/$(1)/pgo_l1_miss_mutant.sv) -eq 2 || \
 	{ echo "mutant-proof $(1): the renamed copies do not hold exactly the one mutated line"; exit 1; }
 endef
 

@@ -34,7 +34,9 @@ module pgo_l1_miss_miter
     input logic                           l2_walk_valid_i,
     input l2_walk_resp_t                  l2_walk_resp_i,
     input logic                           l2_queue_freed_i,
-    input logic                           stale_i
+    input logic                           bump_valid_i,
+    input logic                           inval_taken_i,
+    input inval_t                         inval_i
 );
 
   // Reset in the first cycle only
@@ -51,28 +53,29 @@ module pgo_l1_miss_miter
 
   // Outputs of both designs
   typedef struct packed {
-    logic [PORTS-1:0]                 port_slot_free;
-    logic [PORTS-1:0]                 port_answer_due;
-    logic [PORTS-1:0]                 answer_valid;
-    xlate_resp_t [PORTS-1:0]          answer;
-    logic [PORTS-1:0][ENCLAVE_W-1:0]  answer_enclave;
-    logic [PORTS-1:0]                 answer_log_valid;
-    log_record_t [PORTS-1:0]          answer_log;
-    logic [CHANNELS-1:0]              l2_req_valid;
-    l2_req_t [CHANNELS-1:0]           l2_req;
-    logic [PROBES-1:0]                probe_load;
-    logic [PROBES-1:0][VPN_W-1:0]     probe_vpn;
-    xlate_ctx_t [PROBES-1:0]          probe_ctx;
-    logic [WRITES-1:0]                write_load;
-    logic [WRITES-1:0]                write_valid;
-    tlb_entry_t [WRITES-1:0]          write_entry;
-    logic [WRITES-1:0][PROBES-1:0]    write_source;
+    logic [PORTS-1:0]                port_slot_free;
+    logic [PORTS-1:0]                port_answer_due;
+    logic [PORTS-1:0]                answer_valid;
+    xlate_resp_t [PORTS-1:0]         answer;
+    logic [PORTS-1:0][ENCLAVE_W-1:0] answer_enclave;
+    logic [PORTS-1:0]                answer_log_valid;
+    log_record_t [PORTS-1:0]         answer_log;
+    logic [CHANNELS-1:0]             l2_req_valid;
+    l2_req_t [CHANNELS-1:0]          l2_req;
+    logic [PROBES-1:0]               probe_load;
+    logic [PROBES-1:0][VPN_W-1:0]    probe_vpn;
+    xlate_ctx_t [PROBES-1:0]         probe_ctx;
+    logic [WRITES-1:0]               write_load;
+    logic [WRITES-1:0]               write_valid;
+    tlb_entry_t [WRITES-1:0]         write_entry;
+    logic [WRITES-1:0][PROBES-1:0]   write_source;
+    logic                            walk_held;
   } outputs_t;
 
   outputs_t gold;
   outputs_t mutant;
 
-  pgo_l1_miss_path #(
+  pgo_l1_miss #(
       .SLOTS   (SLOTS),
       .PORTS   (PORTS),
       .CHANNELS(CHANNELS),
@@ -102,7 +105,10 @@ module pgo_l1_miss_miter
       .l2_walk_valid_i     (l2_walk_valid_i),
       .l2_walk_resp_i      (l2_walk_resp_i),
       .l2_queue_freed_i    (l2_queue_freed_i),
-      .stale_i             (stale_i),
+      .bump_valid_i        (bump_valid_i),
+      .inval_taken_i       (inval_taken_i),
+      .inval_i             (inval_i),
+      .walk_held_o         (gold.walk_held),
       .probe_load_o        (gold.probe_load),
       .probe_vpn_o         (gold.probe_vpn),
       .probe_ctx_o         (gold.probe_ctx),
@@ -112,7 +118,7 @@ module pgo_l1_miss_miter
       .write_source_o      (gold.write_source)
   );
 
-  pgo_l1_miss_path_mutant #(
+  pgo_l1_miss_mutant #(
       .SLOTS   (SLOTS),
       .PORTS   (PORTS),
       .CHANNELS(CHANNELS),
@@ -142,7 +148,10 @@ module pgo_l1_miss_miter
       .l2_walk_valid_i     (l2_walk_valid_i),
       .l2_walk_resp_i      (l2_walk_resp_i),
       .l2_queue_freed_i    (l2_queue_freed_i),
-      .stale_i             (stale_i),
+      .bump_valid_i        (bump_valid_i),
+      .inval_taken_i       (inval_taken_i),
+      .inval_i             (inval_i),
+      .walk_held_o         (mutant.walk_held),
       .probe_load_o        (mutant.probe_load),
       .probe_vpn_o         (mutant.probe_vpn),
       .probe_ctx_o         (mutant.probe_ctx),
@@ -186,8 +195,7 @@ module pgo_l1_miss_miter
 
     if (MUTANT == 5) begin : g_grant
       always_comb begin
-        if (started_q && l2_lookup_valid_i[lane]
-            && (l2_lookup_resp_i[lane].dtlb == IS_DTLB)) begin
+        if (started_q && l2_lookup_valid_i[lane] && (l2_lookup_resp_i[lane].dtlb == IS_DTLB)) begin
           answers_grant : assume (from_grant);
         end
       end
@@ -197,10 +205,12 @@ module pgo_l1_miss_miter
   // Registers without a reset start equal
   always_comb begin
     if (!started_q) begin
-      start_slots : assume ((u_gold.u_slots.req_q == u_mutant.u_slots.req_q)
+      start_slots :
+      assume ((u_gold.u_slots.req_q == u_mutant.u_slots.req_q)
           && (u_gold.u_slots.ctx_q == u_mutant.u_slots.ctx_q)
           && (u_gold.u_slots.result_q == u_mutant.u_slots.result_q));
-      start_fill : assume ((u_gold.u_fill.pending_vpn_q == u_mutant.u_fill.pending_vpn_q)
+      start_fill :
+      assume ((u_gold.u_fill.pending_vpn_q == u_mutant.u_fill.pending_vpn_q)
           && (u_gold.u_fill.pending_ctx_q == u_mutant.u_fill.pending_ctx_q)
           && (u_gold.u_fill.pending_entry_q == u_mutant.u_fill.pending_entry_q));
     end
@@ -213,6 +223,7 @@ module pgo_l1_miss_miter
 
   assign slots_equal = (u_gold.u_slots.state_q == u_mutant.u_slots.state_q)
       && (u_gold.u_slots.force_walk_q == u_mutant.u_slots.force_walk_q)
+      && (u_gold.u_slots.walked_q == u_mutant.u_slots.walked_q)
       && (u_gold.u_slots.turn_q == u_mutant.u_slots.turn_q)
       && (u_gold.u_slots.port_q == u_mutant.u_slots.port_q)
       && (u_gold.u_slots.out_of_range_q == u_mutant.u_slots.out_of_range_q)
@@ -247,9 +258,11 @@ module pgo_l1_miss_miter
         if (c != k) begin : g_pair
           always_comb begin
             if (started_q && u_gold.u_slots.hold_q[k]) begin
-              held_not_granted : assert (!granted_q[c]
+              held_not_granted :
+              assert (!granted_q[c]
                   || (granted_slot_q[c] != L1_SLOT_W'(u_gold.u_slots.hold_slot_q[k])));
-              held_apart : assert (!u_gold.u_slots.hold_q[c]
+              held_apart :
+              assert (!u_gold.u_slots.hold_q[c]
                   || (u_gold.u_slots.hold_slot_q[c] != u_gold.u_slots.hold_slot_q[k]));
             end
           end

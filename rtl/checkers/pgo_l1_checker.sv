@@ -28,6 +28,9 @@ module pgo_l1_checker
     input l2_req_t         [CHANNELS-1:0] tlb_l2_req_o,
     input logic            [         1:0] l2_tlb_lookup_valid_i,
     input l2_lookup_resp_t [         1:0] l2_tlb_lookup_resp_i,
+    input logic                           l2_tlb_walk_valid_i,
+    input logic            [   SLOTS-1:0] walk_slots,
+    input logic                           epoch_bump_valid_i,
 
     // Array and slot state
     input logic       [ENTRIES-1:0]             entry_valid,
@@ -210,6 +213,11 @@ module pgo_l1_checker
                                && (tlb_l2_req_o[k].slot < L1_SLOT_W'(SLOTS)));
   end
 
+  // A bump waits until every walk result has been answered, so none meets one in the slots
+  a_no_walk_result_at_bump :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    epoch_bump_valid_i |-> !(l2_tlb_walk_valid_i && (|walk_slots)));
+
   // Lookup answers reach only slots that wait for one, and every such slot gets one
   for (genvar k = 0; k < 2; k++) begin : g_lane
     a_lane_slot :
@@ -259,11 +267,14 @@ bind pgo_l1_tlb pgo_l1_checker #(
     .tlb_l2_req_o               (tlb_l2_req_o),
     .l2_tlb_lookup_valid_i      (l2_tlb_lookup_valid_i),
     .l2_tlb_lookup_resp_i       (l2_tlb_lookup_resp_i),
+    .l2_tlb_walk_valid_i        (l2_tlb_walk_valid_i),
+    .walk_slots                 (u_miss.walk_slots),
+    .epoch_bump_valid_i         (epoch_bump_valid_i),
     .entry_valid                (u_array.valid_q),
     .entry                      (u_array.entry_q),
-    .slot_state                 (u_slots.state_q),
-    .slot_port                  (u_slots.port_q),
-    .slot_req                   (u_slots.req_q),
+    .slot_state                 (u_miss.u_slots.state_q),
+    .slot_port                  (u_miss.u_slots.port_q),
+    .slot_req                   (u_miss.u_slots.req_q),
     .lookup_vpn                 (lookup_vpn),
     .lookup_ctx                 (lookup_ctx),
     .lookup_access              (lookup_access),
@@ -275,10 +286,10 @@ bind pgo_l1_tlb pgo_l1_checker #(
     .probe_vpn                  (probe_vpn),
     .probe_ctx                  (probe_ctx),
     .probe_match                (u_array.probe_q),
-    .pending                    (u_fill.pending_q),
-    .answer_from_done           (u_slots.u_answer.answer_from_done),
-    .new_select                 (u_slots.u_answer.new_select),
-    .new_valid                  (u_slots.u_answer.new_valid),
-    .result_final               (u_slots.result_final),
-    .resend                     (u_slots.resend_d)
+    .pending                    (u_miss.u_fill.pending_q),
+    .answer_from_done           (u_miss.u_slots.u_answer.answer_from_done),
+    .new_select                 (u_miss.u_slots.u_answer.new_select),
+    .new_valid                  (u_miss.u_slots.u_answer.new_valid),
+    .result_final               (u_miss.u_slots.result_final),
+    .resend                     (u_miss.u_slots.resend_d)
 );

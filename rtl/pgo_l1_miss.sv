@@ -1,10 +1,10 @@
-// Miss slots and fill ports of a first-level TLB, joined as pgo_l1_tlb joins them
+// Miss path of a first-level TLB: the miss slots and the fill ports that follow them
 //
-// The sent, walk and slot outputs of the slots reach only the fill ports, so this pair is
-// the smallest part of the TLB that holds every reader of the mutated lines. The array and
-// the lookup stage around it are the same in both designs and stay outside.
+// The slots send misses to the L2 and answer them, and the fill ports write the L2 hits and
+// walk results into the entry array. The slots' sent, walk and page outputs reach only the
+// fill ports, so the pair has a small boundary, which the mutant miters rely on.
 
-module pgo_l1_miss_path
+module pgo_l1_miss
   import pgo_pkg::*;
 #(
     parameter  int unsigned SLOTS    = 4,
@@ -17,6 +17,7 @@ module pgo_l1_miss_path
     input logic clk_i,
     input logic rst_ni,
 
+    // Allocation from the lookup stage, and answers
     input  logic        [PORTS-1:0]                alloc_valid_i,
     input  xlate_req_t  [PORTS-1:0]                alloc_req_i,
     input  xlate_ctx_t  [PORTS-1:0]                alloc_ctx_i,
@@ -31,6 +32,7 @@ module pgo_l1_miss_path
     output logic        [PORTS-1:0]                answer_log_valid_o,
     output log_record_t [PORTS-1:0]                answer_log_o,
 
+    // Second level
     output logic            [CHANNELS-1:0] l2_req_valid_o,
     input  logic            [CHANNELS-1:0] l2_req_ready_i,
     output l2_req_t         [CHANNELS-1:0] l2_req_o,
@@ -39,15 +41,23 @@ module pgo_l1_miss_path
     input  logic                           l2_walk_valid_i,
     input  l2_walk_resp_t                  l2_walk_resp_i,
     input  logic                           l2_queue_freed_i,
-    input  logic                           stale_i,
 
-    output logic       [  PROBES-1:0]             probe_load_o,
-    output logic       [  PROBES-1:0][VPN_W-1:0]  probe_vpn_o,
-    output xlate_ctx_t [  PROBES-1:0]             probe_ctx_o,
-    output logic       [  WRITES-1:0]             write_load_o,
-    output logic       [  WRITES-1:0]             write_valid_o,
-    output tlb_entry_t [  WRITES-1:0]             write_entry_o,
-    output logic       [  WRITES-1:0][PROBES-1:0] write_source_o
+    // Bump and taken invalidation in this cycle
+    input logic   bump_valid_i,
+    input logic   inval_taken_i,
+    input inval_t inval_i,
+
+    // Walk results held for the core
+    output logic walk_held_o,
+
+    // Entry array probes and writes
+    output logic       [PROBES-1:0]             probe_load_o,
+    output logic       [PROBES-1:0][ VPN_W-1:0] probe_vpn_o,
+    output xlate_ctx_t [PROBES-1:0]             probe_ctx_o,
+    output logic       [WRITES-1:0]             write_load_o,
+    output logic       [WRITES-1:0]             write_valid_o,
+    output tlb_entry_t [WRITES-1:0]             write_entry_o,
+    output logic       [WRITES-1:0][PROBES-1:0] write_source_o
 );
 
   localparam int unsigned SLOT_W = $clog2(SLOTS);
@@ -58,6 +68,7 @@ module pgo_l1_miss_path
   logic       [   SLOTS-1:0][ VPN_W-1:0] slot_vpn;
   xlate_ctx_t [   SLOTS-1:0]             slot_ctx;
 
+  // Miss slots
   pgo_l1_slots #(
       .SLOTS   (SLOTS),
       .PORTS   (PORTS),
@@ -87,7 +98,10 @@ module pgo_l1_miss_path
       .l2_walk_valid_i     (l2_walk_valid_i),
       .l2_walk_resp_i      (l2_walk_resp_i),
       .l2_queue_freed_i    (l2_queue_freed_i),
-      .stale_i             (stale_i),
+      .bump_valid_i        (bump_valid_i),
+      .inval_taken_i       (inval_taken_i),
+      .inval_i             (inval_i),
+      .walk_held_o         (walk_held_o),
       .sent_valid_o        (sent_valid),
       .sent_slot_o         (sent_slot),
       .walk_slots_o        (walk_slots),
@@ -95,8 +109,12 @@ module pgo_l1_miss_path
       .slot_ctx_o          (slot_ctx)
   );
 
+  // Fill ports; an install is dropped on any bump or taken invalidation
+  logic                                 stale;
   logic       [CHANNELS-1:0][VPN_W-1:0] request_vpn;
   xlate_ctx_t [CHANNELS-1:0]            request_ctx;
+
+  assign stale = bump_valid_i || inval_taken_i;
 
   always_comb begin
     for (int k = 0; k < CHANNELS; k++) begin
@@ -125,7 +143,7 @@ module pgo_l1_miss_path
       .walk_slots_i     (walk_slots),
       .slot_vpn_i       (slot_vpn),
       .slot_ctx_i       (slot_ctx),
-      .stale_i          (stale_i),
+      .stale_i          (stale),
       .probe_load_o     (probe_load_o),
       .probe_vpn_o      (probe_vpn_o),
       .probe_ctx_o      (probe_ctx_o),
