@@ -38,9 +38,6 @@ module pgo_l2tlb
     output logic l2_epoch_busy_o
 );
 
-  // Placeholder until the bump wait is built
-  assign l2_epoch_busy_o = 1'b0;
-
   localparam int unsigned CHANNEL_W = $clog2(L2_CHANNELS);
   localparam int unsigned PORT_W = $clog2(L2_PORTS);
   localparam int unsigned WAIT_W = 3;
@@ -438,6 +435,10 @@ module pgo_l2tlb
   end
 
   assign l2_tlb_queue_freed_o = queue_freed || stale_full_q;
+
+  // The miss queue forwards a walk result from a register in the cycle after it took it, so
+  // that register is the only place where the L2 holds an undelivered result
+  assign l2_epoch_busy_o = l2_tlb_walk_valid_o;
 
   // Superpage fills, one a cycle
   logic [MQ_INDEX_W-1:0] super_index;
