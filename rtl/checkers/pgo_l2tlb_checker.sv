@@ -14,6 +14,9 @@ module pgo_l2tlb_checker
     input logic            [      MQ_INDEX_W-1:0]               ptw_l2_walk_index,
     input logic                                                 l2_tlb_walk_valid_o,
     // Lookups
+    input logic            [     L2_CHANNELS-1:0]               tlb_l2_req_valid_i,
+    input logic            [     L2_CHANNELS-1:0]               l2_tlb_req_ready_o,
+    input l2_req_t         [     L2_CHANNELS-1:0]               tlb_l2_req_i,
     input logic            [        L2_LANES-1:0]               l2_tlb_lookup_valid_o,
     input l2_lookup_resp_t [        L2_LANES-1:0]               l2_tlb_lookup_resp_o,
     input logic            [        L2_LANES-1:0]               super_hit,
@@ -82,6 +85,53 @@ module pgo_l2tlb_checker
 
   slot_in_one_entry :
   assert property ((itlb_twice == '0) && (dtlb_twice == '0));
+
+  // Lanes: every lookup granted in one cycle is answered in the next by exactly one lane, which
+  // carries the granted channel's TLB and slot, and a lane's status is never the unused code.
+  // The L1 miss path relies on both.
+  logic [L2_CHANNELS-1:0]                granted_q;
+  logic [L2_CHANNELS-1:0]                granted_dtlb_q;
+  logic [L2_CHANNELS-1:0][L1_SLOT_W-1:0] granted_slot_q;
+  logic [   L2_LANES-1:0]                lane_from_grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q <= '0;
+    end else begin
+      granted_q <= tlb_l2_req_valid_i & l2_tlb_req_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+      granted_dtlb_q[channel] <= tlb_l2_req_i[channel].dtlb;
+      granted_slot_q[channel] <= tlb_l2_req_i[channel].slot;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < L2_LANES; lane++) begin
+      lane_from_grant[lane] = 1'b0;
+      for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+        if (granted_q[channel] && (granted_dtlb_q[channel] == l2_tlb_lookup_resp_o[lane].dtlb)
+            && (granted_slot_q[channel] == l2_tlb_lookup_resp_o[lane].slot)) begin
+          lane_from_grant[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  lane_per_grant :
+  assert property ($countones(l2_tlb_lookup_valid_o) == $countones(granted_q));
+
+  for (genvar lane = 0; lane < L2_LANES; lane++) begin : gen_lane_answer
+    lane_answers_grant :
+    assert property (l2_tlb_lookup_valid_o[lane] |-> lane_from_grant[lane]);
+
+    lane_status_known :
+    assert property (l2_tlb_lookup_valid_o[lane]
+                     |-> (l2_tlb_lookup_resp_o[lane].status != l2_status_e'(2'd3)));
+  end
 
   // Nothing joins the queue in a cycle with a bump or a taken invalidation
   no_stale_enqueue :
@@ -185,6 +235,9 @@ bind pgo_l2tlb pgo_l2tlb_checker u_pgo_l2tlb_checker (
     .ptw_l2_walk_valid_i  (ptw_l2_walk_valid_i),
     .ptw_l2_walk_index    (ptw_l2_walk_resp_i.index),
     .l2_tlb_walk_valid_o  (l2_tlb_walk_valid_o),
+    .tlb_l2_req_valid_i   (tlb_l2_req_valid_i),
+    .l2_tlb_req_ready_o   (l2_tlb_req_ready_o),
+    .tlb_l2_req_i         (tlb_l2_req_i),
     .l2_tlb_lookup_valid_o(l2_tlb_lookup_valid_o),
     .l2_tlb_lookup_resp_o (l2_tlb_lookup_resp_o),
     .super_hit            (super_hit),
