@@ -31,6 +31,8 @@ module pgo_l1_checker
     input logic                           l2_tlb_walk_valid_i,
     input logic            [   SLOTS-1:0] walk_slots,
     input logic                           epoch_bump_valid_i,
+    input logic                           inval_taken,
+    input inval_t                         sdn_inval_i,
 
     // Array and slot state
     input logic       [ENTRIES-1:0]             entry_valid,
@@ -38,6 +40,7 @@ module pgo_l1_checker
     input logic       [  SLOTS-1:0][       2:0] slot_state,
     input logic       [  SLOTS-1:0][PORT_W-1:0] slot_port,
     input xlate_req_t [  SLOTS-1:0]             slot_req,
+    input xlate_ctx_t [  SLOTS-1:0]             slot_ctx,
 
     // Lookups and probes
     input logic       [ PORTS-1:0][  VPN_W-1:0] lookup_vpn,
@@ -62,7 +65,9 @@ module pgo_l1_checker
 );
 
   localparam logic [2:0] STATE_FREE = 3'd0;
+  localparam logic [2:0] STATE_SEND = 3'd1;
   localparam logic [2:0] STATE_LOOKUP = 3'd2;
+  localparam logic [2:0] STATE_DONE = 3'd6;
 
   // Identical entries
   logic duplicate;
@@ -218,6 +223,24 @@ module pgo_l1_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     epoch_bump_valid_i |-> !(l2_tlb_walk_valid_i && (|walk_slots)));
 
+  // A walk result reaching a walking slot is sent back to the L2 exactly when a bump or an
+  // invalidation covering the slot's context is taken in that cycle
+  for (genvar s = 0; s < SLOTS; s++) begin : g_walk_stale
+    logic walk_here;
+    logic inval_covered;
+    logic covered;
+    assign walk_here     = l2_tlb_walk_valid_i && walk_slots[s];
+    assign inval_covered = inval_taken && inval_covers_ctx(slot_ctx[s], sdn_inval_i);
+    assign covered       = epoch_bump_valid_i || inval_covered;
+
+    a_walk_result_stale :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_here && covered |=> (slot_state[s] == STATE_SEND));
+    a_walk_result_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_here && !covered |=> (slot_state[s] == STATE_FREE) || (slot_state[s] == STATE_DONE));
+  end
+
   // Lookup answers reach only slots that wait for one, and every such slot gets one
   for (genvar k = 0; k < 2; k++) begin : g_lane
     a_lane_slot :
@@ -270,11 +293,14 @@ bind pgo_l1_tlb pgo_l1_checker #(
     .l2_tlb_walk_valid_i        (l2_tlb_walk_valid_i),
     .walk_slots                 (u_miss.walk_slots),
     .epoch_bump_valid_i         (epoch_bump_valid_i),
+    .inval_taken                (inval_taken),
+    .sdn_inval_i                (sdn_inval_i),
     .entry_valid                (u_array.valid_q),
     .entry                      (u_array.entry_q),
     .slot_state                 (u_miss.u_slots.state_q),
     .slot_port                  (u_miss.u_slots.port_q),
     .slot_req                   (u_miss.u_slots.req_q),
+    .slot_ctx                   (u_miss.u_slots.ctx_q),
     .lookup_vpn                 (lookup_vpn),
     .lookup_ctx                 (lookup_ctx),
     .lookup_access              (lookup_access),
