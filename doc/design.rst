@@ -71,21 +71,55 @@ Broadcasts
 ----------
 
 Two events reach every array in the cycle they happen. A bump
-(``epoch_bump_valid``) clears every entry whose owner or requester is the
-bumped enclave, flushes both walk caches and the ownership cache, and makes
-every walk, completion and refill in flight stale. An invalidation taken from
+(``epoch_bump_valid``) clears every TLB entry whose owner or requester is the
+bumped enclave and flushes the ownership cache. An invalidation taken from
 ``pgo_sdn`` (``sdn_inval_valid`` and ``l2_sdn_inval_ready``) clears matching
-entries in the L1s, the superpage array and the walk caches at once, starts
-whatever clearing the SRAM array needs, and also makes everything in flight
-stale. Making everything stale on every fence is more than the fence needs,
-but it keeps one rule for both events.
+entries in the L1s, the superpage array and the walk caches at once, and
+starts whatever clearing the SRAM array needs.
 
-Stale work installs nothing. A walker that sees either event finishes its
-outstanding read and ownership check, which it must still consume, and
-restarts from the root. An L1 that receives an L2 answer or a walk completion
-in the cycle of either event drops it and sends the slot to the L2 again, and
-the L2 enqueues nothing in that cycle, so nothing is left waiting for an
-answer that was dropped.
+Work in flight goes stale only where the event covers it. Each walker,
+completion slot and L1 miss slot holds the captured context of its request,
+and two package functions decide. ``inval_covers_ctx`` matches an
+invalidation on kind, ASID, VMID and V, with the address ignored.
+``bump_covers_ctx`` matches a bump of enclave E on requester E, and never
+matches a host bump. The walk caches clear by the same two rules, except that
+a bump touches only stage-1 entries.
+
+Stale work installs nothing. A stale walker finishes its outstanding read and
+ownership check, which it must still consume, and restarts from the root. An
+L1 that receives an L2 hit in a bump cycle, or in the cycle of an
+invalidation that covers the slot, drops it and sends the slot to the L2
+again.
+
+We keep walks moving under a stream of bumps by making a bump wait for a
+quiet moment instead of cutting work short. ``pgo_epoch`` raises
+``epoch_own_hold`` while a bump waits, and ``pgo_own`` then takes no new
+check. Five busy signals, each driven from flops, say where checked work is
+still on its way:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - signal
+     - high while
+   * - ``own_epoch_busy``
+     - a check accepted by ``pgo_own`` has not been answered
+   * - ``ptw_epoch_busy``
+     - a completion slot holds a result for the miss queue
+   * - ``l2_epoch_busy``
+     - the L2 holds a walk result not yet given to the L1 slots
+   * - ``tlb_epoch_busy``
+     - an L1 miss slot holds a walk result not yet answered to the core
+
+A result moving from one unit to the next raises the next unit's busy in the
+cycle after the handshake, so there is no gap. Once the hold has been seen for
+a cycle and every busy is low, the bump takes effect. No table read is then in
+flight, and nothing checked before the bump is still on its way to the core.
+
+A bump that would wrap an epoch while its previous counter is non-zero is
+parked in a per-enclave bit and frees the bump path, so bumps of other
+enclaves go ahead of it.
 
 L1 and L2 lookup pipeline
 -------------------------
@@ -213,7 +247,8 @@ uniform region answers for 2 MiB, a region with a page table for 4 KiB, and
 with checking disabled the answer covers any size. Descriptors and page-entry
 words are cached, and up to four table reads are in flight. A read that
 misses the cache merges onto a read in flight for the same word unless that
-read is stale.
+read is stale. Reads go stale only on a write to the ownership registers,
+because a bump waits until no check is in progress.
 
 Epoch counting
 --------------

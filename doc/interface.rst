@@ -344,18 +344,41 @@ counter below zero is dropped and sets the sticky error bit ERROR.UNDERFLOW.
 Tokens on all three channels can arrive in one cycle.
 
 A bump of enclave E increments E's epoch, adds E's current counter into its
-previous counter and clears the current one. In the same cycle it clears every
-TLB entry whose owner or requester is E at every level, flushes both walk
-caches and the ownership cache, and makes every walk, refill and ownership
-read in flight stale. A stale walk finishes its outstanding read, installs
-nothing and restarts, so a translation given out after the bump is always
-made from memory as it was after the bump. A bump into epoch 0 or epoch 128
-waits until E's previous counter is zero. Waiting only at the wrap is not
-enough, because after a wrap the previous counter can still hold accesses of
-epoch 255, and 255 quick bumps later a token of that epoch would be taken for
-the current one. Waiting at both half-way points keeps every outstanding tag
-within 128 bumps of the current epoch. Retire tokens are registered on entry
-and applied one cycle after they arrive.
+previous counter and clears the current one. In the same cycle it clears
+every TLB entry whose owner or requester is E at every level and flushes the
+ownership cache. When E is not the host it also clears the stage-1
+walk-cache entries of requester E and makes stale every walk and completion
+whose requester is E. A stale walk finishes its outstanding read, installs
+nothing and restarts from the root. An L2 hit on its way into an L1 when a
+bump takes effect is dropped, and the request is looked up again. A host bump
+restarts no walk and clears no walk-cache entry, and no bump clears a G-stage
+walk-cache entry.
+
+A bump does not take effect at once. It first waits until every ownership
+check in progress at this instance has been answered and every walk result
+checked before the wait has been answered to the core, and no new check
+starts while it waits. Other work goes on, and results already checked keep
+moving. So no ownership-table read is in flight when a bump takes effect,
+and every translation given out after a bump was checked against the table
+after it, with the tag of the current epoch. The wait is bounded by the
+ownership checks in progress, which need at most two table reads each. How
+long it can last is given under Bump wait below.
+
+A walk of a non-host requester that a host bump leaves running may have
+checked a host table page that has changed hands since. The translation it
+returns still passes the check of its data page, which is made after the
+last bump, so it never grants a page that the table denies to the requester
+and never carries a foreign key index.
+
+A bump into epoch 0 or epoch 128 waits until E's previous counter is zero.
+Waiting only at the wrap is not enough, because after a wrap the previous
+counter can still hold accesses of epoch 255, and 255 quick bumps later a
+token of that epoch would be taken for the current one. Waiting at both
+half-way points keeps every outstanding tag within 128 bumps of the current
+epoch. Such a bump is parked for its enclave and does not hold up bumps of
+other enclaves. When the counter drains it goes through the wait above and
+takes effect. Retire tokens are registered on entry and applied one cycle
+after they arrive.
 
 A translation's tag is the owner's epoch as it stood when the entry was read
 (for a hit accepted in cycle t, cycle t), and the translation is counted in
@@ -395,6 +418,13 @@ request order.
      - nothing to invalidate, done in order
    * - 7 ``INVAL_IR`` (sfence.inval.ir)
      - done once every earlier invalidation is done
+
+A fence makes stale only the walks, completions and L2 hits in flight whose
+context it covers by its kind, ASID, VMID and V, with the address ignored,
+and clears walk-cache entries by the same rule. Walks of other contexts run
+on, so a stream of fences for other address spaces cannot keep a walk from
+finishing. A walk that a fence makes stale restarts and answers its misses
+from the new walk.
 
 An address fence clears every entry whose stage-1 leaf covers the address, so
 the 4 KiB fragments of a 2 MiB leaf all go with a fence of any address in the
@@ -677,9 +707,28 @@ records are discarded and not counted.
    * - 1
      - virtual address
    * - 2
-     - guest physical address
+     - guest physical address, by kind of denial (see below)
    * - 3
      - physical address of the denied page
+
+Word 2 depends on which page was denied. With V clear, guest physical
+addresses are physical addresses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - denied page
+     - word 2
+   * - data page
+     - guest physical address of the access
+   * - stage-1 page-table page
+     - guest physical address of the PTE that was about to be read (the
+       table page's address plus the PTE's offset)
+   * - G-stage page-table page, on the way to a stage-1 table page
+     - guest physical address of the stage-1 PTE being translated
+   * - G-stage page-table page, on the final translation
+     - guest physical address of the access
 
 Memory interface
 ----------------
@@ -790,15 +839,25 @@ Requests that meet
        answered from one walk.
    * - a bump and a lookup in one cycle
      - a hit answers with the epoch tag read in that cycle and is counted
-       under the previous epoch. An L2 answer or walk completion arriving in
-       that cycle is dropped and the request is looked up again.
+       under the previous epoch. An L2 answer arriving in that cycle is
+       dropped and the request is looked up again. No walk result can
+       arrive in that cycle, because the bump waits until every checked
+       result has been answered.
    * - a token and a bump in one cycle
      - the token is applied after the bump's counter move, so a token of the
        old epoch decrements the previous counter
    * - a fence with misses and walks in flight
-     - the walks become stale, install nothing and restart, and their misses
-       are answered from the restarted walk. The fence is done once the
+     - the walks whose context the fence covers become stale, install
+       nothing and restart, and their misses are answered from the restarted
+       walk. Walks of other contexts run on. The fence is done once the
        arrays are clear.
+   * - a bump with walks in flight
+     - the bump waits for the ownership checks in progress and the checked
+       results. Walks whose requester is the bumped enclave (never the host)
+       then restart. Walks of other requesters run on.
+   * - a bump that must wait for the wrap, and a bump of another enclave
+     - the first is parked until its previous counter drains, and the second
+       takes effect meanwhile
    * - two shootdowns crossing on the ring
      - both complete. At every node each shootdown is served by a bump of
        the enclave taken after it arrived. When both wait at a node at the
