@@ -345,14 +345,17 @@ Tokens on all three channels can arrive in one cycle.
 
 A bump of enclave E increments E's epoch, adds E's current counter into its
 previous counter and clears the current one. In the same cycle it clears
-every TLB entry whose owner or requester is E at every level and flushes the
-ownership cache. When E is not the host it also clears the stage-1
-walk-cache entries of requester E and makes stale every walk and completion
-whose requester is E. A stale walk finishes its outstanding read, installs
-nothing and restarts from the root. An L2 hit on its way into an L1 when a
-bump takes effect is dropped, and the request is looked up again. A host bump
-restarts no walk and clears no walk-cache entry, and no bump clears a G-stage
-walk-cache entry.
+every TLB entry whose owner or requester is E at every level, clears the
+stage-1 walk-cache entries of requester E and flushes the ownership cache.
+The stage-1 walk cache holds pointers to table pages, so the host's entries
+go too, and a table page handed away is never read again through a cached
+pointer. No bump clears a G-stage walk-cache entry, because every host page
+that such an entry yields is checked again when it is used. When E is not
+the host, the bump also makes stale every walk and completion whose
+requester is E. A stale walk finishes its outstanding read, installs nothing
+and restarts from the root. An L2 hit on its way into an L1 when a bump takes
+effect is dropped, and the request is looked up again. A host bump restarts
+no walk.
 
 A bump does not take effect at once. It first waits until every ownership
 check in progress at this instance has been answered and every walk result
@@ -360,9 +363,10 @@ checked before the wait has been answered to the core, and no new check
 starts while it waits. Other work goes on, and results already checked keep
 moving. So no ownership-table read is in flight when a bump takes effect,
 and every translation given out after a bump was checked against the table
-after it, with the tag of the current epoch. The wait is bounded by the
-ownership checks in progress, which need at most two table reads each. How
-long it can last is given under Bump wait below.
+after it, with the tag of the current epoch. A walk that ends in a
+fault while a bump waits is held back until the bump has taken effect, so
+only work that started before the wait can keep it waiting. How long the
+wait can last is given under Bump wait below.
 
 A walk of a non-host requester that a host bump leaves running may have
 checked a host table page that has changed hands since. The translation it
@@ -388,6 +392,46 @@ counter, with the other accesses of the old epoch. Nothing that the block
 still has to count is left out of the previous counter when the bump's
 waiting starts, so a shootdown never completes while such an access is on
 its way to the core.
+
+Bump wait
+~~~~~~~~~
+
+A bump from EPOCH_BUMP or from a shootdown's part is taken in one of three
+ways. If a bump of the same enclave is already waiting or parked, the new one
+joins it, so the epoch rises once for both. If the bump would take the epoch
+into 0 or 128 while the previous counter is not zero, it is parked for its
+enclave. Otherwise it enters a one-entry wait. From the cycle after it enters,
+no new ownership check starts. It takes effect two cycles after entering at
+the earliest, once every check accepted earlier has been answered, every
+ownership-table read has returned and every walk result checked earlier has
+been answered to the core. Fences are carried out while a bump waits.
+
+With L the longest read latency of the memory, from the address handshake to
+the data, the wait lasts at most 7(L + 16) + 160 cycles. That covers eight
+checks in progress with two reads each, four reads at a time, and the last
+result's way to the core. The four walkers hold at most four reads, so a
+table read never waits for a read ID. With one check in progress, as is
+usual, the wait is at most 2(L + 16) + 32 cycles. A write to the ownership
+registers during the wait restarts the checks in flight, and the bound then
+counts from that write. Bumps queued behind the first keep new checks out, so
+each takes effect two or three cycles after the one before. A parked bump
+enters the wait once its previous counter reads zero, ahead of new bumps and
+lowest enclave first.
+
+EPOCH_BUMP holds ``apb_pready_o`` low until the bump that serves it takes
+effect, and completes in that bump's broadcast cycle, so a translation
+accepted in the next cycle already sees it. That bump may be one that a
+shootdown's part started for the same enclave. A parked EPOCH_BUMP completes
+only after the enclave's old accesses have retired and the wait is over.
+EPOCH_VALUE shows the old epoch and counters until the bump takes effect.
+
+A shootdown's part acknowledges once its bump has taken effect and the
+enclave's previous counter has then read zero. Meanwhile SD_STATUS reads busy
+with done and timeout clear, and the timeout keeps counting, so SD_TIMEOUT
+must exceed the wait plus the time that old accesses take to retire. The
+shootdown targets of the requirements hold when no ownership check is in
+progress at any instance when the bump arrives. A check in progress adds up
+to the wait above (see Targets).
 
 Fences
 ------
@@ -419,9 +463,10 @@ request order.
    * - 7 ``INVAL_IR`` (sfence.inval.ir)
      - done once every earlier invalidation is done
 
-A fence makes stale only the walks, completions and L2 hits in flight whose
-context it covers by its kind, ASID, VMID and V, with the address ignored,
-and clears walk-cache entries by the same rule. Walks of other contexts run
+A fence makes stale the walks and completions in flight whose context it
+covers by its kind, ASID, VMID and V, with the address ignored, and clears
+walk-cache entries by the same rule. An L2 hit on its way into an L1 may be
+dropped by any fence and is then looked up again. Walks of other contexts run
 on, so a stream of fences for other address spaces cannot keep a walk from
 finishing. A walk that a fence makes stale restarts and answers its misses
 from the new walk.
@@ -482,9 +527,8 @@ Monitor registers
 The APB4 completer has 32-bit registers at word offsets. ``pstrb`` and
 ``pprot`` are ignored and every write writes the whole register. Every access
 completes in its access phase without wait states, except a write to
-EPOCH_BUMP, which holds ``apb_pready_o`` low until the bump is taken (at most
-until the enclave's previous counter is zero, when the bump is into epoch 0
-or 128). An access to an unmapped offset, a write to a read-only register and
+EPOCH_BUMP, which holds ``apb_pready_o`` low until its bump takes effect
+(see Bump wait). An access to an unmapped offset, a write to a read-only register and
 a refused SHOOTDOWN answer PSLVERR and change nothing. A read of a write-only
 register returns zero without an error.
 
@@ -903,8 +947,12 @@ before layout.
        page hitting in the walk caches and the ownership words not cached
    * - idle shootdown
      - four instances, nothing outstanding: DONE within 48 cycles of the APB
-       write to SHOOTDOWN, an epoch wrap included
+       write to SHOOTDOWN, an epoch wrap included. We read "nothing
+       outstanding" as no access and no ownership check in progress at any
+       instance, because a check in progress holds the bump for up to the
+       bump wait.
    * - shootdown with traffic
-     - DONE within 8 cycles of the last retire token that it waited for
+     - DONE within 8 cycles of the last retire token that it waited for, with
+       no ownership check in progress when the bump arrives
    * - clock
      - 80 MHz at the slow corner
