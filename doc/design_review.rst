@@ -3,7 +3,9 @@ Design review
 
 Before any design work, the architecture was reviewed independently by
 working concrete cases through it. A second review of the architecture added
-the cases R2-1 to R2-6. Each row gives the failing case, its severity, the
+the cases R2-1 to R2-6. The walk-progress change of the architecture (WP-1 to
+WP-4) was reviewed again against the specification, which added R3-1 to
+R3-6. Each row gives the failing case, its severity, the
 fix now in the design and the test or run that covers it.
 
 A test named as bench: test runs in ``make test``, and alone with ``make bench
@@ -25,12 +27,15 @@ bench whose file list binds them.
        the bump's cache flush, fills the cache, and the restarted walk grants
        the reclaimed page under the new epoch.
      - critical
-     - A bump, a shootdown or an ownership-register write makes every table
-       read and check in flight stale. Stale data fills nothing and answers
-       nothing, the check is sent again, and nothing merges onto a stale read.
+     - A bump takes effect only once every check in progress has been
+       answered and no table read is in flight (see WP-1), so no read crosses
+       it. An ownership-register write still makes every table read and check
+       in flight stale. Stale data fills nothing and answers nothing, the
+       check is sent again, and nothing merges onto a stale read.
      - top: dr1_table_read_across_reclaim; system:
-       stale_walk_across_shootdown; ``make formal``: pgo_own, bounded at 14
-       cycles
+       stale_walk_across_shootdown (the read is held across EPOCH_BUMP and
+       SHOOTDOWN, DONE must not come while it is held, and the page is denied
+       after DONE); ``make formal``: pgo_own
    * - DR-2
      - Misses merged by page alone give the host the enclave's page and key
        after an enclave exit, or one ASID's page to another.
@@ -167,3 +172,101 @@ bench whose file list binds them.
        compared in t+4, refills by the end of t+4.
      - top: l2_hit_target (three ports missing in one cycle, answered by t+5);
        l2tlb: hit_latency_three_channels
+   * - WP-1
+     - Host bumps every few tens of cycles, while a monitor hands host pages
+       out, flush the ownership cache and drop the check in flight, which
+       needs two reads, so a walk of enclave 7 that depends on nothing the
+       monitors touch never finishes.
+     - major
+     - A bump waits until every check in progress has been answered and
+       every result checked before it has reached the core, and no new check
+       starts meanwhile. Nothing is in flight across a bump.
+     - progress: handout_storm_latency40, handout_storm_latency200 (every
+       walk of the nine mode pairs finishes on all four nodes, none
+       restarted, worst walk, bump wait and DONE printed); sdn:
+       bump_waits_for_busy; the epoch checker's bounded-wait and
+       no-read-at-bump assertions in every bench
+   * - WP-2
+     - Deferring bumps and fences behind protected walks holds a SHOOTDOWN of
+       an enclave with nothing outstanding behind a cold host walk, and the
+       VM's own sfence.vma as long.
+     - major
+     - Nothing defers bumps or fences beyond the check window of WP-1, and
+       fences are carried out while a bump waits.
+     - progress: shootdown_targets_with_walks, other_context_fences; sdn:
+       fence_during_bump_wait
+   * - WP-3
+     - Protection passed from walk to walk holds the node's own shootdown
+       part for about three cold walks.
+     - major
+     - Protection is gone. Staleness is scoped by context and requester
+       instead.
+     - progress: handout_storm_latency40 and handout_storm_latency200 (DONE
+       latency of the storm printed)
+   * - WP-4
+     - A walk's completion or refill, released after its walker, is made
+       stale by the next bump, so its slot starts a new walk.
+     - major
+     - Host bumps stale no walk, a bump of enclave E stales only walks of
+       requester E, and a bump waits for checked results to reach the core.
+     - progress: enclave_bump_spares_host_walks, handout storms (walks
+       restarted counted at the memory model, zero for every walk outside a
+       bumped enclave); ptw: host_bump_restarts_nothing,
+       requester_bump_restarts_walk, fence_of_other_context_keeps_walk,
+       covering_fence_restarts_walk
+   * - R3-1
+     - A walk result delivered to the L1 while its L2 fill still waits for a
+       free SRAM port is written after a bump of its owner has cleared the
+       owner's entries, so the reclaimed page hits in the L2 after DONE.
+     - critical
+     - A pending L2 or superpage fill is dropped by any bump or invalidation
+       in the cycle it takes effect, so it never outlives one.
+     - l2tlb: bump_clears_owner_and_requester, random_traffic (fills,
+       bumps and invalidations checked against the model); top:
+       enclave_teardown_shared_page
+   * - R3-2
+     - A host bump clears no walk-cache entry, so after a host page that held
+       a host page table is handed to enclave 5, host walks keep reading it
+       through a cached stage-1 pointer with key 0 and no check.
+     - critical
+     - A bump of any enclave, the host included, clears the stage-1
+       walk-cache entries of that requester. Walks in flight are not
+       restarted by a host bump.
+     - ptw: host_bump_restarts_nothing (no walk restarted); progress: the
+       handout storms (walks finish with the host's entries cleared at every
+       host bump)
+   * - R3-3
+     - An ownership-register write during a bump wait makes the check in
+       flight stale. If the checker sent it back to the walker, the hold
+       would refuse it and the bump would never take effect.
+     - minor
+     - A stale check stays in the checker, which replays its reads itself,
+       hold or not. The bound on the wait counts from the write.
+     - ``make formal``: pgo_own; sdn: bump_waits_for_busy
+   * - R3-4
+     - While a bump waits, walkers that hit in the walk caches keep producing
+       page faults, which need no check, and each one keeps a busy signal
+       high for a few cycles, so the wait has no bound.
+     - major
+     - A fault taken by a completion slot while the hold is up is held there,
+       and counts as no busy, until the bump has taken effect.
+     - ptw: fault_held_during_bump_wait
+   * - R3-5
+     - An ownership check in progress when a shootdown's bump arrives holds
+       the bump for about two memory reads, so DONE comes later than 48
+       cycles after the write, or than 8 cycles after the last token.
+     - major
+     - No fix in the design, because the architecture accepts the check
+       window. The specification states the targets with no check in
+       progress, and the known-issues list keeps the case open for the
+       customer.
+     - progress: shootdown_targets_with_walks (16 cycles with walks held at a
+       PTE read, 44 to 48 cycles at a 40-cycle memory with a check in
+       progress, printed and not asserted)
+   * - R3-6
+     - The specification pointed to a bound on the bump wait that it did not
+       give, and the architecture's two reads hold only for one check.
+     - minor
+     - The interface specification states the bound for up to eight checks,
+       and for one.
+     - sdn: bump_waits_for_busy; the epoch checker's wait-bound assertion
