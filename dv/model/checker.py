@@ -2,20 +2,21 @@
 
 import math
 from collections import Counter
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 from .constants import (EPOCH_MODULUS, GPA_MASK, PAGE_BYTES, Access, FaultKind,
-                        FenceKind, PageSize)
+                        FenceKind, Granule, PageSize, fault_cause)
 from .epoch import EpochCounters
 from .memory import Memory
-from .ownership import OwnConfig, own_lookup
-from .walk import Context, Csrs, translations
+from .ownership import OwnConfig, own_lookup, rights
+from .walk import Context, Csrs, Result, translate, translations
 
 INFINITY = float("inf")
 VMA_KINDS = (FenceKind.SFENCE_VMA, FenceKind.SINVAL_VMA)
 VVMA_KINDS = (FenceKind.HFENCE_VVMA, FenceKind.HINVAL_VVMA)
 GVMA_KINDS = (FenceKind.HFENCE_GVMA, FenceKind.HINVAL_GVMA)
 SINVAL_KINDS = (FenceKind.SINVAL_VMA, FenceKind.HINVAL_VVMA, FenceKind.HINVAL_GVMA)
+GRANULE_SIZE = {Granule.SIZE_4K: PageSize.SIZE_4K, Granule.SIZE_2M: PageSize.SIZE_2M}
 
 
 @dataclass(frozen=True)
@@ -443,18 +444,26 @@ class Model:
 
     # Acceptable outcomes
     def candidates(self, port, request, time=None):
-        """Outcomes the model accepts: list of (result, oldest version, newest version)."""
+        """Outcomes the model accepts: list of (result, oldest version, newest version).
+
+        A walk reads its page tables at one version and checks the data page at the same or a
+        later one. Bumps cut the two apart. A bump of the requesting enclave (never the host)
+        restarts its walks, so every read of a later request comes after it. A bump of the host
+        or of the data page's owner restarts nothing, but the data-page check of a request
+        accepted after it is made after it. The range reported is that of the table reads.
+        """
         now = self._time(time)
         ctx = port.ctx
         fences = self._effective_fences(port.instance, port.accepted)
-        bumps = self._effective_bumps(port.instance, port.accepted)
         floor = self.instances[port.instance].floor
         for fence, cut in fences:
             if fence.addr is None and fence.asid_or_vmid is None and _whole_context(fence, ctx):
                 floor = max(floor, cut)
-        for enclave, cut in bumps:
-            if enclave == ctx.enclave:
-                floor = max(floor, cut)
+        cuts = {}
+        for enclave, cut in self._effective_bumps(port.instance, port.accepted):
+            cuts[enclave] = max(cuts.get(enclave, 0), cut)
+        if ctx.enclave != 0:
+            floor = max(floor, cuts.get(ctx.enclave, 0))
 
         accepted = []
         version = self.memory.version_at(now)
@@ -469,15 +478,39 @@ class Model:
                     oldest = max(oldest, self.memory.last_error_change(item[1], version))
                 else:
                     oldest = max(oldest, self.memory.last_change(item, version))
+            low = max(oldest, floor)
             for result in results:
-                killed = any(cut > version and fence_covers(fence, ctx, request, result)
-                             for fence, cut in fences)
-                killed = killed or any(cut > version and enclave in (ctx.enclave, result.owner)
-                                       for enclave, cut in bumps)
-                if not killed:
-                    accepted.append((result, max(oldest, floor), version))
+                if any(cut > version and fence_covers(fence, ctx, request, result)
+                       for fence, cut in fences):
+                    continue
+                if result.stage not in ("leaf", "own"):
+                    accepted.append((result, low, version))
+                    continue
+                for outcome in self._data_outcomes(port, request, result, config, version, low,
+                                                   cuts, now):
+                    accepted.append((outcome, low, version))
             version = oldest - 1
         return _merge(accepted)
+
+    def _data_outcomes(self, port, request, result, config, version, low, cuts, now):
+        """Outcomes of the data-page check of a walk whose tables were read at version.
+
+        The check is made at a version from low (the oldest table version) up to now, and after
+        the last bump of the requester and of the page's owner at that version.
+        """
+        ctx = port.ctx
+        base = result
+        if not result.ok:
+            base = translate(self.memory, ctx, request, replace(config, enable=False), version)
+        if not base.ok:
+            return [result]
+        outcomes = []
+        for _, newest, answer in self.own_entries(port.instance, base.paddr, low, now):
+            owner = answer.entry.owner if answer.entry.owned else None
+            needed = max(cuts.get(ctx.enclave, 0), cuts.get(owner, 0) if owner is not None else 0)
+            if newest >= needed:
+                outcomes.append(_data_check(base, ctx, request, answer))
+        return outcomes
 
     def check_response(self, port, request, response, time=None):
         """(ok, explanation) for one response; the response is then counted as outstanding."""
@@ -583,6 +616,24 @@ def _merge(accepted):
         else:
             rows[result] = (oldest, newest)
     return [(result, low, high) for result, (low, high) in rows.items()]
+
+
+def _data_check(walk, ctx, request, answer):
+    """Result of a walk that reached the data page, under one ownership answer for it."""
+    access = Access(request.access)
+    entry = answer.entry
+    granted = rights(entry, ctx.enclave)
+    allowed = {Access.EXEC: granted.execute, Access.LOAD: granted.read}.get(access, granted.write)
+    if not allowed:
+        error = ", read error" if answer.error else ""
+        return Result(
+            fault=FaultKind.ACCESS, cause=int(fault_cause(FaultKind.ACCESS, access)),
+            tval=request.vaddr, owner=entry.owner if entry.owned else None, stage="own",
+            reason=(f"data page {walk.paddr:#x} ({entry}{error}) denies {access.name.lower()}"
+                    f" to enclave {ctx.enclave}"))
+    sizes = [walk.s1_size, walk.g_size, GRANULE_SIZE.get(answer.granule)]
+    return replace(walk, key=entry.key, owner=entry.owner, granule=answer.granule,
+                   size=min(size for size in sizes if size is not None))
 
 
 def _whole_context(fence, ctx):

@@ -488,3 +488,174 @@ def test_counter_overflow_is_sticky():
     for _ in range(256):
         counters.capture(3, 0)
     assert counters.overflow
+
+
+# Walk progress: scoped staleness
+def host_world(s1_mode=S1Mode.SV39, g_mode=GMode.BARE):
+    model, w = new_world(s1_mode, g_mode)
+    own = OwnershipTable(model.memory, Allocator(0x9F00_0000, 1 << 20), 0x800)
+    own.set_range(0x8000_0000, 1 << 26, owned_by(0))
+    own.set_page(0x9000_0000, owned_by(0, 1))
+    own.set_page(0x9100_0000, owned_by(0, 2))
+    for instance in range(2):
+        model.set_own_config(instance, own.config())
+    return model, w, own
+
+
+def test_host_bump_keeps_host_walks():
+    model, w, own = host_world()
+    ctx = w.context(virt=False, enclave=0)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    w.stage1.map(0x1000, 0x9100_0000, PageSize.SIZE_4K, "rw")
+    model.epoch_bump(0, 0, time=20)
+    model.now = 21
+    assert check(model, ctx, 0x1008, translation(0x9000_0008, 0, 1, 1))[0]
+    assert check(model, ctx, 0x1008, translation(0x9100_0008, 0, 1, 2))[0]
+    model.fence(0, Fence(FenceKind.SFENCE_VMA), time=22)
+    model.now = 23
+    assert not check(model, ctx, 0x1008, translation(0x9000_0008, 0, 1, 1))[0]
+
+
+def test_host_bump_orders_the_data_page_check():
+    model, w, own = host_world()
+    ctx = w.context(virt=False, enclave=0)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    own.set_page(0x9000_0000, owned_by(0, 7))
+    model.now = 11
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 0, 0, 1))[0]
+    model.epoch_bump(0, 0, time=20)
+    model.now = 21
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000, 0, 1, 1))[0]
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 0, 1, 7))[0]
+
+    # Tables as they were before the bump, data page checked after it
+    w.stage1.map(0x1000, 0x9100_0000, PageSize.SIZE_4K, "rw")
+    model.now = 30
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 0, 1, 7))[0]
+    assert check(model, ctx, 0x1000, translation(0x9100_0000, 0, 1, 2))[0]
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000, 0, 1, 1))[0]
+
+
+def test_host_page_handed_to_an_enclave():
+    model, w, own = host_world()
+    ctx = w.context(virt=False, enclave=0)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    own.set_page(0x9000_0000, owned_by(5, 9))
+    model.epoch_bump(0, 0, time=20)
+    model.now = 21
+    ok, why = check(model, ctx, 0x1000, translation(0x9000_0000, 0, 1, 1))
+    assert not ok and "denies" in why
+    assert check(model, ctx, 0x1000, fault(Cause.LOAD_ACCESS, 0x1000, enclave=0, epoch=1))[0]
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 0, 0, 1), instance=1)[0]
+
+
+def test_host_table_page_changing_hands():
+    model, w, own = host_world()
+    ctx = w.context(virt=False, enclave=0)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    leaf_table = w.stage1.pte_address(0x1000, 0) & ~0xFFF
+    model.now = 10
+    own.set_page(leaf_table, owned_by(5, 3))
+    model.epoch_bump(0, 0, time=20)
+    model.now = 21
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 0, 1, 1))[0]
+    assert check(model, ctx, 0x1000, fault(Cause.LOAD_ACCESS, 0x1000, enclave=0, epoch=1))[0]
+
+
+def test_enclave_bump_restarts_only_its_own_walks():
+    model, w, own = host_world()
+    own.set_range(0x8000_0000, 1 << 26, owned_by(5, 5))
+    own.set_page(0x9000_0000, owned_by(5, 1))
+    own.set_page(0x9100_0000, owned_by(5, 2))
+    enclave = w.context(virt=False, enclave=5, asid=1)
+    host = w.context(virt=False, enclave=0, asid=2)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    w.stage1.map(0x2000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    w.stage1.map(0x1000, 0x9100_0000, PageSize.SIZE_4K, "rw")
+    model.epoch_bump(0, 5, time=20)
+    model.now = 21
+    assert not check(model, enclave, 0x1000, translation(0x9000_0000, 5, 1, 1))[0]
+    assert check(model, enclave, 0x1000, translation(0x9100_0000, 5, 1, 2))[0]
+    assert check(model, enclave, 0x1000, translation(0x9000_0000, 5, 0, 1), instance=1)[0]
+    # The host's walk of a table page it does not own faults, whenever it was read
+    assert check(model, host, 0x2000, fault(Cause.LOAD_ACCESS, 0x2000, enclave=0))[0]
+
+
+def test_bump_of_another_enclave_keeps_walks():
+    model, w, own = host_world()
+    ctx = w.context(virt=False, enclave=0)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    w.stage1.map(0x1000, 0x9100_0000, PageSize.SIZE_4K, "rw")
+    model.epoch_bump(0, 5, time=20)
+    model.now = 21
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 0, 0, 1))[0]
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000, 0, 1, 1))[0]
+
+
+def test_data_page_owner_bump_orders_the_check():
+    model, w, own = host_world()
+    own.set_page(0x9000_0000, owned_by(7, 4, 1))
+    ctx = w.context(virt=False, enclave=0)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    w.stage1.map(0x1000, 0x9100_0000, PageSize.SIZE_4K, "rw")
+    own.set_page(0x9000_0000, owned_by(7, 4))
+    model.epoch_bump(0, 7, time=20)
+    model.now = 21
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000, 7, 1, 4))[0]
+    assert check(model, ctx, 0x1000, fault(Cause.LOAD_ACCESS, 0x1000, enclave=0))[0]
+    assert check(model, ctx, 0x1000, translation(0x9100_0000, 0, 0, 2))[0]
+
+
+@pytest.mark.parametrize("fence, covered", [
+    (Fence(FenceKind.SFENCE_VMA, asid_or_vmid=7), False),
+    (Fence(FenceKind.SFENCE_VMA, asid_or_vmid=3), True),
+    (Fence(FenceKind.HFENCE_GVMA, asid_or_vmid=9), False),
+    (Fence(FenceKind.HFENCE_VVMA, vmid=9), False),
+    (Fence(FenceKind.SFENCE_VMA, virt=True, vmid=9), False),
+])
+def test_fences_of_other_contexts_keep_walks(fence, covered):
+    model, w, own = host_world()
+    ctx = w.context(virt=False, enclave=0, asid=3)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    w.stage1.map(0x1000, 0x9100_0000, PageSize.SIZE_4K, "rw")
+    model.fence(0, fence, time=20)
+    model.now = 21
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 0, 0, 1))[0] == (not covered)
+    assert check(model, ctx, 0x1000, translation(0x9100_0000, 0, 0, 2))[0]
+
+
+def test_host_bump_keeps_guest_walks():
+    model, w, own = host_world(S1Mode.SV39, GMode.SV39X4)
+    own.set_range(0x8000_0000, 1 << 26, owned_by(0, 0, 2))
+    ctx = w.context(virt=True, vmid=3, enclave=0)
+    w.stage1.map(0x7000, 0x2_0000_3000, PageSize.SIZE_4K, "rw")
+    w.gstage.map(0x2_0000_3000, 0x9000_0000, PageSize.SIZE_4K, "rw", user=True)
+    model.now = 10
+    w.gstage.map(0x2_0000_3000, 0x9100_0000, PageSize.SIZE_4K, "rw", user=True)
+    model.epoch_bump(0, 0, time=20)
+    model.now = 21
+    assert check(model, ctx, 0x7000, translation(0x9000_0000, 0, 1, 1))[0]
+    model.fence(0, Fence(FenceKind.HFENCE_GVMA, asid_or_vmid=3), time=22)
+    model.now = 23
+    assert not check(model, ctx, 0x7000, translation(0x9000_0000, 0, 1, 1))[0]
+    assert check(model, ctx, 0x7000, translation(0x9100_0000, 0, 1, 2))[0]
+
+
+def test_parked_wrap_does_not_hold_other_enclaves():
+    counters = EpochCounters()
+    for _ in range(126):
+        assert counters.bump(5)
+    counters.capture(5, 126)
+    assert counters.bump(5)
+    assert not counters.can_bump(5)
+    for epoch in range(1, 200):
+        assert counters.bump(6) and counters.epoch[6] == epoch
+    assert counters.epoch[5] == 127 and not counters.bump(5)
+    assert counters.retire(5, 126) and counters.bump(5)
