@@ -957,3 +957,101 @@ async def mxr_implicit_table_read(dut):
     require(env, tally["NONE"] == 11 and tally["GUEST_PAGE"] == 10,
             f"the cases gave {dict(tally)}")
     await env.finish()
+
+
+# Addresses in the violation-log record
+
+@cocotb.test()
+async def log_record_addresses(dut):
+    env = await begin(dut, 313, watchdog=60000)
+    node = 3
+    bench = env.bench
+    monitor = bench.monitors[node]
+    await monitor.write(regs.LOG_BASE_LO, LOG_BASE & 0xFFFFFFE0)
+    await monitor.write(regs.LOG_BASE_HI, LOG_BASE >> 32)
+    await monitor.write(regs.LOG_SIZE, 16)
+    stranger = owned_by(12, key=12)
+    cases = []
+
+    def space(virt, index):
+        g_mode = GMode.SV39X4 if virt else GMode.BARE
+        return env.space(0, S1Mode.SV39, g_mode, asid=20 + index, vmid=20 + index, virt=virt)
+
+    def page(owner=0):
+        pa = env.data()
+        env.own_page(pa, KB4, owner, key=owner, uniform=False)
+        return pa
+
+    # Data page, V=1 and V=0. With V=0 there is no guest physical address to compare.
+    guest = space(True, 0)
+    pa = page(12)
+    va, gpa = 0x6000_0000, 0xA000_0000
+    guest.map(va, pa, PageSize.SIZE_4K, "rwx", gpa=gpa)
+    cases.append(("data page, V=1", guest, va + 0x28, "own", gpa + 0x28, pa))
+    host = space(False, 1)
+    pa = page(12)
+    va = 0x6100_0000
+    host.map(va, pa, PageSize.SIZE_4K, "rwx")
+    cases.append(("data page, V=0", host, va + 0x30, "own", None, pa))
+
+    # Stage-1 leaf table page, V=0 and V=1: the PTE's guest physical address
+    host = space(False, 2)
+    va = 0x6200_0000
+    host.map(va, page(), PageSize.SIZE_4K, "rwx")
+    entry = host.stage1.pte_address(va, 0)
+    env.set_own_entry(entry & ~(KB4 - 1), stranger)
+    cases.append(("stage-1 table page, V=0", host, va + 0x38, "s1", entry, entry))
+    guest = space(True, 3)
+    va = 0x6300_0000
+    guest.map(va, page(), PageSize.SIZE_4K, "rwx", gpa=0xA020_0000)
+    entry = guest.stage1.pte_address(va, 0)
+    backing = guest.stage1.host_pte_address(va, 0)
+    env.set_own_entry(backing & ~(KB4 - 1), stranger)
+    cases.append(("stage-1 table page, V=1", guest, va + 0x40, "s1", entry, backing))
+
+    # G-stage leaf table page of the walk of the stage-1 root, and of the final translation
+    guest = space(True, 4)
+    va = 0x6400_0000
+    guest.map(va, page(), PageSize.SIZE_4K, "rwx", gpa=0xA040_0000)
+    root_entry = guest.stage1.pte_address(va, 2)
+    table = guest.gstage.pte_address(root_entry, 0) & ~(KB4 - 1)
+    env.set_own_entry(table, stranger)
+    cases.append(("G-stage table page, stage-1 root walk", guest, va + 0x48, "g", root_entry,
+                  table))
+    guest = space(True, 5)
+    va, gpa = 0x6500_0000, 0xB000_0000
+    guest.map(va, page(), PageSize.SIZE_4K, "rwx", gpa=gpa)
+    table = guest.gstage.pte_address(gpa, 0) & ~(KB4 - 1)
+    env.set_own_entry(table, stranger)
+    cases.append(("G-stage table page, final translation", guest, va + 0x50, "g", gpa + 0x50,
+                  table))
+
+    writes_before = len(bench.memory.writes)
+    for name, where, target, stage, _, _ in cases:
+        await env.select(node, where)
+        outcome = predict(env, node, target, Access.LOAD, virt=where.virt)
+        require(env, outcome.fault == FaultKind.ACCESS and outcome.stage == stage,
+                f"case '{name}' gives {outcome.describe()} in the model")
+        requests = await batch(env, node, [(Access.LOAD, target, {"virt": where.virt,
+                                                                  "note": name})])
+        check_latest(env, requests, name)
+
+    def records():
+        beats = [item for item in bench.memory.writes[writes_before:] if item[0] == node]
+        return sorted({address & ~31 for _, _, address, _ in beats})
+
+    await bench.wait_for(lambda: len(records()) >= len(cases), 2000, "a record for each denial")
+    await bench.cycles(20)
+    require(env, records() == [LOG_BASE + 32 * index for index in range(len(cases))],
+            f"records written at {[hex(address) for address in records()]}")
+    problems = []
+    for index, (name, _, target, _, gpa, pa) in enumerate(cases):
+        words = [bench.memory.read64(LOG_BASE + 32 * index + 8 * word) for word in range(4)]
+        if words[1] != target:
+            problems.append(f"{name}: word 1 {words[1]:#x}, expected {target:#x}")
+        if gpa is not None and words[2] != gpa:
+            problems.append(f"{name}: word 2 {words[2]:#x}, expected {gpa:#x}")
+        if words[3] >> 12 != pa >> 12:
+            problems.append(f"{name}: word 3 {words[3]:#x}, expected the page {pa & ~0xFFF:#x}")
+    require(env, not problems, "; ".join(problems))
+    await env.finish()

@@ -1,0 +1,434 @@
+"""Walk progress under bumps, shootdowns and fences of other contexts, on four instances."""
+
+from itertools import count
+
+import cocotb
+
+from model import FREE, FenceKind, owned_by
+
+from progress_env import (DEEPEST, KB4, LOAD, MODES, NODES, ColdWalk, GMode, HandOut, PageSize,
+                          S1Mode, begin, handout_pages, handout_storm, regs, release_where, report,
+                          require, set_latency, walk_limit)
+
+HANDOUT_ENCLAVE = 9
+OTHER_ASID = 7
+OTHER_VMID = 9
+
+
+async def run_walks(walks, limit):
+    """Walk the list one after another on its node."""
+    for walk in walks:
+        await walk.issue()
+        await walk.finish(limit)
+        walk.env.bench.log.info("%s answered after %d cycles", walk.name, walk.latency)
+
+
+def check_no_restart(env, walks, what):
+    restarted = [f"{walk.name} read {walk.reads()} PTEs, a cold walk reads {walk.expected}"
+                 for walk in walks if walk.restarted()]
+    require(env, not restarted, f"{what}: {len(restarted)} of {len(walks)} walks read a PTE "
+                                f"twice, so they restarted: " + "; ".join(restarted[:4]))
+
+
+async def arm_done_irq(env, node):
+    """Enable only the shootdown-done interrupt; returns a mark for done_cycle."""
+    monitor = env.bench.monitors[node]
+    await monitor.write(regs.IRQ_ENABLE, regs.IRQ_SHOOTDOWN_DONE)
+    await monitor.write(regs.IRQ_STATUS, 0x1F)
+    return len(env.bench.irq_rise[node])
+
+
+async def done_cycle(env, node, record, mark, after):
+    """DONE as the earlier of the SD_STATUS read and the interrupt's rise, both of which are late."""
+    done = record["done_cycle"]
+    later = [cycle for cycle in env.bench.irq_rise[node][mark:] if cycle > after]
+    if later:
+        done = min(done, later[0])
+    await env.bench.monitors[node].write(regs.IRQ_ENABLE, 0)
+    return done
+
+
+# Host hand-out storm
+
+async def storm_test(dut, seed, latency, plan):
+    env = await begin(dut, seed, watchdog=400 * latency + 40000)
+    ident = count(100)
+    walks = {node: [ColdWalk(env, node, (0, 3)[index % 2], s1_mode, g_mode, next(ident))
+                    for index, (s1_mode, g_mode) in enumerate(plan(node))]
+             for node in range(NODES)}
+    regions = 2 + latency // 100
+    monitors = [HandOut(env, node, HANDOUT_ENCLAVE, handout_pages(env, regions))
+                for node in (0, 1)]
+    await env.flush_ownership()
+    set_latency(env, latency)
+
+    stop = {"now": False}
+    storm = cocotb.start_soon(handout_storm(env, monitors, stop))
+    await env.bench.cycles(40)
+    runners = [cocotb.start_soon(run_walks(walks[node], walk_limit(latency)))
+               for node in range(NODES)]
+    for runner in runners:
+        await runner
+    stop["now"] = True
+    await storm
+
+    every = [walk for node in range(NODES) for walk in walks[node]]
+    handouts = sum(len(monitor.done_latencies) for monitor in monitors)
+    dut._log.info("%d walks finished during %d hand-outs", len(every), handouts)
+    for monitor in monitors:
+        require(env, monitor.pages and len(monitor.done_latencies) >= 4,
+                f"node {monitor.node} handed out {len(monitor.done_latencies)} pages and "
+                f"{'kept on' if monitor.pages else 'ran out of pages'} while the walks ran")
+    worst = max(every, key=lambda walk: walk.latency)
+    report(env, f"handout_storm_worst_walk_latency{latency}", worst.latency,
+           note=f"{worst.name}, accepted to answered, every walk finished")
+    report(env, f"handout_storm_worst_bump_wait_latency{latency}",
+           max(wait for monitor in monitors for wait in monitor.bump_waits),
+           note="EPOCH_BUMP host, APB write queued to PREADY")
+    report(env, f"handout_storm_worst_done_latency{latency}",
+           max(done for monitor in monitors for done in monitor.done_latencies),
+           note="SHOOTDOWN host write to the SD_STATUS read that shows DONE, host accesses "
+                "outstanding and walks running")
+    check_no_restart(env, every, "host hand-out storm")
+    await env.finish()
+
+
+@cocotb.test()
+async def handout_storm_latency40(dut):
+    await storm_test(dut, 701, 40, lambda node: MODES[node:] + MODES[:node])
+
+
+@cocotb.test()
+async def handout_storm_latency200(dut):
+    # Every combination runs somewhere, and every node runs the deepest walk
+    def plan(node):
+        chosen = [MODES[index] for index in range(node, len(MODES), NODES)]
+        return chosen + ([DEEPEST] if DEEPEST not in chosen else [])
+
+    await storm_test(dut, 702, 200, plan)
+
+
+# Fences of other contexts
+
+async def fence_stream(env, node, stop, latencies, period=50):
+    kinds = [dict(kind=FenceKind.SFENCE_VMA, virt=False, asid_or_vmid=OTHER_ASID),
+             dict(kind=FenceKind.HFENCE_GVMA, virt=False, asid_or_vmid=OTHER_VMID)]
+    issued = 0
+    while not stop["now"]:
+        start = env.bench.cycle
+        fence = await env.fence_wait(node, limit=2000, **kinds[issued % len(kinds)])
+        latencies.append(fence["done_cycle"] - fence["accept_cycle"])
+        issued += 1
+        await env.bench.until(start + period)
+
+
+async def covered_walk(env, node, walk, fence, new_pa):
+    """Hold the walk's stage-1 leaf read, remap the page, fence it and let the read go."""
+    read = env.bench.reads[node]
+    leaf = walk.space.stage1.host_pte_address(walk.va, 0)
+    read.hold = lambda item: item["addr"] == leaf
+    request = await walk.issue()
+    await env.bench.wait_for(lambda: read.held, walk_limit(40), f"{walk.name}: the leaf PTE read")
+    read.hold = None
+    walk.space.map(walk.va, new_pa, PageSize.SIZE_4K, "rwx")
+    record = env.fence(node, **fence)
+    # The fence need not wait for the stale walk, but the read is let go in any case
+    start = env.bench.cycle
+    while not record["done"].is_set() and env.bench.cycle - start < 300:
+        await env.bench.cycles(1)
+    read.release()
+    await env.bench.wait_event(record["done"], 2000, f"node {node} covering fence")
+    await env.bench.wait_request(request, walk_limit(40))
+    require(env, not request.fault and request.resp["paddr"] == new_pa + 0x40,
+            f"{walk.name}: a walk made stale by a covering fence answered {request.describe()}, "
+            f"expected the new page {new_pa + 0x40:#x}")
+    leaf_reads = sum(1 for item in read.log[walk.mark:] if item["addr"] == leaf)
+    require(env, leaf_reads >= 2 and walk.restarted(),
+            f"{walk.name}: read its leaf PTE {leaf_reads} times and {walk.reads()} PTEs in all, "
+            f"so it did not restart after the covering fence")
+
+
+@cocotb.test()
+async def other_context_fences(dut):
+    env = await begin(dut, 703, watchdog=80000)
+    ident = count(100)
+    plan = [(S1Mode.SV39, GMode.BARE, False), (S1Mode.SV48, GMode.BARE, False),
+            (S1Mode.SV39, GMode.SV39X4, True), (S1Mode.SV48, GMode.SV48X4, True)]
+    walks = {node: [ColdWalk(env, node, 0, s1_mode, g_mode, next(ident), virt=virt)
+                    for s1_mode, g_mode, virt in plan[node:] + plan[:node]]
+             for node in range(NODES)}
+    await env.flush_ownership()
+    stop = {"now": False}
+    fence_latencies = [[] for _ in range(NODES)]
+    streams = [cocotb.start_soon(fence_stream(env, node, stop, fence_latencies[node]))
+               for node in range(NODES)]
+    await env.bench.cycles(20)
+    runners = [cocotb.start_soon(run_walks(walks[node], walk_limit(40))) for node in range(NODES)]
+    for runner in runners:
+        await runner
+    stop["now"] = True
+    for stream in streams:
+        await stream
+
+    every = [walk for node in range(NODES) for walk in walks[node]]
+    fences = sum(len(latencies) for latencies in fence_latencies)
+    require(env, all(len(latencies) >= 4 for latencies in fence_latencies),
+            f"fences done per node {[len(latencies) for latencies in fence_latencies]}")
+    worst = max(every, key=lambda walk: walk.latency)
+    report(env, "other_fences_worst_walk_latency40", worst.latency,
+           note=f"{worst.name}, {fences} fences of other contexts")
+    report(env, "other_fences_worst_fence_done", max(max(latencies) for latencies in fence_latencies),
+           note="fence accepted to done, walks of other contexts running")
+    check_no_restart(env, every, "fences of other contexts")
+
+    # A covering fence restarts the walk, which returns the new mapping
+    host = ColdWalk(env, 1, 0, S1Mode.SV39, GMode.BARE, next(ident), virt=False)
+    guest = ColdWalk(env, 2, 0, S1Mode.SV39, GMode.SV39X4, next(ident))
+    moved = [env.data(), env.data()]
+    for pa in moved:
+        env.own_page(pa, KB4, 0, key=0, uniform=False)
+    await env.flush_ownership()
+    await covered_walk(env, 1, host, dict(kind=FenceKind.SFENCE_VMA, virt=False,
+                                          asid_or_vmid=host.space.asid), moved[0])
+    await covered_walk(env, 2, guest, dict(kind=FenceKind.HFENCE_VVMA, virt=False,
+                                           asid_or_vmid=guest.space.asid,
+                                           vmid=guest.space.vmid), moved[1])
+    await env.finish()
+
+
+# A bump of the requester with walks of the host in flight
+
+@cocotb.test()
+async def enclave_bump_spares_host_walks(dut):
+    env = await begin(dut, 704, watchdog=80000)
+    enclave = 5
+    ident = count(100)
+    own_walk = ColdWalk(env, 0, enclave, S1Mode.SV39, GMode.BARE, next(ident), virt=False)
+    host_walks = [ColdWalk(env, 0, 0, S1Mode.SV48, GMode.BARE, next(ident), virt=False),
+                  ColdWalk(env, 0, 0, S1Mode.SV48, GMode.SV48X4, next(ident))]
+    host_walks += [ColdWalk(env, node, 0, *DEEPEST, next(ident)) for node in range(1, NODES)]
+    new_pa = env.data()
+    env.own_page(new_pa, KB4, enclave, key=enclave, uniform=False)
+    await env.flush_ownership()
+    set_latency(env, 200)
+
+    read = env.bench.reads[0]
+    leaf = own_walk.space.stage1.host_pte_address(own_walk.va, 0)
+    read.hold = lambda item: item["addr"] == leaf
+    own_request = await own_walk.issue()
+    await env.bench.wait_for(lambda: read.held, walk_limit(200), "the enclave walk's leaf read")
+    read.hold = None
+    for walk in host_walks:
+        await walk.issue()
+    await env.bench.cycles(400)
+
+    # Reclaim the enclave's page while its walk waits for the leaf
+    env.own.set_page(own_walk.pa, FREE)
+    own_walk.space.map(own_walk.va, new_pa, PageSize.SIZE_4K, "rwx")
+    bump = await env.epoch_bump(0, enclave)
+    record = await env.shootdown(2, enclave, limit=walk_limit(200))
+    read.release()
+    bumped = bump["cycle"]
+
+    await env.bench.wait_request(own_request, walk_limit(200))
+    require(env, not own_request.fault and own_request.resp["paddr"] == new_pa + 0x40,
+            f"the enclave walk begun before the bump answered {own_request.describe()}, "
+            f"expected the new page {new_pa + 0x40:#x}")
+    leaf_reads = sum(1 for item in read.log[own_walk.mark:] if item["addr"] == leaf)
+    require(env, leaf_reads >= 2, f"the enclave walk read its leaf PTE {leaf_reads} times, so "
+                                  f"its fill was not dropped")
+    for walk in host_walks:
+        await walk.finish(walk_limit(200))
+    across = [walk for walk in host_walks
+              if walk.request.accept_cycle < bumped < walk.request.resp_cycle]
+    require(env, len(across) >= NODES,
+            f"only {len(across)} host walks were in flight across the bump at cycle {bumped}")
+    check_no_restart(env, host_walks, "host walks across a bump of enclave 5")
+    report(env, "enclave_bump_with_walks_done_latency", record["done_cycle"] - record["write_cycle"],
+           note="SHOOTDOWN enclave 5 write to DONE, host walks running at 200-cycle latency")
+    await env.finish()
+
+
+# Shootdown targets with walks of other contexts in flight
+
+async def walks_in_flight(env, ident, held):
+    """A deep host walk on every node, begun and either held at a PTE read or left running."""
+    walks = [ColdWalk(env, node, 0, *DEEPEST, next(ident)) for node in range(NODES)]
+    await env.flush_ownership()
+    for walk in walks:
+        read = env.bench.reads[walk.node]
+        if held:
+            read.hold = lambda item, pages=walk.pages: item["addr"] & ~(KB4 - 1) in pages
+        await walk.issue()
+    if held:
+        await env.bench.wait_for(lambda: all(env.bench.reads[node].held for node in range(NODES)),
+                                 walk_limit(40), "a held PTE read on every node")
+    else:
+        await env.bench.cycles(100)
+    return walks
+
+
+async def let_go(env, walks):
+    for walk in walks:
+        read = env.bench.reads[walk.node]
+        read.hold = None
+        read.release()
+    for walk in walks:
+        await walk.finish(walk_limit(40))
+
+
+def enclave_translations(env, enclave, count_per_node, va_base):
+    space = env.space(enclave, S1Mode.SV39, GMode.BARE, asid=enclave)
+    vas = []
+    for index in range(count_per_node):
+        pa = env.data()
+        env.own_page(pa, KB4, enclave, key=enclave, uniform=False)
+        va = va_base + index * KB4
+        space.map(va, pa, PageSize.SIZE_4K, "rwx")
+        vas.append(va)
+    return space, vas
+
+
+async def hold_translations(env, space, vas, nodes=range(NODES)):
+    """Translations of the space on the nodes with their tokens held; returns the requests."""
+    held = []
+    for node in nodes:
+        await env.select(node, space)
+        env.bench.cores[node].hold_tokens()
+        for va in vas:
+            request = await env.access(node, LOAD, va + 8)
+            require(env, not request.fault, f"expected a translation: {request.describe()}")
+            held.append(request)
+    return held
+
+
+@cocotb.test()
+async def shootdown_targets_with_walks(dut):
+    env = await begin(dut, 705, watchdog=150000)
+    ident = count(100)
+    ok = True
+    for initiator in range(NODES):
+        walks = await walks_in_flight(env, ident, held=True)
+        record = await env.timed_shootdown(initiator, 7)
+        ok &= report(env, f"shootdown_idle_walks_held_node{initiator}", record["latency"], 48,
+                     note="walks of the host in flight on every node, each held at a PTE read")
+        await let_go(env, walks)
+
+        walks = await walks_in_flight(env, ident, held=False)
+        record = await env.timed_shootdown(initiator, 7)
+        report(env, f"shootdown_idle_walks_running_node{initiator}", record["latency"], 48,
+               note="walks of the host running on every node, so the bump may wait for the "
+                    "checks in progress; not asserted")
+        await let_go(env, walks)
+
+    # Across an epoch wrap
+    await env.bump_many(20, 255)
+    for node in range(NODES):
+        epoch, _, _ = await env.read_epoch(node, 20)
+        require(env, epoch == 255, f"node {node}: enclave 20 epoch {epoch} after 255 bumps")
+    walks = await walks_in_flight(env, ident, held=True)
+    record = await env.timed_shootdown(3, 20)
+    ok &= report(env, "shootdown_idle_epoch_wrap_walks_held", record["latency"], 48,
+                 note="walks of the host held at a PTE read on every node")
+    await let_go(env, walks)
+    for node in range(NODES):
+        epoch, current, previous = await env.read_epoch(node, 20)
+        require(env, (epoch, current, previous) == (0, 0, 0),
+                f"node {node}: enclave 20 reads epoch {epoch} counts {current}/{previous} "
+                f"after the wrap")
+
+    # Accesses outstanding, tokens returned well after the bumps could have waited
+    for initiator in range(NODES):
+        enclave = 10 + initiator
+        space, vas = enclave_translations(env, enclave, 3, 0x5_0000_0000 + initiator * (1 << 30))
+        held = await hold_translations(env, space, vas)
+        walks = await walks_in_flight(env, ident, held=False)
+        monitor = env.bench.monitors[initiator]
+        mark = await arm_done_irq(env, initiator)
+        await env.shootdown(initiator, enclave, wait=False)
+        await env.bench.cycles(300)
+        status = await monitor.read(regs.SD_STATUS)
+        require(env, not status & regs.SD_DONE,
+                f"node {initiator}: DONE with {len(held)} accesses of enclave {enclave} "
+                f"outstanding")
+        for offset, node in enumerate((1, 2, 3, 0)):
+            release_where(env.bench.cores[(node + initiator) % NODES],
+                          lambda request, enclave=enclave: request.resp["tag_enclave"] == enclave,
+                          delay=offset * 5)
+        record = await env.wait_done(initiator)
+        last = max(request.retire_cycle for request in held)
+        done = await done_cycle(env, initiator, record, mark, last)
+        ok &= report(env, f"shootdown_after_last_token_walks_running_node{initiator}",
+                     done - last, 8, note="walks of the host running on every node")
+        for node in range(NODES):
+            env.bench.cores[node].release_tokens()
+        await let_go(env, walks)
+    require(env, ok, "a shootdown target was missed with walks of other contexts in flight")
+    await env.finish()
+
+
+# A bump parked at the epoch wrap does not hold up other enclaves
+
+@cocotb.test()
+async def parked_wrap_lets_others_pass(dut):
+    env = await begin(dut, 706, watchdog=60000)
+    parked, other, node = 5, 6, 0
+    ok = True
+    space, vas = enclave_translations(env, parked, 3, 0x5_0000_0000)
+    other_space, other_vas = enclave_translations(env, other, 3, 0x6_0000_0000)
+    await env.bump_many(parked, 126, nodes=[node])
+
+    # Accesses of epoch 126 outstanding, then a bump to 127 moves them to the previous counter
+    held = await hold_translations(env, space, vas, nodes=[node])
+    await env.epoch_bump(node, parked)
+    epoch, current, previous = await env.read_epoch(node, parked)
+    require(env, (epoch, previous) == (127, len(held)),
+            f"node {node}: enclave {parked} reads epoch {epoch} counts {current}/{previous}")
+
+    # The shootdown's bump into epoch 128 waits at this node
+    parked_mark = await arm_done_irq(env, node)
+    await env.shootdown(node, parked, wait=False)
+    await env.bench.cycles(60)
+    status = await env.bench.monitors[node].read(regs.SD_STATUS)
+    require(env, not status & regs.SD_DONE,
+            f"node {node}: DONE with {len(held)} accesses of enclave {parked} outstanding")
+
+    # Enclave 6 meanwhile: a bump at the same node, an idle shootdown and one with traffic
+    bump = await env.epoch_bump(node, other)
+    ok &= report(env, "parked_wrap_other_bump_wait", bump["cycle"] - bump["issue_cycle"],
+                 note="EPOCH_BUMP enclave 6 queued to PREADY at the node where enclave 5 waits")
+    record = await env.timed_shootdown(1, other)
+    ok &= report(env, "parked_wrap_other_shootdown_idle", record["latency"], 48,
+                 note="enclave 6 idle, enclave 5 parked at its wrap on node 0")
+
+    other_held = await hold_translations(env, other_space, other_vas, nodes=[node])
+    monitor = env.bench.monitors[1]
+    mark = await arm_done_irq(env, 1)
+    await env.shootdown(1, other, wait=False)
+    await env.bench.cycles(40)
+    status = await monitor.read(regs.SD_STATUS)
+    require(env, not status & regs.SD_DONE,
+            f"DONE with {len(other_held)} accesses of enclave {other} outstanding")
+    release_where(env.bench.cores[node],
+                  lambda request: request.resp["tag_enclave"] == other)
+    record = await env.wait_done(1)
+    last = max(request.retire_cycle for request in other_held)
+    done = await done_cycle(env, 1, record, mark, last)
+    ok &= report(env, "parked_wrap_other_shootdown_after_last_token", done - last, 8,
+                 note="enclave 6 accesses outstanding, enclave 5 parked at its wrap on node 0")
+    status = await env.bench.monitors[node].read(regs.SD_STATUS)
+    require(env, not status & regs.SD_DONE,
+            f"node {node}: enclave {parked} DONE while its accesses are outstanding")
+
+    # The parked shootdown ends after the last token of the old epoch
+    env.bench.cores[node].release_tokens()
+    record = await env.wait_done(node)
+    last = max(request.retire_cycle for request in held)
+    done = await done_cycle(env, node, record, parked_mark, last)
+    ok &= report(env, "parked_wrap_shootdown_after_last_token", done - last, 8,
+                 note="enclave 5 accesses of epoch 126 outstanding")
+    epoch, current, previous = await env.read_epoch(node, parked)
+    require(env, (epoch, current, previous) == (128, 0, 0),
+            f"node {node}: enclave {parked} reads epoch {epoch} counts {current}/{previous}")
+    require(env, ok, "a shootdown target was missed while another enclave waited at its wrap")
+    await env.finish()
