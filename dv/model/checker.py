@@ -285,7 +285,8 @@ class Model:
 
     def bump_end(self, instance, handle, time=None):
         handle.end = self._time(time)
-        if not handle.settled and len(self._cluster(instance, handle)) > 1:
+        if not handle.settled and (len(self._cluster(instance, handle)) > 1
+                                   or self._local_overlaps(instance, handle)):
             return handle
         handle.settled = True
         self._count_bumps(instance, handle.enclave, 1, handle.end)
@@ -346,6 +347,16 @@ class Model:
                     grown = True
         return cluster
 
+    def _local_overlaps(self, instance, handle):
+        """EPOCH_BUMP bumps of the enclave whose wait meets the shootdown bump's window.
+
+        A shootdown is served by any bump of its enclave taken after it arrived, so an
+        EPOCH_BUMP that waits at the instance at the same time may serve it too.
+        """
+        return [record for record in self.instances[instance].bumps
+                if record.enclave == handle.enclave and not record.shared
+                and record.joined is None and record.meets(handle)]
+
     def _counted(self, instance, enclave):
         return [record for record in self.instances[instance].bumps
                 if record.enclave == enclave and record.joined is None]
@@ -370,7 +381,7 @@ class Model:
             high += begin <= end
             if record.settled:
                 low += finish < start
-            elif finish < start:
+            elif finish < start and not self._local_overlaps(instance, record):
                 open_ends.append((finish, begin))
         return low + _stabs(open_ends), high
 
@@ -379,7 +390,9 @@ class Model:
         counted = self._counted(instance, enclave)
         settled = sum(1 for record in counted if record.settled)
         waits = [(record.finish(), record.begin) for record in counted if not record.settled]
-        return settled + _stabs(waits), settled + len(waits)
+        alone = [(record.finish(), record.begin) for record in counted
+                 if not record.settled and not self._local_overlaps(instance, record)]
+        return settled + _stabs(alone), settled + len(waits)
 
     def unsettled(self, instance):
         """Enclaves whose bumps are all done but whose count is not yet known."""
@@ -407,6 +420,13 @@ class Model:
         pending.sort(key=lambda record: record.finish())
         merges = high - counts[-1]
         taken = 0
+        for record in list(pending):
+            served = self._local_overlaps(instance, record)
+            if merges and served:
+                record.joined = served[0]
+                record.settled = True
+                pending.remove(record)
+                merges -= 1
         while pending:
             point = pending[0].finish()
             group = [record for record in pending if record.begin <= point]

@@ -659,3 +659,26 @@ def test_parked_wrap_does_not_hold_other_enclaves():
         assert counters.bump(6) and counters.epoch[6] == epoch
     assert counters.epoch[5] == 127 and not counters.bump(5)
     assert counters.retire(5, 126) and counters.bump(5)
+
+
+@pytest.mark.parametrize("seen, ok", [(0, False), (1, True), (2, True), (3, False)])
+def test_epoch_bump_may_serve_a_waiting_shootdown(seen, ok):
+    model = Model(instances=2)
+    handles = model.shootdown_begin(5, time=10)
+    bump = model.bump_begin(0, 5, time=12)
+    model.bump_end(0, bump, time=14)
+    model.shootdown_done(5, time=20, handles=handles)
+    assert model.epoch_range(0, 5) == (1, 2) and model.epoch_range(1, 5) == (1, 1)
+    assert model.unsettled(0) == [5]
+    assert model.settle(0, 5, seen)[0] == ok
+    if ok:
+        assert model.epoch(0, 5) == seen and model.epochs_between(0, 5, 30, 30) == {seen}
+
+
+def test_epoch_bump_apart_from_a_shootdown_counts_alone():
+    model = Model(instances=2)
+    bump = model.bump_begin(0, 5, time=5)
+    model.bump_end(0, bump, time=7)
+    handles = model.shootdown_begin(5, time=10)
+    model.shootdown_done(5, time=20, handles=handles)
+    assert model.unsettled(0) == [] and model.epoch(0, 5) == 2
