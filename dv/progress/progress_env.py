@@ -165,8 +165,20 @@ class HandOut:
             page = self.pages.pop()
             # The entry is written as the monitor would, so the ownership cache is not flushed
             env.own.set_page(page, owned_by(self.enclave, key=self.enclave))
-            bump = await monitor.write(regs.EPOCH_BUMP, 0)
-            self.bump_waits.append(bump["cycle"] - bump["issue_cycle"])
+            async with env.epoch_lock:
+                await monitor.write(regs.EPOCH_SELECT, 0)
+                before = await monitor.read(regs.EPOCH_VALUE) & 0xFF
+                bump = await monitor.write(regs.EPOCH_BUMP, 0)
+                # The write is taken before the bump's wait, so the wait shows as the time
+                # until the epoch read back moves
+                while True:
+                    read = await monitor.read_transfer(regs.EPOCH_VALUE)
+                    if read["data"] & 0xFF != before:
+                        break
+                    if read["cycle"] - bump["cycle"] > done_limit:
+                        env.bench.fail(f"node {self.node}: the host epoch did not move within "
+                                       f"{done_limit} cycles of EPOCH_BUMP")
+                self.bump_waits.append(read["cycle"] - bump["cycle"])
             record = await env.shootdown(self.node, 0, limit=done_limit)
             self.done_latencies.append(record["done_cycle"] - record["write_cycle"])
 

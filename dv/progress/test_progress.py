@@ -84,7 +84,8 @@ async def storm_test(dut, seed, latency, plan):
            note=f"{worst.name}, accepted to answered, every walk finished")
     report(env, f"handout_storm_worst_bump_wait_latency{latency}",
            max(wait for monitor in monitors for wait in monitor.bump_waits),
-           note="EPOCH_BUMP host, APB write queued to PREADY")
+           note="EPOCH_BUMP host, from the write to the first EPOCH_VALUE read that shows the "
+                "epoch moved")
     report(env, f"handout_storm_worst_done_latency{latency}",
            max(done for monitor in monitors for done in monitor.done_latencies),
            note="SHOOTDOWN host write to the SD_STATUS read that shows DONE, host accesses "
