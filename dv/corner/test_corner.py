@@ -994,15 +994,16 @@ async def log_record_addresses(dut):
     host.map(va, pa, PageSize.SIZE_4K, "rwx")
     cases.append(("data page, V=0", host, va + 0x30, "own", None, pa))
 
-    # Stage-1 leaf table page, V=0 and V=1: the PTE's guest physical address
+    # Stage-1 leaf table page, V=0 and V=1: the PTE's guest physical address, at an index
+    # that differs from the access's page offset
     host = space(False, 2)
-    va = 0x6200_0000
+    va = 0x6200_3000
     host.map(va, page(), PageSize.SIZE_4K, "rwx")
     entry = host.stage1.pte_address(va, 0)
     env.set_own_entry(entry & ~(KB4 - 1), stranger)
     cases.append(("stage-1 table page, V=0", host, va + 0x38, "s1", entry, entry))
     guest = space(True, 3)
-    va = 0x6300_0000
+    va = 0x6300_9000
     guest.map(va, page(), PageSize.SIZE_4K, "rwx", gpa=0xA020_0000)
     entry = guest.stage1.pte_address(va, 0)
     backing = guest.stage1.host_pte_address(va, 0)
