@@ -197,6 +197,21 @@ async def handout_storm(env, monitors, stop, round_size=6):
         await env.settle_epochs()
 
 
+async def wait_epoch(env, node, enclave, epoch, limit):
+    """Poll EPOCH_VALUE until the enclave's epoch reads the value; returns the cycle seen."""
+    monitor = env.bench.monitors[node]
+    start = env.bench.cycle
+    async with env.epoch_lock:
+        await monitor.write(regs.EPOCH_SELECT, enclave)
+        while True:
+            read = await monitor.read_transfer(regs.EPOCH_VALUE)
+            if read["data"] & 0xFF == epoch:
+                return read["cycle"]
+            if read["cycle"] - start > limit:
+                env.bench.fail(f"node {node}: enclave {enclave} epoch reads "
+                               f"{read['data'] & 0xFF}, not {epoch}, {limit} cycles on")
+
+
 def handout_pages(env, regions):
     """Host pages in regions of their own, their region descriptors already pointing to tables."""
     pages = []
@@ -223,4 +238,4 @@ def release_where(core, predicate, delay=0):
 __all__ = ["Access", "ColdWalk", "DEEPEST", "Env", "FETCH", "GMode", "HandOut", "handout_storm", "KB4", "LOAD",
            "MB2", "MODES", "NODES", "PageSize", "Priv", "S1Mode", "STORE", "begin",
            "cold_reads", "handout_pages", "regs", "release_where", "report", "require",
-           "set_latency", "walk_limit"]
+           "set_latency", "wait_epoch", "walk_limit"]

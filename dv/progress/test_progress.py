@@ -8,7 +8,7 @@ from model import FREE, FenceKind, owned_by
 
 from progress_env import (DEEPEST, KB4, LOAD, MODES, NODES, ColdWalk, GMode, HandOut, PageSize,
                           S1Mode, begin, handout_pages, handout_storm, regs, release_where, report,
-                          require, set_latency, walk_limit)
+                          require, set_latency, wait_epoch, walk_limit)
 
 HANDOUT_ENCLAVE = 9
 OTHER_ASID = 7
@@ -396,8 +396,13 @@ async def parked_wrap_lets_others_pass(dut):
 
     # Enclave 6 meanwhile: a bump at the same node, an idle shootdown and one with traffic
     bump = await env.epoch_bump(node, other)
-    ok &= report(env, "parked_wrap_other_bump_wait", bump["cycle"] - bump["issue_cycle"],
-                 note="EPOCH_BUMP enclave 6 queued to PREADY at the node where enclave 5 waits")
+    seen = await wait_epoch(env, node, other, 1, 2000)
+    report(env, "parked_wrap_other_bump_wait", seen - bump["cycle"],
+           note="EPOCH_BUMP enclave 6 written to its epoch read back moved, at the node where "
+                "enclave 5 waits at its wrap")
+    epoch, _, _ = await env.read_epoch(node, parked)
+    require(env, epoch == 127, f"node {node}: enclave {parked} reads epoch {epoch} while its "
+                               f"bump into 128 should wait")
     record = await env.timed_shootdown(1, other)
     ok &= report(env, "parked_wrap_other_shootdown_idle", record["latency"], 48,
                  note="enclave 6 idle, enclave 5 parked at its wrap on node 0")
