@@ -6,6 +6,8 @@ import cocotb
 
 from model import FREE, FenceKind, owned_by
 
+from tb_env import OWN_BASE, OWN_TABLE_PAGES
+
 from progress_env import (DEEPEST, KB4, LOAD, MODES, NODES, ColdWalk, GMode, HandOut, PageSize,
                           S1Mode, begin, handout_pages, handout_storm, regs, release_where, report,
                           require, set_latency, wait_epoch, walk_limit)
@@ -252,20 +254,37 @@ async def enclave_bump_spares_host_walks(dut):
 
 # Shootdown targets with walks of other contexts in flight
 
+def ownership_reads(env):
+    return sum(1 for read in env.bench.reads for item in read.log
+               if OWN_BASE <= item["addr"] < OWN_BASE + (1 << 22)
+               or OWN_TABLE_PAGES <= item["addr"] < OWN_TABLE_PAGES + (1 << 28))
+
+
 async def walks_in_flight(env, ident, held):
-    """A deep host walk on every node, begun and either held at a PTE read or left running."""
+    """A deep host walk on every node, begun and either held at a PTE read or left running.
+
+    Running walks are caught as an ownership-table read is taken, so that a check is in
+    progress when the caller goes on.
+    """
     walks = [ColdWalk(env, node, 0, *DEEPEST, next(ident)) for node in range(NODES)]
     await env.flush_ownership()
-    for walk in walks:
+    for walk in walks[:-1]:
         read = env.bench.reads[walk.node]
         if held:
             read.hold = lambda item, pages=walk.pages: item["addr"] & ~(KB4 - 1) in pages
         await walk.issue()
     if held:
+        read = env.bench.reads[walks[-1].node]
+        read.hold = lambda item, pages=walks[-1].pages: item["addr"] & ~(KB4 - 1) in pages
+        await walks[-1].issue()
         await env.bench.wait_for(lambda: all(env.bench.reads[node].held for node in range(NODES)),
                                  walk_limit(40), "a held PTE read on every node")
     else:
-        await env.bench.cycles(100)
+        await env.bench.cycles(200)
+        mark = ownership_reads(env)
+        await walks[-1].issue()
+        await env.bench.wait_for(lambda: ownership_reads(env) > mark, walk_limit(40),
+                                 "an ownership-table read of the last walk")
     return walks
 
 
@@ -317,9 +336,9 @@ async def shootdown_targets_with_walks(dut):
 
         walks = await walks_in_flight(env, ident, held=False)
         record = await env.timed_shootdown(initiator, 7)
-        report(env, f"shootdown_idle_walks_running_node{initiator}", record["latency"], 48,
-               note="walks of the host running on every node, so the bump may wait for the "
-                    "checks in progress; not asserted")
+        report(env, f"shootdown_idle_walks_checking_node{initiator}", record["latency"], 48,
+               note="walks of the host running on every node and an ownership check in "
+                    "progress, so the bump waits for it; not asserted")
         await let_go(env, walks)
 
     # Across an epoch wrap
