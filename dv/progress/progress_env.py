@@ -13,7 +13,7 @@ from model import Access, GMode, PageSize, Priv, S1Mode, owned_by, translate  # 
 from model import Request as ModelRequest  # noqa: E402
 
 import tb_regs as regs  # noqa: E402
-from tb_env import Env  # noqa: E402
+from tb_env import OWN_BASE, OWN_TABLE_PAGES, Env  # noqa: E402
 from tb_types import NODES  # noqa: E402
 
 FETCH, LOAD, STORE = 0, 1, 2
@@ -236,6 +236,6 @@ def release_where(core, predicate, delay=0):
 
 
 __all__ = ["Access", "ColdWalk", "DEEPEST", "Env", "FETCH", "GMode", "HandOut", "handout_storm", "KB4", "LOAD",
-           "MB2", "MODES", "NODES", "PageSize", "Priv", "S1Mode", "STORE", "begin",
+           "MB2", "MODES", "NODES", "OWN_BASE", "OWN_TABLE_PAGES", "PageSize", "Priv", "S1Mode", "STORE", "begin",
            "cold_reads", "handout_pages", "regs", "release_where", "report", "require",
            "set_latency", "wait_epoch", "walk_limit"]

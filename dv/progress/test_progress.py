@@ -6,11 +6,10 @@ import cocotb
 
 from model import FREE, FenceKind, owned_by
 
-from tb_env import OWN_BASE, OWN_TABLE_PAGES
-
-from progress_env import (DEEPEST, KB4, LOAD, MODES, NODES, ColdWalk, GMode, HandOut, PageSize,
-                          S1Mode, begin, handout_pages, handout_storm, regs, release_where, report,
-                          require, set_latency, wait_epoch, walk_limit)
+from progress_env import (DEEPEST, KB4, LOAD, MODES, NODES, OWN_BASE, OWN_TABLE_PAGES, ColdWalk,
+                          GMode, HandOut, PageSize, S1Mode, begin, handout_pages, handout_storm,
+                          regs, release_where, report, require, set_latency, wait_epoch,
+                          walk_limit)
 
 HANDOUT_ENCLAVE = 9
 OTHER_ASID = 7
