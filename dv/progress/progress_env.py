@@ -1,4 +1,4 @@
-"""Cold walks counted at the memory, monitor hand-out loops and timing, for the walk-progress tests."""
+"""Cold walks counted at the memory, monitor hand-out loops and timing helpers."""
 
 import sys
 from pathlib import Path
@@ -47,7 +47,7 @@ def set_latency(env, latency):
 
 
 def report(env, name, measured, target=None, relation="<=", note=""):
-    """Print one figure as a TARGET line; target None marks a figure the specification does not set."""
+    """Print one figure as a TARGET line; target None marks a figure with no specified target."""
     bound = f"target{relation}{target}" if target is not None else "target=none"
     line = f"TARGET {name} measured={measured} {bound}"
     if note:
@@ -59,7 +59,7 @@ def report(env, name, measured, target=None, relation="<=", note=""):
 
 
 def cold_reads(s1_mode, g_mode):
-    """PTE reads of a cold walk of one 4 KiB page: every stage-1 level needs its own G-stage walk."""
+    """PTE reads of a cold walk of a 4 KiB page; each stage-1 level needs its own G-stage walk."""
     s1 = S1_LEVELS[S1Mode(s1_mode)]
     g = G_LEVELS[GMode(g_mode)]
     return s1 * (g + 1) + g if g else s1
@@ -233,9 +233,3 @@ def release_where(core, predicate, delay=0):
             else:
                 keep.append(request)
         port.held = keep
-
-
-__all__ = ["Access", "ColdWalk", "DEEPEST", "Env", "FETCH", "GMode", "HandOut", "handout_storm", "KB4", "LOAD",
-           "MB2", "MODES", "NODES", "OWN_BASE", "OWN_TABLE_PAGES", "PageSize", "Priv", "S1Mode", "STORE", "begin",
-           "cold_reads", "handout_pages", "regs", "release_where", "report", "require",
-           "set_latency", "wait_epoch", "walk_limit"]

@@ -40,7 +40,7 @@ async def arm_done_irq(env, node):
 
 
 async def done_cycle(env, node, record, mark, after):
-    """DONE as the earlier of the SD_STATUS read and the interrupt's rise, both of which are late."""
+    """DONE as the earlier of the SD_STATUS read and the interrupt's rise, which are both late."""
     done = record["done_cycle"]
     later = [cycle for cycle in env.bench.irq_rise[node][mark:] if cycle > after]
     if later:
@@ -179,7 +179,8 @@ async def other_context_fences(dut):
     worst = max(every, key=lambda walk: walk.latency)
     report(env, "other_fences_worst_walk_latency40", worst.latency,
            note=f"{worst.name}, {fences} fences of other contexts")
-    report(env, "other_fences_worst_fence_done", max(max(latencies) for latencies in fence_latencies),
+    report(env, "other_fences_worst_fence_done",
+           max(max(latencies) for latencies in fence_latencies),
            note="fence accepted to done, walks of other contexts running")
     check_no_restart(env, every, "fences of other contexts")
 
@@ -246,7 +247,8 @@ async def enclave_bump_spares_host_walks(dut):
     require(env, len(across) >= NODES,
             f"only {len(across)} host walks were in flight across the bump at cycle {bumped}")
     check_no_restart(env, host_walks, "host walks across a bump of enclave 5")
-    report(env, "enclave_bump_with_walks_done_latency", record["done_cycle"] - record["write_cycle"],
+    report(env, "enclave_bump_with_walks_done_latency",
+           record["done_cycle"] - record["write_cycle"],
            note="SHOOTDOWN enclave 5 write to DONE, host walks running at 200-cycle latency")
     await env.finish()
 
