@@ -169,16 +169,16 @@ class HandOut:
                 await monitor.write(regs.EPOCH_SELECT, 0)
                 before = await monitor.read(regs.EPOCH_VALUE) & 0xFF
                 bump = await monitor.write(regs.EPOCH_BUMP, 0)
-                # The write is taken before the bump's wait, so the wait shows as the time
-                # until the epoch read back moves
+                # The epoch read back shows when the bump took effect, whether or not the
+                # write was held over the bump's wait
                 while True:
                     read = await monitor.read_transfer(regs.EPOCH_VALUE)
                     if read["data"] & 0xFF != before:
                         break
-                    if read["cycle"] - bump["cycle"] > done_limit:
+                    if read["cycle"] - bump["issue_cycle"] > done_limit:
                         env.bench.fail(f"node {self.node}: the host epoch did not move within "
                                        f"{done_limit} cycles of EPOCH_BUMP")
-                self.bump_waits.append(read["cycle"] - bump["cycle"])
+                self.bump_waits.append(read["cycle"] - bump["issue_cycle"])
             record = await env.shootdown(self.node, 0, limit=done_limit)
             self.done_latencies.append(record["done_cycle"] - record["write_cycle"])
 

@@ -85,8 +85,8 @@ async def storm_test(dut, seed, latency, plan):
            note=f"{worst.name}, accepted to answered, every walk finished")
     report(env, f"handout_storm_worst_bump_wait_latency{latency}",
            max(wait for monitor in monitors for wait in monitor.bump_waits),
-           note="EPOCH_BUMP host, from the write to the first EPOCH_VALUE read that shows the "
-                "epoch moved")
+           note="EPOCH_BUMP host, from queueing the write to the first EPOCH_VALUE read that "
+                "shows the epoch moved")
     report(env, f"handout_storm_worst_done_latency{latency}",
            max(done for monitor in monitors for done in monitor.done_latencies),
            note="SHOOTDOWN host write to the SD_STATUS read that shows DONE, host accesses "
@@ -417,8 +417,8 @@ async def parked_wrap_lets_others_pass(dut):
     # Enclave 6 meanwhile: a bump at the same node, an idle shootdown and one with traffic
     bump = await env.epoch_bump(node, other)
     seen = await wait_epoch(env, node, other, 1, 2000)
-    report(env, "parked_wrap_other_bump_wait", seen - bump["cycle"],
-           note="EPOCH_BUMP enclave 6 written to its epoch read back moved, at the node where "
+    report(env, "parked_wrap_other_bump_wait", seen - bump["issue_cycle"],
+           note="EPOCH_BUMP enclave 6 queued to its epoch read back moved, at the node where "
                 "enclave 5 waits at its wrap")
     epoch, _, _ = await env.read_epoch(node, parked)
     require(env, epoch == 127, f"node {node}: enclave {parked} reads epoch {epoch} while its "
