@@ -5,7 +5,7 @@ from collections import Counter
 from dataclasses import dataclass, field, replace
 
 from .constants import (EPOCH_MODULUS, GPA_MASK, PAGE_BYTES, Access, FaultKind,
-                        FenceKind, Granule, PageSize, fault_cause)
+                        FenceKind, Granule, PageSize, S1Mode, fault_cause)
 from .epoch import EpochCounters
 from .memory import Memory
 from .ownership import OwnConfig, own_lookup, rights
@@ -651,7 +651,9 @@ def _data_check(walk, ctx, request, answer):
             tval=request.vaddr, owner=entry.owner if entry.owned else None, stage="own",
             reason=(f"data page {walk.paddr:#x} ({entry}{error}) denies {access.name.lower()}"
                     f" to enclave {ctx.enclave}"))
-    sizes = [walk.s1_size, walk.g_size, GRANULE_SIZE.get(answer.granule)]
+    # A bare stage has no leaf, so it does not limit the installed size
+    s1_limit = walk.s1_size if ctx.s1_mode != S1Mode.BARE else None
+    sizes = [s1_limit, walk.g_size, GRANULE_SIZE.get(answer.granule), PageSize.SIZE_512G]
     return replace(walk, key=entry.key, owner=entry.owner, granule=answer.granule,
                    size=min(size for size in sizes if size is not None))
 

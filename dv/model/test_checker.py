@@ -682,3 +682,28 @@ def test_epoch_bump_apart_from_a_shootdown_counts_alone():
     handles = model.shootdown_begin(5, time=10)
     model.shootdown_done(5, time=20, handles=handles)
     assert model.unsettled(0) == [] and model.epoch(0, 5) == 2
+
+
+@pytest.mark.parametrize("s1_mode", [S1Mode.BARE, S1Mode.SV39, S1Mode.SV48])
+@pytest.mark.parametrize("g_mode", [GMode.BARE, GMode.SV39X4])
+@pytest.mark.parametrize("size", [PageSize.SIZE_4K, PageSize.SIZE_2M])
+@pytest.mark.parametrize("enable", [True, False])
+def test_data_check_agrees_with_the_walk(s1_mode, g_mode, size, enable):
+    from .checker import _data_check
+    from .ownership import own_lookup
+    model, w = new_world(s1_mode, g_mode)
+    own = OwnershipTable(model.memory, Allocator(0x9F00_0000, 1 << 20), 0x800)
+    own.set_range(0x8000_0000, 1 << 26, owned_by(0, 3))
+    own.set_page(0x9000_0000, owned_by(0, 1))
+    config = own.config(enable)
+    va = 0x4000_0000 if w.stage1 else 0x9000_0000
+    if w.stage1:
+        w.stage1.map(va, 0x9000_0000, size, "rwx")
+    if w.gstage:
+        w.gstage.map(0x9000_0000, 0x9000_0000, size, "rwx", user=True)
+    ctx = w.context(virt=g_mode != GMode.BARE)
+    request = Request(va + 0x10)
+    result = translate(model.memory, ctx, request, config)
+    assert result.ok
+    answer = own_lookup(model.memory, config, result.paddr)
+    assert _data_check(result, ctx, request, answer) == result
