@@ -117,7 +117,8 @@ module pgo_l1_answer
       answer.cause = fault_cause(check, access);
       answer.gpa_valid = check == WALK_GUEST_FAULT;
       answer.implicit = implicit;
-      answer.gpa = implicit ? outcome.gpa : {outcome.gpa[GPA_W-1:OFFSET_W], vaddr[OFFSET_W-1:0]};
+      answer.gpa = (implicit || (walk_fault && outcome.own_denied && !outcome.g_stage)) ?
+          outcome.gpa : {outcome.gpa[GPA_W-1:OFFSET_W], vaddr[OFFSET_W-1:0]};
       if (walk_fault) begin
         answer.paddr      = {outcome.table_ppn, OFFSET_W'(0)};
         answer.log_valid  = (check == WALK_ACCESS_FAULT) && outcome.own_denied;
