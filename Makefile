@@ -12,7 +12,7 @@ DESIGN_FILES := rtl/pgo.f
 CHECKER_FILES := rtl/pgo_checkers.f
 
 .DEFAULT_GOAL := test
-.PHONY: lint elab test bench model mutants iss
+.PHONY: lint elab test test-setup bench model mutants iss
 
 # Lint
 lint_builds := design checkers
@@ -41,20 +41,33 @@ elab:
 benches := $(patsubst dv/%/bench.mk,%,$(wildcard dv/*/bench.mk))
 BENCH ?= $(benches)
 bench_names := $(patsubst dv/%,%,$(patsubst %/,%,$(BENCH)))
+TEST_JOBS ?= $(shell nproc)
 
-test: $(addprefix test-,$(bench_names))
-	@$(PYTHON) dv/scripts/regress.py report --known dv/known_issues.txt $(bench_names)
+# The reference model's unit tests run with every bench, not with a chosen one.
+model_unit_tests := $(if $(filter command line environment,$(origin BENCH)),,dv/model)
 
-# A bench that fails to start is reported by the summary, so its error is ignored here.
-test-%:
-	@rm -f build/test/$*/outcome.json
-	-@$(MAKE) --no-print-directory bench BENCH_NAME=$*
+# Every test runs in a simulation of its own, TEST_JOBS at a time across all benches.
+# A bench that cannot be set up is reported by the summary, so its error is ignored here.
+test: $(addprefix test-setup-,$(bench_names))
+	@$(PYTHON) dv/scripts/regress.py test --build build/test --jobs $(TEST_JOBS) \
+		--known dv/known_issues.txt $(if $(TESTCASE),--testcase $(TESTCASE)) \
+		$(if $(model_unit_tests),--pytest $(model_unit_tests)) $(bench_names)
+
+test-setup-%:
+	@rm -f build/test/$*/bench.txt
+	-@$(MAKE) --no-print-directory test-setup BENCH_NAME=$*
+
+test-setup:
+	@mkdir -p build/test/$(BENCH_NAME)
+	@printf '%s\n' "module $(BENCH_MODULE)" "toplevel $(BENCH_TOPLEVEL)" "seed $(bench_seed)" \
+		"timeout $(or $(BENCH_TIMEOUT),600)" 'command $(sim_cocotb)' > build/test/$(BENCH_NAME)/bench.txt
 
 ifdef BENCH_NAME
 include dv/$(BENCH_NAME)/bench.mk
 endif
 bench_seed = $(or $(SEED),$(BENCH_SEED),1)
 
+# One bench in one simulation, as the mutant runner uses it
 bench:
 	@mkdir -p build/test/$(BENCH_NAME)
 	@$(PYTHON) dv/scripts/regress.py run --bench dv/$(BENCH_NAME) --module $(BENCH_MODULE) \

@@ -2,13 +2,10 @@
 """Run the benches built for coverage, merge their coverage and hold it against the target."""
 
 import argparse
-import json
 import re
 import subprocess
 import sys
-import time
 from collections import defaultdict
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import regress
@@ -17,65 +14,10 @@ KINDS = ("line", "branch")
 
 
 def read_bench(path):
-    settings = {}
-    for line in path.read_text().splitlines():
-        key, _, value = line.partition(" ")
-        settings[key] = value
-    missing = {"module", "toplevel", "filelist", "seed", "timeout", "command"} - set(settings)
-    if missing:
-        sys.exit(f"coverage: {path} lacks {', '.join(sorted(missing))}")
+    settings = regress.read_settings(path)
+    if "filelist" not in settings:
+        sys.exit(f"coverage: {path} lacks filelist")
     return settings
-
-
-def run_test(build, known, bench, settings, test):
-    started = time.monotonic()
-    folder = build / bench / "tests" / test
-    folder.mkdir(parents=True, exist_ok=True)
-    command = [sys.executable, str(Path(__file__).with_name("regress.py")), "run",
-               "--bench", f"dv/{bench}", "--module", settings["module"],
-               "--toplevel", settings["toplevel"], "--seed", settings["seed"],
-               "--known", known, "--timeout", settings["timeout"], "--testcase", test,
-               "--build", str(folder), "--command", settings["command"]]
-    result = subprocess.run(command, capture_output=True, text=True)
-    outcome = folder / "outcome.json"
-    if result.returncode != 0 or not outcome.exists():
-        return test, None, f"{result.stdout}{result.stderr}".strip()
-    return test, json.loads(outcome.read_text()), time.monotonic() - started
-
-
-def run_benches(args, build):
-    """Run every test of each built bench alone, then gather one outcome per bench."""
-    tasks = []
-    for bench in args.benches:
-        settings_file = build / bench / "bench.txt"
-        if not settings_file.exists():
-            print(f"coverage: {bench} was not built, so none of its tests ran")
-            continue
-        settings = read_bench(settings_file)
-        module_file = Path("dv") / bench / f"{settings['module']}.py"
-        tests = regress.test_functions(module_file)
-        tasks += [(float(settings["timeout"]), bench, settings, test) for test in tests]
-        (build / bench / "outcome.json").unlink(missing_ok=True)
-
-    # Longest benches first, so that the last tests to start are short ones
-    tasks.sort(key=lambda task: -task[0])
-    outcomes = defaultdict(lambda: {"expected": [], "runs": {}, "tests": {}})
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [(bench, pool.submit(run_test, build, args.known, bench, settings, test))
-                   for _, bench, settings, test in tasks]
-        for bench, future in futures:
-            test, outcome, detail = future.result()
-            gathered = outcomes[bench]
-            gathered["expected"].append(test)
-            if outcome is None:
-                gathered["tests"][test] = ["fail", f"the run did not finish: {detail[-200:]}"]
-                continue
-            gathered["runs"][test] = outcome["runs"]
-            gathered["tests"].update(outcome["tests"])
-            failed = sum(state == "fail" for state, _ in outcome["tests"].values())
-            print(f"{bench} {test}: {'failed' if failed else 'passed'} in {detail:.0f} s")
-    for bench, gathered in outcomes.items():
-        (build / bench / "outcome.json").write_text(json.dumps(gathered, indent=1))
 
 
 def read_filelist(path):
@@ -159,10 +101,10 @@ def main():
     build = Path(args.build)
     status = 0
 
-    run_benches(args, build)
+    regress.run_benches(build, args.benches, args.jobs, args.known)
 
     # Test outcome, read as make test reads it
-    regress.BUILD = build
+    regress.BUILD_HOLDER[0] = build
     if regress.report(argparse.Namespace(known=args.known, benches=args.benches)):
         print("coverage: a bench did not build or run, or a test failed")
         status = 1

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run one cocotb bench on the simulator, or sum up the outcome of several."""
+"""Run cocotb benches on the simulator, one test to a simulation and many at once, and sum up."""
 
 import argparse
 import ast
@@ -9,10 +9,13 @@ import re
 import signal
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ElementTree
+from collections import defaultdict
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-BUILD = Path("build/test")
+BUILD_HOLDER = [Path("build/test")]
 
 
 def read_known(path):
@@ -144,12 +147,148 @@ def run(args):
     (build / "outcome.json").write_text(json.dumps({"expected": expected, "runs": endings, "tests": outcome}, indent=1))
 
 
+def read_settings(path):
+    """Settings of one bench, as its make rule wrote them: one 'key value' a line."""
+    settings = {}
+    for line in path.read_text().splitlines():
+        key, _, value = line.partition(" ")
+        settings[key] = value
+    missing = {"module", "toplevel", "seed", "timeout", "command"} - set(settings)
+    if missing:
+        sys.exit(f"{path} lacks {', '.join(sorted(missing))}")
+    return settings
+
+
+def run_test(build, known, bench, settings, test):
+    started = time.monotonic()
+    folder = build / bench / "tests" / test
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "outcome.json").unlink(missing_ok=True)
+    command = [sys.executable, str(Path(__file__).resolve()), "run",
+               "--bench", f"dv/{bench}", "--module", settings["module"],
+               "--toplevel", settings["toplevel"], "--seed", settings["seed"],
+               "--known", known, "--timeout", settings["timeout"], "--testcase", test,
+               "--build", str(folder), "--command", settings["command"]]
+    result = subprocess.run(command, capture_output=True, text=True)
+    outcome = folder / "outcome.json"
+    seconds = time.monotonic() - started
+    if result.returncode != 0 or not outcome.exists():
+        return None, f"{result.stdout}{result.stderr}".strip(), seconds
+    return json.loads(outcome.read_text()), "", seconds
+
+
+def run_benches(build, benches, jobs, known, testcase=None):
+    """Run every test of each set-up bench in a simulation of its own, up to jobs at once.
+
+    Tests that took longest in the last run here start first, then those of benches with the
+    longest time limit, so that the last tests to start are short ones.
+    """
+    durations_file = build / "durations.json"
+    try:
+        durations = json.loads(durations_file.read_text())
+    except (OSError, ValueError):
+        durations = {}
+    tasks = []
+    for bench in benches:
+        settings_file = build / bench / "bench.txt"
+        (build / bench / "outcome.json").unlink(missing_ok=True)
+        if not settings_file.exists():
+            print(f"{bench}: not set up, so none of its tests ran")
+            continue
+        settings = read_settings(settings_file)
+        module_file = Path("dv") / bench / f"{settings['module']}.py"
+        try:
+            tests = test_functions(module_file)
+        except (OSError, SyntaxError) as error:
+            tests = []
+            print(f"{bench}: cannot read {module_file}: {error}")
+        if testcase:
+            tests = [test for test in tests if test == testcase] or [testcase]
+        if not tests:
+            (build / bench / "outcome.json").write_text(json.dumps(
+                {"expected": [], "runs": {}, "tests": {"(module)": ["fail", f"no cocotb test in {module_file}"]}}))
+            continue
+        for test in tests:
+            rank = (durations.get(f"{bench} {test}", 0.0), float(settings["timeout"]))
+            tasks.append((rank, bench, settings, test))
+
+    tasks.sort(key=lambda task: task[0], reverse=True)
+    outcomes = defaultdict(lambda: {"expected": [], "runs": {}, "tests": {}})
+    with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        futures = [(bench, test, pool.submit(run_test, build, known, bench, settings, test))
+                   for _, bench, settings, test in tasks]
+        for bench, test, future in futures:
+            outcome, detail, seconds = future.result()
+            gathered = outcomes[bench]
+            gathered["expected"].append(test)
+            durations[f"{bench} {test}"] = round(seconds, 1)
+            if outcome is None:
+                gathered["tests"][test] = ["fail", f"the run did not finish: {detail[-200:]}"]
+                print(f"{bench} {test}: did not finish in {seconds:.0f} s", flush=True)
+                continue
+            gathered["runs"][test] = outcome["runs"]
+            gathered["tests"].update(outcome["tests"])
+            failed = sum(state == "fail" for state, _ in outcome["tests"].values())
+            print(f"{bench} {test}: {'failed' if failed else 'passed'} in {seconds:.0f} s", flush=True)
+    for bench, gathered in outcomes.items():
+        (build / bench / "outcome.json").write_text(json.dumps(gathered, indent=1))
+    durations_file.write_text(json.dumps(durations, indent=1, sort_keys=True))
+
+
+def run_pytest(build, folder, name):
+    """Unit tests of a Python folder, read from pytest's results file into a bench outcome."""
+    out = build / name
+    out.mkdir(parents=True, exist_ok=True)
+    results = (out / "results.xml").resolve()
+    results.unlink(missing_ok=True)
+    log = out / "results.log"
+    with log.open("w") as output:
+        status = subprocess.run([sys.executable, "-m", "pytest", folder, "-q", "-p", "no:cacheprovider",
+                                 f"--junitxml={results}"], stdout=output, stderr=subprocess.STDOUT,
+                                stdin=subprocess.DEVNULL).returncode
+    tests = {}
+    try:
+        cases = list(ElementTree.parse(results).getroot().iter("testcase"))
+    except (OSError, ElementTree.ParseError):
+        cases = []
+    for case in cases:
+        test = f"{case.get('classname')}.{case.get('name')}"
+        problem = case.find("failure")
+        if problem is None:
+            problem = case.find("error")
+        if problem is not None:
+            message = (problem.get("message") or "failed").strip().splitlines()
+            tests[test] = ("fail", message[0][:200] if message else "failed")
+        elif case.find("skipped") is not None:
+            tests[test] = ("skip", "")
+        else:
+            tests[test] = ("pass", "")
+    if not cases:
+        tests["(pytest run)"] = ("fail", f"no results, pytest exit status {status}, see {log}")
+    elif status != 0 and not any(state == "fail" for state, _ in tests.values()):
+        tests["(pytest run)"] = ("fail", f"pytest exit status {status} although no test failed, see {log}")
+    failed = sum(state == "fail" for state, _ in tests.values())
+    print(f"{name}: {len(tests) - failed} of {len(tests)} unit tests passed, log {log}", flush=True)
+    (out / "outcome.json").write_text(json.dumps({"expected": [], "runs": {}, "tests": tests}, indent=1))
+
+
+def test(args):
+    build = Path(args.build)
+    BUILD_HOLDER[0] = build
+    names = list(args.benches)
+    if args.pytest:
+        run_pytest(build, args.pytest, args.pytest_name)
+        names.append(args.pytest_name)
+    run_benches(build, args.benches, args.jobs, args.known, args.testcase)
+    return report(argparse.Namespace(known=args.known, benches=names))
+
+
 def report(args):
     known = read_known(args.known)
     passed = failed = skipped = known_failed = 0
 
     for bench in args.benches:
-        path = BUILD / bench / "outcome.json"
+        path = BUILD_HOLDER[0] / bench / "outcome.json"
         if not path.exists():
             print(f"FAIL {bench}: the bench did not run")
             failed += 1
@@ -203,8 +342,17 @@ def main():
     summary = commands.add_parser("report")
     summary.add_argument("--known", required=True)
     summary.add_argument("benches", nargs="*")
+    everything = commands.add_parser("test")
+    everything.add_argument("--build", required=True)
+    everything.add_argument("--jobs", type=int, required=True)
+    everything.add_argument("--known", required=True)
+    everything.add_argument("--testcase")
+    everything.add_argument("--pytest", help="folder of Python unit tests to run first")
+    everything.add_argument("--pytest-name", default="model")
+    everything.add_argument("benches", nargs="*")
     args = parser.parse_args()
-    return run(args) if args.action == "run" else report(args)
+    actions = {"run": run, "report": report, "test": test}
+    return actions[args.action](args)
 
 
 if __name__ == "__main__":
