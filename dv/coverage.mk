@@ -1,10 +1,15 @@
 # Line and branch coverage of the RTL on Verilator
 
 COVERAGE_DIR := build/coverage
-COVERAGE_JOBS ?= 8
+COVERAGE_JOBS ?= $(shell nproc)
 COVERAGE_TARGET ?= 90
 COVERAGE_BENCHES ?= $(patsubst dv/%/bench.mk,%,$(wildcard dv/*/bench.mk))
 coverage_bench_dir = $(COVERAGE_DIR)/$(BENCH_NAME)
+
+# Benches with the same top level, files and options share one build, named by their digest.
+coverage_key = $(shell $(PYTHON) dv/scripts/coverage.py key --filelist $(BENCH_FILELIST) -- \
+	$(BENCH_TOPLEVEL) $(BENCH_RANDOM_START) $(BENCH_DEFINES) $(BENCH_PARAMS))
+coverage_build_dir = $(COVERAGE_DIR)/builds/$(coverage_key)
 
 verilator_cocotb_lib = $$($(cocotb_config) --lib-dir)
 verilator_cocotb_main = $$($(cocotb_config) --share)/lib/verilator/verilator.cpp
@@ -13,7 +18,7 @@ verilator_cocotb_main = $$($(cocotb_config) --share)/lib/verilator/verilator.cpp
 # A random start covers the whole model (+verilator+rand+reset+2), where the simulator
 # randomizes BENCH_RANDOM_START alone, because Verilator sets every initial value alike.
 # Initial edges are kept so that a reset that starts low still resets asynchronously.
-coverage_verilate = verilator -cc --exe -Mdir $(coverage_bench_dir)/obj \
+coverage_verilate = verilator -cc --exe -Mdir $(coverage_build_dir)/obj \
 	--top-module $(BENCH_TOPLEVEL) --prefix Vtop -o Vtop \
 	--vpi --public-flat-rw --timescale 1ns/1ps \
 	--assert --coverage-line --coverage-user \
@@ -27,17 +32,19 @@ coverage_verilate = verilator -cc --exe -Mdir $(coverage_bench_dir)/obj \
 # Each run writes its own results file, and its coverage data goes beside it.
 coverage_sim = PYGPI_PYTHON_BIN="$$($(cocotb_config) --python-bin)" \
 	GPI_USERS="$$($(cocotb_config) --libpython);$$($(cocotb_config) --pygpi-entry-point)" \
-	$(coverage_bench_dir)/obj/Vtop +verilator+seed+$(bench_seed) \
+	$(coverage_build_dir)/obj/Vtop +verilator+seed+$(bench_seed) \
 	$(if $(BENCH_RANDOM_START),+verilator+rand+reset+2) \
 	+verilator+coverage+file+$${COCOTB_RESULTS_FILE%.xml}.dat
 
-.PHONY: coverage coverage-build
+.PHONY: coverage coverage-build coverage-verilate
 
-# The tests of a bench run one to a simulation and in parallel, each from the bench's seed.
-# A bench that fails to build writes no bench.txt, and the summary fails on that.
+# The tests of every bench run one to a simulation, COVERAGE_JOBS at a time, each from the
+# bench's seed. A bench that fails to build writes no bench.txt, and the summary fails on that.
+# The build stamps are removed first, so that every build is made again from the sources.
 coverage:
 	@rm -rf $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/*/bench.txt \
-		$(COVERAGE_DIR)/*/outcome.json $(COVERAGE_DIR)/*/*.dat $(COVERAGE_DIR)/*/tests
+		$(COVERAGE_DIR)/*/outcome.json $(COVERAGE_DIR)/*/*.dat $(COVERAGE_DIR)/*/tests \
+		$(COVERAGE_DIR)/builds/*/built
 	-@$(MAKE) --no-print-directory -k -j$(COVERAGE_JOBS) $(addprefix coverage-build-,$(COVERAGE_BENCHES))
 	@$(PYTHON) dv/scripts/coverage.py --build $(COVERAGE_DIR) --jobs $(COVERAGE_JOBS) --known dv/known_issues.txt \
 		--design $(DESIGN_FILES) --exclusions dv/coverage_exclusions.txt \
@@ -46,11 +53,18 @@ coverage:
 coverage-build-%:
 	@$(MAKE) --no-print-directory coverage-build BENCH_NAME=$*
 
+# The lock lets one of the benches that share a build make it while the others wait.
 coverage-build:
-	@mkdir -p $(coverage_bench_dir)
-	@echo "coverage: building $(BENCH_NAME)"
-	@$(coverage_verilate) > $(coverage_bench_dir)/build.log 2>&1 \
-		&& $(MAKE) --no-print-directory -C $(coverage_bench_dir)/obj -f Vtop.mk >> $(coverage_bench_dir)/build.log 2>&1 \
-		|| { tail -n 30 $(coverage_bench_dir)/build.log; echo "coverage: $(BENCH_NAME) did not build, see $(coverage_bench_dir)/build.log"; exit 1; }
+	@mkdir -p $(coverage_bench_dir) $(coverage_build_dir)
+	@flock $(coverage_build_dir)/lock $(MAKE) --no-print-directory coverage-verilate \
+		BENCH_NAME=$(BENCH_NAME)
 	@printf '%s\n' "module $(BENCH_MODULE)" "toplevel $(BENCH_TOPLEVEL)" "filelist $(BENCH_FILELIST)" "seed $(bench_seed)" \
 		"timeout $(or $(BENCH_TIMEOUT),600)" 'command $(coverage_sim)' > $(coverage_bench_dir)/bench.txt
+
+coverage-verilate:
+	@if [ -f $(coverage_build_dir)/built ]; then echo "coverage: $(BENCH_NAME) shares the build in $(coverage_build_dir)"; exit 0; fi; \
+	echo "coverage: building $(BENCH_NAME) in $(coverage_build_dir)"; \
+	$(coverage_verilate) > $(coverage_build_dir)/build.log 2>&1 \
+		&& $(MAKE) --no-print-directory -C $(coverage_build_dir)/obj -f Vtop.mk >> $(coverage_build_dir)/build.log 2>&1 \
+		|| { tail -n 30 $(coverage_build_dir)/build.log; echo "coverage: $(BENCH_NAME) did not build, see $(coverage_build_dir)/build.log"; exit 1; }; \
+	touch $(coverage_build_dir)/built

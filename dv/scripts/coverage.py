@@ -2,6 +2,7 @@
 """Run the benches built for coverage, merge their coverage and hold it against the target."""
 
 import argparse
+import hashlib
 import re
 import subprocess
 import sys
@@ -87,7 +88,31 @@ def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}%" if total else "    -"
 
 
+def build_key(filelist, options):
+    """Digest of a build: its options and every line of its file lists, nested ones included."""
+    lines = []
+
+    def walk(path):
+        for line in Path(path).read_text().splitlines():
+            line = line.split("//")[0].strip()
+            if line.startswith("-f "):
+                walk(line[3:].strip())
+            elif line:
+                lines.append(line)
+
+    walk(filelist)
+    text = "\n".join(options + ["--"] + lines)
+    return hashlib.sha1(text.encode()).hexdigest()[:12]
+
+
 def main():
+    if sys.argv[1:2] == ["key"]:
+        keys = argparse.ArgumentParser(description="print the digest of a coverage build")
+        keys.add_argument("--filelist", required=True)
+        keys.add_argument("options", nargs="*")
+        args = keys.parse_args(sys.argv[2:])
+        print(build_key(args.filelist, args.options))
+        return 0
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, required=True)
