@@ -44,17 +44,24 @@ def read_points(path):
         if not match:
             sys.exit(f"coverage: {path}:{number}: cannot read '{line[:80]}'")
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
-        fields.pop("h", None)
+        # A covergroup bin is named by h, other points only placed by it in one instance.
+        if fields.get("t") != "covergroup":
+            fields.pop("h", None)
         points[tuple(sorted(fields.items()))] += int(match.group(2))
     return {key: count for key, count in points.items()}
 
 
 def read_exclusions(path, design):
-    """Each line is 'file first[-last] reason'; a line without a reason is an error."""
+    """Each line is 'file first[-last] reason' or 'bin name reason'; a line without a reason is an error."""
     exclusions = []
+    bins = {}
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
+            continue
+        match = re.fullmatch(r"bin\s+(\S+)\s+(\S.*)", line)
+        if match:
+            bins[match.group(1)] = {"where": f"{path}:{number}", "reason": match.group(2), "seen": False}
             continue
         match = re.fullmatch(r"(\S+)\s+(\d+)(?:-(\d+))?\s+(\S.*)", line)
         if not match:
@@ -64,7 +71,7 @@ def read_exclusions(path, design):
             sys.exit(f"coverage: {path}:{number}: {file} is not a design file")
         exclusions.append({"where": f"{path}:{number}", "file": file, "first": int(first),
                            "last": int(last or first), "reason": reason, "points": 0})
-    return exclusions
+    return exclusions, bins
 
 
 def excluded(exclusions, fields):
@@ -86,6 +93,40 @@ def tool(command):
 
 def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}%" if total else "    -"
+
+
+def covergroup_bins(groups, exclusions):
+    """Print the covergroup bins; an empty bin fails unless excluded, and so does a hit illegal bin."""
+    failed = False
+    needed = {name: count for name, (kind, count) in groups.items() if kind not in ("ignore", "illegal")}
+    hit = sum(1 for name, count in needed.items() if count and name not in exclusions)
+    counted = sum(1 for name in needed if name not in exclusions)
+    print(f"\ncovergroup bins hit: {hit} of {counted}, {len(needed) - counted} excluded")
+    for name, count in sorted(needed.items()):
+        if name in exclusions:
+            exclusions[name]["seen"] = True
+            state = "excl"
+        else:
+            state = "hit " if count else "MISS"
+        print(f"  {state} {count:>8}  {name}")
+    for name, (kind, count) in sorted(groups.items()):
+        if kind == "illegal" and count:
+            print(f"coverage: illegal bin {name} was hit {count} times")
+            failed = True
+    if not groups:
+        print("coverage: no covergroup bin in the data")
+        failed = True
+    elif hit < counted:
+        print(f"coverage: {counted - hit} covergroup bins are empty and not excluded")
+        failed = True
+    for name, exclusion in sorted(exclusions.items()):
+        if not exclusion["seen"]:
+            print(f"coverage: {exclusion['where']}: the exclusion names no covergroup bin ({name})")
+            failed = True
+        elif needed.get(name):
+            print(f"coverage: {exclusion['where']}: the excluded bin {name} was hit {needed[name]} times")
+            failed = True
+    return failed
 
 
 def build_key(filelist, options):
@@ -151,12 +192,18 @@ def main():
 
     # Design points by file, less the exclusions
     design = read_filelist(args.design)
-    exclusions = read_exclusions(args.exclusions, set(design))
+    exclusions, bin_exclusions = read_exclusions(args.exclusions, set(design))
     totals = defaultdict(lambda: [0, 0])
     covers = {}
+    groups = {}
     missed = []
     for key, count in points.items():
         fields = dict(key)
+        if fields.get("t") == "covergroup":
+            name = fields.get("h", "")
+            kind = fields.get("bin_type", "")
+            groups.setdefault(name, [kind, 0])[1] += count
+            continue
         if fields["f"] == args.covers and fields.get("page", "").startswith("v_user"):
             name = fields.get("o", "")
             covers[name] = covers.get(name, 0) + count
@@ -219,6 +266,9 @@ def main():
         status = 1
     elif hit_covers < len(covers):
         print(f"coverage: {len(covers) - hit_covers} cover points of the test plan were not hit")
+        status = 1
+
+    if covergroup_bins(groups, bin_exclusions):
         status = 1
 
     # Lines and branches are each held against the target.
