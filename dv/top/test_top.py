@@ -1927,3 +1927,94 @@ async def out_of_range_across_bumps(dut):
         for request in reqs:
             require(env, bool(request.fault) == bool(request.vaddr >> 56), request.describe())
     await env.finish()
+
+
+# Identifier extremes and every fence scope
+
+@cocotb.test()
+async def identifier_extremes(dut):
+    env = await begin(dut, 131, watchdog=60000)
+    node = 1
+    high_pa = 0xC0_0000_0000
+    cases = [
+        (0, 0, 0, False, 0),
+        (63, 0xFFFF, 0, False, 63),
+        (0, 0, 0, True, 63),
+        (63, 0xFFFF, 0x3FFF, True, 0),
+    ]
+    for index, (enclave, asid, vmid, virt, key) in enumerate(cases):
+        g_mode = GMode.SV39X4 if virt else GMode.BARE
+        space = env.space(enclave, S1Mode.SV48, g_mode, asid=asid, vmid=vmid, virt=virt)
+        await env.select(node, space)
+        va = 0x30_0000_0000 + index * MB2
+        for page, pa in enumerate((env.data(), high_pa + index * MB2)):
+            own_for(env, pa, KB4, enclave, key=key, uniform=False)
+            space.map(va + page * KB4, pa, PageSize.SIZE_4K, "rwx")
+            for port in (FETCH, LOAD, STORE):
+                offset = 8 * (port + 1)
+                request = await translated(env, node, port, va + page * KB4 + offset, space)
+                env.expect(request, paddr=pa + offset, key=key, tag_enclave=enclave)
+        dut._log.info("enclave %d asid %#x vmid %#x virt %d key %d checked", enclave, asid, vmid,
+                      virt, key)
+    await env.finish()
+
+
+@cocotb.test()
+async def fence_scopes(dut):
+    env = await begin(dut, 132, watchdog=120000)
+    node = 3
+    step = 0x10_0000
+    scopes = [(False, False), (True, False), (False, True), (True, True)]
+
+    # Stage-1 fences of V=0, by ASID 0 and 0xFFFF
+    for asid in (0, 0xFFFF):
+        host = env.space(0, S1Mode.SV39, GMode.BARE, asid=asid)
+        await env.select(node, host)
+        va = 0x2000_0000 + (asid & 1) * 0x1000_0000
+        for kind in (FenceKind.SFENCE_VMA, FenceKind.SINVAL_VMA):
+            for with_addr, with_id in scopes:
+                kwargs = {}
+                if with_addr:
+                    kwargs["addr"] = va
+                if with_id:
+                    kwargs["asid_or_vmid"] = asid
+                fence = [(kind, kwargs)]
+                if kind == FenceKind.SINVAL_VMA:
+                    fence = [(FenceKind.W_INVAL, {})] + fence + [(FenceKind.INVAL_IR, {})]
+                await remap_and_fence(env, node, host, va, fence, False)
+                va += step
+
+    # VS-stage and G-stage fences, by VMID 0 and 0x3FFF with ASID 0xFFFF
+    for vmid in (0, 0x3FFF):
+        guest = env.space(0, S1Mode.SV39, GMode.SV39X4, asid=0xFFFF, vmid=vmid)
+        await env.select(node, guest)
+        va = 0x4000_0000 + (vmid & 1) * 0x1000_0000
+        for kind, stage in ((FenceKind.HFENCE_VVMA, "s1"), (FenceKind.HINVAL_VVMA, "s1"),
+                            (FenceKind.HFENCE_GVMA, "g"), (FenceKind.HINVAL_GVMA, "g")):
+            for with_addr, with_id in scopes:
+                kwargs = {}
+                if stage == "s1":
+                    kwargs["vmid"] = vmid
+                    if with_addr:
+                        kwargs["addr"] = va
+                    if with_id:
+                        kwargs["asid_or_vmid"] = 0xFFFF
+                else:
+                    if with_id:
+                        kwargs["asid_or_vmid"] = vmid
+                    if with_addr:
+                        # rs1 of hfence.gvma is the guest physical address shifted right by two
+                        pa = env.data()
+                        env.own_page(pa, KB4, 0, key=3, uniform=False)
+                        guest.map(va, pa, PageSize.SIZE_4K, "rwx")
+                        kwargs["addr"] = guest.stage1.lookup(va) >> 2
+                fence = [(kind, kwargs)]
+                if kind in (FenceKind.HINVAL_VVMA, FenceKind.HINVAL_GVMA):
+                    fence = [(FenceKind.W_INVAL, {})] + fence + [(FenceKind.INVAL_IR, {})]
+                await remap_and_fence(env, node, guest, va, fence, True, stage)
+                va += step
+        # sfence.vma in VS mode, by the guest's ASID
+        await remap_and_fence(env, node, guest, va, [(FenceKind.SFENCE_VMA,
+                                                      {"virt": True, "vmid": vmid,
+                                                       "asid_or_vmid": 0xFFFF})], True)
+    await env.finish()
