@@ -6,9 +6,13 @@ COVERAGE_TARGET ?= 90
 COVERAGE_BENCHES ?= $(patsubst dv/%/bench.mk,%,$(wildcard dv/*/bench.mk))
 coverage_bench_dir = $(COVERAGE_DIR)/$(BENCH_NAME)
 
+# The generated code of the coverage builds is compiled at -O1, which compiles in well under
+# half the time of Verilator's default of -Os.
+COVERAGE_OPT ?= -O1
+
 # Benches with the same top level, files and options share one build, named by their digest.
 coverage_key = $(shell $(PYTHON) dv/scripts/coverage.py key --filelist $(BENCH_FILELIST) -- \
-	$(BENCH_TOPLEVEL) $(BENCH_RANDOM_START) $(BENCH_DEFINES) $(BENCH_PARAMS))
+	$(BENCH_TOPLEVEL) $(BENCH_RANDOM_START) $(BENCH_DEFINES) $(BENCH_PARAMS) $(COVERAGE_OPT))
 coverage_build_dir = $(COVERAGE_DIR)/builds/$(coverage_key)
 
 verilator_cocotb_lib = $$($(cocotb_config) --lib-dir)
@@ -65,6 +69,7 @@ coverage-verilate:
 	@if [ -f $(coverage_build_dir)/built ]; then echo "coverage: $(BENCH_NAME) shares the build in $(coverage_build_dir)"; exit 0; fi; \
 	echo "coverage: building $(BENCH_NAME) in $(coverage_build_dir)"; \
 	$(coverage_verilate) > $(coverage_build_dir)/build.log 2>&1 \
-		&& $(MAKE) --no-print-directory -C $(coverage_build_dir)/obj -f Vtop.mk >> $(coverage_build_dir)/build.log 2>&1 \
+		&& $(MAKE) --no-print-directory -C $(coverage_build_dir)/obj -f Vtop.mk OPT_FAST=$(COVERAGE_OPT) \
+			>> $(coverage_build_dir)/build.log 2>&1 \
 		|| { tail -n 30 $(coverage_build_dir)/build.log; echo "coverage: $(BENCH_NAME) did not build, see $(coverage_build_dir)/build.log"; exit 1; }; \
 	touch $(coverage_build_dir)/built
