@@ -1547,7 +1547,7 @@ async def log_overflow_saturates(dut):
     bench = env.bench
     node = 3
     port = env.ports[node]
-    bench.reads[node].latency = 4
+    bench.reads[node].latency = 1
     core = bench.cores[node]
 
     # LOG_SIZE 1 leaves the ring full for good (LOG_HEAD + 1 wraps to LOG_TAIL), so every
