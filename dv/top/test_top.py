@@ -2018,3 +2018,50 @@ async def fence_scopes(dut):
                                                       {"virt": True, "vmid": vmid,
                                                        "asid_or_vmid": 0xFFFF})], True)
     await env.finish()
+
+
+# Every outcome for HLVX loads, AMOs and user fetches of the last enclave
+
+@cocotb.test()
+async def outcomes_by_access(dut):
+    env = await begin(dut, 133, watchdog=60000)
+    node = 2
+    enclave = 63
+    guest = env.space(enclave, S1Mode.SV39, GMode.SV39X4, asid=0xFFFF, vmid=0x3FFF)
+    await env.select(node, guest)
+    requests = [
+        ("HLVX load", LOAD, Access.LOAD, 1, Priv.S, False, "x"),
+        ("user AMO", STORE, Access.AMO, 0, Priv.U, True, "rw"),
+        ("user fetch", FETCH, Access.EXEC, 0, Priv.U, True, "x"),
+    ]
+    va = 0x7000_0000
+    for name, port, access_type, hlvx, priv, user, perms in requests:
+        for kind in (FaultKind.NONE, FaultKind.PAGE, FaultKind.GUEST_PAGE, FaultKind.ACCESS):
+            pa = env.data()
+            owner = 12 if kind == FaultKind.ACCESS else enclave
+            own_for(env, pa, KB4, owner, key=owner, uniform=False)
+            guest.map(va, pa, PageSize.SIZE_4K, perms, user=user)
+            if kind == FaultKind.PAGE:
+                guest.stage1.set_pte(va, 0, 0)
+            elif kind == FaultKind.GUEST_PAGE:
+                gpa = guest.stage1.lookup(va)
+                guest.gstage.unmap(gpa & ~(KB4 - 1))
+            await env.flush_ownership()
+            target = va + 0x3C8
+            outcome = expected(env, node, target, access_type, virt=True, priv=priv,
+                               hlvx=bool(hlvx))
+            require(env, outcome.fault == kind,
+                    f"scenario '{name}' for {kind.name} gives {outcome.describe()} in the model")
+            request = await access(env, node, port, target, guest, priv=priv, access=access_type,
+                                   hlvx=hlvx)
+            if kind == FaultKind.NONE:
+                require(env, not request.fault, f"{name}: expected a translation: "
+                                                f"{request.describe()}")
+                env.expect(request, paddr=pa + 0x3C8, key=enclave, tag_enclave=enclave)
+            else:
+                require(env, request.fault, f"{name}: expected a {kind.name} fault: "
+                                            f"{request.describe()}")
+            dut._log.info("%s, %s: %s", name, kind.name,
+                          request.describe())
+            va += 0x10_0000
+    await env.finish()
