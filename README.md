@@ -68,10 +68,13 @@ make lint elab test formal coverage mutants
 
 `make lint` runs Verilator and slang on the design and the bound checkers,
 `make elab` runs the synthesis tool's lint against latches, loops, undriven
-and multiply driven nets, and `make test` runs every cocotb bench on the
-simulator and fails on any failed or missing test. `make formal` runs the
+and multiply driven nets, and `make test` runs the reference model's unit
+tests and every cocotb bench on the simulator and fails on any failed or
+missing test. Each test runs in a simulation of its own, as many at once as
+the machine has cores (`TEST_JOBS`). `make formal` runs the
 SymbiYosys proofs, `make coverage` reruns the benches on Verilator for line
-and branch coverage and the test plan's cover points, and `make mutants`
+and branch coverage, the test plan's cover points and the covergroups of the
+parameter range in `dv/cover/`, and `make mutants`
 runs the table of deliberate one-line RTL faults in `dv/mutants/mutants.tsv`
 against copies of the RTL. `make model` runs the Murphi models of the
 shootdown protocol and the epoch pipeline, `make iss` the QEMU cross-check
@@ -79,6 +82,12 @@ of the reference model, `make synth` synthesizes the full design, and
 `make mutant-equiv` and `make mutant-proofs` prove the equivalent mutants,
 all outside CI. QEMU stands in for Spike, which no package source here
 serves. Which tool runs each step, and its version, is listed in `tools/`.
+
+The covergroups are bound into every `pgo_top`, so they are compiled in each
+bench that contains the top level, on the simulator as well as on Verilator,
+but only the Verilator runs of `make coverage` count their bins. A bin that
+cannot be reached is listed with its reason in `dv/coverage_exclusions.txt`,
+and any other empty bin fails `make coverage`.
 
 ## Results
 
