@@ -42,15 +42,16 @@ coverage_sim = PYGPI_PYTHON_BIN="$$($(cocotb_config) --python-bin)" \
 
 .PHONY: coverage coverage-build coverage-verilate
 
-# The tests of every bench run one to a simulation, COVERAGE_JOBS at a time, each from the
-# bench's seed. A bench that fails to build writes no bench.txt, and the summary fails on that.
-# The build stamps are removed first, so that every build is made again from the sources.
+# The coverage script builds the benches one after another and runs the tests of each, one to a
+# simulation and COVERAGE_JOBS at a time, as soon as its build is done, each from the bench's
+# seed. A bench that fails to build writes no bench.txt, and the summary fails on that. The
+# build stamps are removed first, so that every build is made again from the sources.
 coverage:
 	@rm -rf $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/*/bench.txt \
 		$(COVERAGE_DIR)/*/outcome.json $(COVERAGE_DIR)/*/*.dat $(COVERAGE_DIR)/*/tests \
 		$(COVERAGE_DIR)/builds/*/built
-	-@$(MAKE) --no-print-directory -k -j$(COVERAGE_JOBS) $(addprefix coverage-build-,$(COVERAGE_BENCHES))
-	@$(PYTHON) dv/scripts/coverage.py --build $(COVERAGE_DIR) --jobs $(COVERAGE_JOBS) --known dv/known_issues.txt \
+	@$(PYTHON) dv/scripts/coverage.py --build $(COVERAGE_DIR) --jobs $(COVERAGE_JOBS) --make "$(MAKE)" \
+		--known dv/known_issues.txt \
 		--design $(DESIGN_FILES) --exclusions dv/coverage_exclusions.txt \
 		--covers rtl/checkers/pgo_cover.sv --target $(COVERAGE_TARGET) $(COVERAGE_BENCHES)
 

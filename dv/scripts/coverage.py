@@ -6,6 +6,7 @@ import hashlib
 import re
 import subprocess
 import sys
+import time
 from collections import defaultdict
 from pathlib import Path
 
@@ -157,6 +158,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, required=True)
+    parser.add_argument("--make", default="make", help="make command that builds a bench")
     parser.add_argument("--known", required=True)
     parser.add_argument("--design", required=True)
     parser.add_argument("--exclusions", required=True)
@@ -167,7 +169,16 @@ def main():
     build = Path(args.build)
     status = 0
 
-    regress.run_benches(build, args.benches, args.jobs, args.known)
+    # Builds run one at a time with every core and below the tests' priority, so that the
+    # tests of the first bench built, the longest one among them, start early.
+    def setup(bench):
+        started = time.monotonic()
+        status = subprocess.run(["nice", "-n", "10", args.make, "--no-print-directory", f"-j{args.jobs}",
+                                 f"coverage-build-{bench}"], stdin=subprocess.DEVNULL).returncode
+        print(f"coverage: {bench} set up in {time.monotonic() - started:.0f} s (exit status {status})",
+              flush=True)
+
+    regress.run_benches(build, args.benches, args.jobs, args.known, setup=setup)
 
     # Test outcome, read as make test reads it
     regress.BUILD_HOLDER[0] = build

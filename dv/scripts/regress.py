@@ -177,46 +177,67 @@ def run_test(build, known, bench, settings, test):
     return json.loads(outcome.read_text()), "", seconds
 
 
-def run_benches(build, benches, jobs, known, testcase=None):
-    """Run every test of each set-up bench in a simulation of its own, up to jobs at once.
+def bench_timeout(bench):
+    """The time limit that a bench's make fragment sets, or make's default."""
+    fragment = Path("dv") / bench / "bench.mk"
+    text = fragment.read_text() if fragment.exists() else ""
+    match = re.search(r"^BENCH_TIMEOUT\s*:?=\s*(\d+)", text, re.MULTILINE)
+    return float(match.group(1)) if match else 600.0
 
-    Tests that took longest in the last run here start first, then those of benches with the
-    longest time limit, so that the last tests to start are short ones.
+
+def run_benches(build, benches, jobs, known, testcase=None, setup=None):
+    """Run every test of each bench in a simulation of its own, up to jobs at once.
+
+    Benches are set up one after another, those that took longest in the last run here or
+    have the longest time limit first, and the tests of a bench start as soon as it is set up.
+    Within a bench the tests that took longest last time start first.
     """
     durations_file = build / "durations.json"
     try:
         durations = json.loads(durations_file.read_text())
     except (OSError, ValueError):
         durations = {}
-    tasks = []
-    for bench in benches:
-        settings_file = build / bench / "bench.txt"
-        (build / bench / "outcome.json").unlink(missing_ok=True)
-        if not settings_file.exists():
-            print(f"{bench}: not set up, so none of its tests ran")
-            continue
-        settings = read_settings(settings_file)
-        module_file = Path("dv") / bench / f"{settings['module']}.py"
-        try:
-            tests = test_functions(module_file)
-        except (OSError, SyntaxError) as error:
-            tests = []
-            print(f"{bench}: cannot read {module_file}: {error}")
-        if testcase:
-            tests = [test for test in tests if test == testcase] or [testcase]
-        if not tests:
-            (build / bench / "outcome.json").write_text(json.dumps(
-                {"expected": [], "runs": {}, "tests": {"(module)": ["fail", f"no cocotb test in {module_file}"]}}))
-            continue
-        for test in tests:
-            rank = (durations.get(f"{bench} {test}", 0.0), float(settings["timeout"]))
-            tasks.append((rank, bench, settings, test))
 
-    tasks.sort(key=lambda task: task[0], reverse=True)
+    def previous(bench):
+        return sum(seconds for name, seconds in durations.items() if name.split()[0] == bench)
+
     outcomes = defaultdict(lambda: {"expected": [], "runs": {}, "tests": {}})
+
+    def run_one(bench, settings, test):
+        outcome, detail, seconds = run_test(build, known, bench, settings, test)
+        if outcome is None:
+            print(f"{bench} {test}: did not finish in {seconds:.0f} s", flush=True)
+        else:
+            failed = any(state == "fail" for state, _ in outcome["tests"].values())
+            print(f"{bench} {test}: {'failed' if failed else 'passed'} in {seconds:.0f} s", flush=True)
+        return outcome, detail, seconds
+
+    futures = []
+    order = sorted(benches, key=lambda bench: (previous(bench), bench_timeout(bench)), reverse=True)
     with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        futures = [(bench, test, pool.submit(run_test, build, known, bench, settings, test))
-                   for _, bench, settings, test in tasks]
+        for bench in order:
+            settings_file = build / bench / "bench.txt"
+            (build / bench / "outcome.json").unlink(missing_ok=True)
+            if setup is not None:
+                setup(bench)
+            if not settings_file.exists():
+                print(f"{bench}: not set up, so none of its tests ran", flush=True)
+                continue
+            settings = read_settings(settings_file)
+            module_file = Path("dv") / bench / f"{settings['module']}.py"
+            try:
+                tests = test_functions(module_file)
+            except (OSError, SyntaxError) as error:
+                tests = []
+                print(f"{bench}: cannot read {module_file}: {error}")
+            if testcase:
+                tests = [test for test in tests if test == testcase] or [testcase]
+            if not tests:
+                outcomes[bench]["tests"]["(module)"] = ["fail", f"no cocotb test in {module_file}"]
+                continue
+            tests.sort(key=lambda test: durations.get(f"{bench} {test}", 0.0), reverse=True)
+            futures += [(bench, test, pool.submit(run_one, bench, settings, test)) for test in tests]
+
         for bench, test, future in futures:
             outcome, detail, seconds = future.result()
             gathered = outcomes[bench]
@@ -224,12 +245,9 @@ def run_benches(build, benches, jobs, known, testcase=None):
             durations[f"{bench} {test}"] = round(seconds, 1)
             if outcome is None:
                 gathered["tests"][test] = ["fail", f"the run did not finish: {detail[-200:]}"]
-                print(f"{bench} {test}: did not finish in {seconds:.0f} s", flush=True)
                 continue
             gathered["runs"][test] = outcome["runs"]
             gathered["tests"].update(outcome["tests"])
-            failed = sum(state == "fail" for state, _ in outcome["tests"].values())
-            print(f"{bench} {test}: {'failed' if failed else 'passed'} in {seconds:.0f} s", flush=True)
     for bench, gathered in outcomes.items():
         (build / bench / "outcome.json").write_text(json.dumps(gathered, indent=1))
     durations_file.write_text(json.dumps(durations, indent=1, sort_keys=True))
