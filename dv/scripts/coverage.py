@@ -2,13 +2,12 @@
 """Run the benches built for coverage, merge their coverage and hold it against the target."""
 
 import argparse
-import json
+import hashlib
 import re
 import subprocess
 import sys
 import time
 from collections import defaultdict
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import regress
@@ -17,64 +16,10 @@ KINDS = ("line", "branch")
 
 
 def read_bench(path):
-    settings = {}
-    for line in path.read_text().splitlines():
-        key, _, value = line.partition(" ")
-        settings[key] = value
-    missing = {"module", "toplevel", "filelist", "seed", "timeout", "command"} - set(settings)
-    if missing:
-        sys.exit(f"coverage: {path} lacks {', '.join(sorted(missing))}")
+    settings = regress.read_settings(path)
+    if "filelist" not in settings:
+        sys.exit(f"coverage: {path} lacks filelist")
     return settings
-
-
-def run_test(build, known, bench, settings, test):
-    started = time.monotonic()
-    folder = build / bench / "tests" / test
-    folder.mkdir(parents=True, exist_ok=True)
-    command = [sys.executable, str(Path(__file__).with_name("regress.py")), "run",
-               "--bench", f"dv/{bench}", "--module", settings["module"],
-               "--toplevel", settings["toplevel"], "--seed", settings["seed"],
-               "--known", known, "--timeout", settings["timeout"], "--testcase", test,
-               "--build", str(folder), "--command", settings["command"]]
-    result = subprocess.run(command, capture_output=True, text=True)
-    outcome = folder / "outcome.json"
-    if result.returncode != 0 or not outcome.exists():
-        return test, None, f"{result.stdout}{result.stderr}".strip()
-    return test, json.loads(outcome.read_text()), time.monotonic() - started
-
-
-def run_benches(args, build):
-    """Run every test of each built bench alone, then gather one outcome per bench."""
-    tasks = []
-    for bench in args.benches:
-        settings_file = build / bench / "bench.txt"
-        if not settings_file.exists():
-            print(f"coverage: {bench} was not built, so none of its tests ran")
-            continue
-        settings = read_bench(settings_file)
-        tests = regress.bench_tests(Path("dv") / bench, settings["module"])
-        tasks += [(float(settings["timeout"]), bench, settings, test) for test in tests]
-        (build / bench / "outcome.json").unlink(missing_ok=True)
-
-    # Longest benches first, so that the last tests to start are short ones
-    tasks.sort(key=lambda task: -task[0])
-    outcomes = defaultdict(lambda: {"expected": [], "runs": {}, "tests": {}})
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [(bench, pool.submit(run_test, build, args.known, bench, settings, test))
-                   for _, bench, settings, test in tasks]
-        for bench, future in futures:
-            test, outcome, detail = future.result()
-            gathered = outcomes[bench]
-            gathered["expected"].append(test)
-            if outcome is None:
-                gathered["tests"][test] = ["fail", f"the run did not finish: {detail[-200:]}"]
-                continue
-            gathered["runs"][test] = outcome["runs"]
-            gathered["tests"].update(outcome["tests"])
-            failed = sum(state == "fail" for state, _ in outcome["tests"].values())
-            print(f"{bench} {test}: {'failed' if failed else 'passed'} in {detail:.0f} s")
-    for bench, gathered in outcomes.items():
-        (build / bench / "outcome.json").write_text(json.dumps(gathered, indent=1))
 
 
 def read_filelist(path):
@@ -100,17 +45,24 @@ def read_points(path):
         if not match:
             sys.exit(f"coverage: {path}:{number}: cannot read '{line[:80]}'")
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
-        fields.pop("h", None)
+        # A covergroup bin is named by h, other points only placed by it in one instance.
+        if fields.get("t") != "covergroup":
+            fields.pop("h", None)
         points[tuple(sorted(fields.items()))] += int(match.group(2))
     return {key: count for key, count in points.items()}
 
 
 def read_exclusions(path, design):
-    """Each line is 'file first[-last] reason'; a line without a reason is an error."""
+    """Each line is 'file first[-last] reason' or 'bin name reason'; a line without a reason is an error."""
     exclusions = []
+    bins = {}
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
+            continue
+        match = re.fullmatch(r"bin\s+(\S+)\s+(\S.*)", line)
+        if match:
+            bins[match.group(1)] = {"where": f"{path}:{number}", "reason": match.group(2), "seen": False}
             continue
         match = re.fullmatch(r"(\S+)\s+(\d+)(?:-(\d+))?\s+(\S.*)", line)
         if not match:
@@ -120,7 +72,7 @@ def read_exclusions(path, design):
             sys.exit(f"coverage: {path}:{number}: {file} is not a design file")
         exclusions.append({"where": f"{path}:{number}", "file": file, "first": int(first),
                            "last": int(last or first), "reason": reason, "points": 0})
-    return exclusions
+    return exclusions, bins
 
 
 def excluded(exclusions, fields):
@@ -144,10 +96,69 @@ def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}%" if total else "    -"
 
 
+def covergroup_bins(groups, exclusions):
+    """Print the covergroup bins; an empty bin fails unless excluded, and so does a hit illegal bin."""
+    failed = False
+    needed = {name: count for name, (kind, count) in groups.items() if kind not in ("ignore", "illegal")}
+    hit = sum(1 for name, count in needed.items() if count and name not in exclusions)
+    counted = sum(1 for name in needed if name not in exclusions)
+    print(f"\ncovergroup bins hit: {hit} of {counted}, {len(needed) - counted} excluded")
+    for name, count in sorted(needed.items()):
+        if name in exclusions:
+            exclusions[name]["seen"] = True
+            state = "excl"
+        else:
+            state = "hit " if count else "MISS"
+        print(f"  {state} {count:>8}  {name}")
+    for name, (kind, count) in sorted(groups.items()):
+        if kind == "illegal" and count:
+            print(f"coverage: illegal bin {name} was hit {count} times")
+            failed = True
+    if not groups:
+        print("coverage: no covergroup bin in the data")
+        failed = True
+    elif hit < counted:
+        print(f"coverage: {counted - hit} covergroup bins are empty and not excluded")
+        failed = True
+    for name, exclusion in sorted(exclusions.items()):
+        if not exclusion["seen"]:
+            print(f"coverage: {exclusion['where']}: the exclusion names no covergroup bin ({name})")
+            failed = True
+        elif needed.get(name):
+            print(f"coverage: {exclusion['where']}: the excluded bin {name} was hit {needed[name]} times")
+            failed = True
+    return failed
+
+
+def build_key(filelist, options):
+    """Digest of a build: its options and every line of its file lists, nested ones included."""
+    lines = []
+
+    def walk(path):
+        for line in Path(path).read_text().splitlines():
+            line = line.split("//")[0].strip()
+            if line.startswith("-f "):
+                walk(line[3:].strip())
+            elif line:
+                lines.append(line)
+
+    walk(filelist)
+    text = "\n".join(options + ["--"] + lines)
+    return hashlib.sha1(text.encode()).hexdigest()[:12]
+
+
 def main():
+    if sys.argv[1:2] == ["key"]:
+        keys = argparse.ArgumentParser(description="print the digest of a coverage build")
+        keys.add_argument("--filelist", required=True)
+        keys.add_argument("options", nargs="*")
+        args = keys.parse_args(sys.argv[2:])
+        print(build_key(args.filelist, args.options))
+        return 0
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", required=True)
     parser.add_argument("--jobs", type=int, required=True)
+    parser.add_argument("--make", default="make", help="make command that builds a bench")
     parser.add_argument("--known", required=True)
     parser.add_argument("--design", required=True)
     parser.add_argument("--exclusions", required=True)
@@ -158,10 +169,19 @@ def main():
     build = Path(args.build)
     status = 0
 
-    run_benches(args, build)
+    # Builds run one at a time with every core and below the tests' priority, so that the
+    # tests of the first bench built, the longest one among them, start early.
+    def setup(bench):
+        started = time.monotonic()
+        status = subprocess.run(["nice", "-n", "10", args.make, "--no-print-directory", f"-j{args.jobs}",
+                                 f"coverage-build-{bench}"], stdin=subprocess.DEVNULL).returncode
+        print(f"coverage: {bench} set up in {time.monotonic() - started:.0f} s (exit status {status})",
+              flush=True)
+
+    regress.run_benches(build, args.benches, args.jobs, args.known, setup=setup)
 
     # Test outcome, read as make test reads it
-    regress.BUILD = build
+    regress.BUILD_HOLDER[0] = build
     if regress.report(argparse.Namespace(known=args.known, benches=args.benches)):
         print("coverage: a bench did not build or run, or a test failed")
         status = 1
@@ -183,12 +203,18 @@ def main():
 
     # Design points by file, less the exclusions
     design = read_filelist(args.design)
-    exclusions = read_exclusions(args.exclusions, set(design))
+    exclusions, bin_exclusions = read_exclusions(args.exclusions, set(design))
     totals = defaultdict(lambda: [0, 0])
     covers = {}
+    groups = {}
     missed = []
     for key, count in points.items():
         fields = dict(key)
+        if fields.get("t") == "covergroup":
+            name = fields.get("h", "")
+            kind = fields.get("bin_type", "")
+            groups.setdefault(name, [kind, 0])[1] += count
+            continue
         if fields["f"] == args.covers and fields.get("page", "").startswith("v_user"):
             name = fields.get("o", "")
             covers[name] = covers.get(name, 0) + count
@@ -251,6 +277,9 @@ def main():
         status = 1
     elif hit_covers < len(covers):
         print(f"coverage: {len(covers) - hit_covers} cover points of the test plan were not hit")
+        status = 1
+
+    if covergroup_bins(groups, bin_exclusions):
         status = 1
 
     # Lines and branches are each held against the target.
