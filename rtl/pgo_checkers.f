@@ -11,3 +11,4 @@ rtl/checkers/pgo_axi_checker.sv
 rtl/checkers/pgo_regs_checker.sv
 rtl/checkers/pgo_fault_checker.sv
 rtl/checkers/pgo_cover.sv
+rtl/checkers/pgo_sdn_props.sv

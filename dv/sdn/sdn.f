@@ -6,4 +6,5 @@ rtl/pgo_sdn_fence.sv
 rtl/pgo_sdn.sv
 rtl/checkers/pgo_epoch_checker.sv
 rtl/checkers/pgo_sdn_checker.sv
+rtl/checkers/pgo_sdn_props.sv
 dv/sdn/pgo_sdn_tb.sv
