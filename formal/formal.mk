@@ -2,10 +2,13 @@
 
 FORMAL_DIR := build/formal
 FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_JOBS ?= $(shell nproc)
 
 .PHONY: formal
 
-formal: $(addprefix formal-,$(FORMAL_PROOFS))
+# The proofs are independent, so they run side by side.
+formal:
+	@$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
 	@echo "formal: $(words $(FORMAL_PROOFS)) proofs passed"
 
 # sby exits non-zero on a failed, undecided or broken proof, so each of them fails the target.
