@@ -8,10 +8,15 @@
 module pgo_l2_missq_formal
   import pgo_pkg::*;
   import pgo_l2_pkg::*;
-(
+#(
+    localparam int unsigned PAGE_W = 2
+) (
     input logic                                clk_i,
     input logic       [        L2_LANES-1:0]   miss_valid_i,
-    input l2_req_t    [        L2_LANES-1:0]   miss_req_i,
+    input logic       [        L2_LANES-1:0]   miss_dtlb_i,
+    input logic       [        L2_LANES-1:0][L1_SLOT_W-1:0] miss_slot_i,
+    input logic       [        L2_LANES-1:0][PAGE_W-1:0] miss_page_i,
+    input logic       [        L2_LANES-1:0]   miss_force_walk_i,
     input logic                                ptw_l2_walk_ready_i,
     input logic                                ptw_l2_walk_valid_i,
     input walk_resp_t                          ptw_l2_walk_resp_i,
@@ -19,9 +24,22 @@ module pgo_l2_missq_formal
     input logic       [MISS_QUEUE_DEPTH-1:0]   fill_release_i
 );
 
-  localparam int unsigned PAGE_W = 2;
   localparam int unsigned ITLB_SLOT_W = $clog2(ITLB_SLOTS);
   localparam int unsigned DTLB_SLOT_W = $clog2(DTLB_SLOTS);
+
+  // Requests of one context and four pages, built here so that the constant fields are
+  // constants of the model rather than assumptions
+  l2_req_t [L2_LANES-1:0] miss_req_i;
+
+  always_comb begin
+    miss_req_i = '0;
+    for (int lane = 0; lane < L2_LANES; lane++) begin
+      miss_req_i[lane].dtlb       = miss_dtlb_i[lane];
+      miss_req_i[lane].slot       = miss_slot_i[lane];
+      miss_req_i[lane].vpn        = VPN_W'(miss_page_i[lane]);
+      miss_req_i[lane].force_walk = miss_force_walk_i[lane];
+    end
+  end
 
   // Reset in the first cycle only
   logic rst_ni;
@@ -137,8 +155,6 @@ module pgo_l2_missq_formal
   always_comb begin
     if (rst_ni) begin
       for (int lane = 0; lane < L2_LANES; lane++) begin
-        assume (miss_req_i[lane].ctx == '0);
-        assume (miss_req_i[lane].vpn[VPN_W-1:PAGE_W] == '0);
         assume (miss_req_i[lane].dtlb || (miss_req_i[lane].slot < L1_SLOT_W'(ITLB_SLOTS)));
         assume (miss_req_i[lane].slot < L1_SLOT_W'(DTLB_SLOTS));
         if (miss_valid_i[lane]) begin
@@ -185,6 +201,89 @@ module pgo_l2_missq_formal
         answer_all_itlb : assert ((itlb_due & ~l2_tlb_walk_resp_o.itlb_slots) == '0);
         answer_all_dtlb : assert ((dtlb_due & ~l2_tlb_walk_resp_o.dtlb_slots) == '0);
       end
+    end
+  end
+
+  // Inductive invariants, so that the proof holds from every reachable state
+  logic [MISS_QUEUE_DEPTH-1:0] live;
+
+  always_comb begin
+    for (int index = 0; index < MISS_QUEUE_DEPTH; index++) begin
+      live[index] = (u_dut.state_q[index] == MQ_WAIT) || (u_dut.state_q[index] == MQ_WALK)
+                    || (u_dut.forward_q && (u_dut.forward_index_q == MQ_INDEX_W'(index)));
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      hold_waits : assert (!u_dut.hold_q || (u_dut.state_q[u_dut.hold_index_q] == MQ_WAIT));
+      if (forward_pending_q) begin
+        forward_done : assert (u_dut.state_q[u_dut.forward_index_q] == MQ_DONE);
+        forward_page : assert (forward_page_q
+                               == u_dut.entry_q[u_dut.forward_index_q].vpn[PAGE_W-1:0]);
+      end
+    end
+  end
+
+  for (genvar index = 0; index < MISS_QUEUE_DEPTH; index++) begin : g_entry
+    always_comb begin
+      if (rst_ni) begin
+        if (live[index]) begin
+          live_request_shape : assert ((u_dut.entry_q[index].vpn[VPN_W-1:PAGE_W] == '0)
+                                       && (u_dut.entry_q[index].ctx == '0));
+        end
+        walking_state : assert (walking_q[index] == (u_dut.state_q[index] == MQ_WALK));
+        if (walking_q[index]) begin
+          walking_page : assert (walk_page_q[index] == u_dut.entry_q[index].vpn[PAGE_W-1:0]);
+        end
+      end
+    end
+
+    for (genvar other = index + 1; other < MISS_QUEUE_DEPTH; other++) begin : g_other
+      always_comb begin
+        if (rst_ni && live[index] && live[other]) begin
+          live_pages_differ : assert (u_dut.entry_q[index].vpn != u_dut.entry_q[other].vpn);
+        end
+      end
+    end
+
+    for (genvar slot = 0; slot < ITLB_SLOTS; slot++) begin : g_itlb
+      always_comb begin
+        if (rst_ni && live[index] && u_dut.entry_q[index].itlb_slots[slot]) begin
+          itlb_member_open : assert (itlb_open_q[slot]
+              && (itlb_page_q[slot] == u_dut.entry_q[index].vpn[PAGE_W-1:0]));
+        end
+      end
+    end
+
+    for (genvar slot = 0; slot < DTLB_SLOTS; slot++) begin : g_dtlb
+      always_comb begin
+        if (rst_ni && live[index] && u_dut.entry_q[index].dtlb_slots[slot]) begin
+          dtlb_member_open : assert (dtlb_open_q[slot]
+              && (dtlb_page_q[slot] == u_dut.entry_q[index].vpn[PAGE_W-1:0]));
+        end
+      end
+    end
+  end
+
+  logic [ITLB_SLOTS-1:0] itlb_held;
+  logic [DTLB_SLOTS-1:0] dtlb_held;
+
+  always_comb begin
+    itlb_held = '0;
+    dtlb_held = '0;
+    for (int index = 0; index < MISS_QUEUE_DEPTH; index++) begin
+      if (live[index]) begin
+        itlb_held = itlb_held | u_dut.entry_q[index].itlb_slots;
+        dtlb_held = dtlb_held | u_dut.entry_q[index].dtlb_slots;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      itlb_open_held : assert ((itlb_open_q & ~itlb_held) == '0);
+      dtlb_open_held : assert ((dtlb_open_q & ~dtlb_held) == '0);
     end
   end
 

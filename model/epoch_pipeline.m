@@ -2,9 +2,12 @@
 --
 -- One enclave E with a 2-bit epoch, its current and previous counters, the
 -- registered bump broadcast, two L1 ports (port 0 with one miss slot, port 1
--- hits only), one TLB entry of E, one L2 request or walk, up to five
--- accesses outstanding at the core with three token channels, and the bump
--- requester of the ring node with one shootdown at a time. Left out: a second
+-- hits only), one TLB entry of E, one L2 request or walk with the ownership
+-- check of its data page, up to five accesses outstanding at the core with
+-- three token channels, and the bump requester of the ring node with one
+-- shootdown at a time. A waiting bump holds off new ownership checks and is
+-- taken only once no check is in progress and no checked result is still on
+-- its way to the core. Left out: a second
 -- enclave (its flops are separate, and a bump of another enclave only adds
 -- to the running total), fault responses, invalidations, merged slots, the
 -- L2 queue-full path, the ring itself (in the ring-and-epoch model), and
@@ -49,13 +52,16 @@ type
     doomed: boolean;
   end;
 
-  slot_state_t: enum { SLOT_FREE, SLOT_SEND, SLOT_WALK, SLOT_DONE };
+  -- SLOT_WALK covers the L2 lookup and the walk up to the data page, and
+  -- SLOT_CHECK the ownership check of that page
+  slot_state_t: enum { SLOT_FREE, SLOT_SEND, SLOT_WALK, SLOT_CHECK, SLOT_DONE };
 
   slot_t: record
     state: slot_state_t;
     stale: boolean;       -- SLOT_WALK: a bump met the walk
     fresh: boolean;       -- SLOT_DONE
-    doomed: boolean;      -- SLOT_WALK, SLOT_DONE
+    doomed: boolean;      -- SLOT_WALK, SLOT_CHECK, SLOT_DONE
+    checked: boolean;     -- SLOT_DONE: a walk result rather than an L2 hit
   end;
 
   request_t: enum { NO_BUMP, PLAIN_BUMP, SHOOTDOWN_BUMP };
@@ -201,6 +207,40 @@ begin
   return n;
 end;
 
+-- A waiting or broadcast bump holds off new ownership checks
+function hold(): boolean;
+begin
+  return bump_request != NO_BUMP | bump_q;
+end;
+
+-- A check in progress, or a checked result not yet given to the core
+function checking(): boolean;
+begin
+  if slot.state = SLOT_DONE then
+    return slot.checked;
+  end;
+  return slot.state = SLOT_CHECK;
+end;
+
+-- Install the result and answer now or hold the answer in the slot
+procedure install(answer: boolean; checked: boolean; var response0: response_t);
+begin
+  entry.valid := true;
+  entry.doomed := false;
+  if answer then
+    response0.valid := true;
+    response0.read_epoch := epoch;
+    response0.fresh := true;
+    response0.doomed := false;
+    set_slot(slot, SLOT_FREE);
+  else
+    set_slot(slot, SLOT_DONE);
+    slot.fresh := true;
+    slot.doomed := false;
+    slot.checked := checked;
+  end;
+end;
+
 function anything_doomed(): boolean;
 begin
   if entry.valid & entry.doomed then
@@ -243,17 +283,21 @@ begin
 end;
 
 -- One clock cycle. The parameters are this cycle's free choices: requests
--- on the two ports, a new bump request, whether the L2 answer or walk
--- result arrives, whether a held answer leaves, and which accesses retire.
+-- on the two ports, a new bump request, whether the L2 answer (hit) or the
+-- walk reaches the data-page check, or the check ends (arrive), whether a
+-- held answer leaves, and which accesses retire.
 ruleset request0: boolean; request1: boolean; new_bump: request_t;
-        arrive: boolean; answer: boolean; retire_mask: mask_t do
+        arrive: boolean; hit: boolean; answer: boolean; retire_mask: mask_t do
 rule "clock"
   (new_bump = NO_BUMP | bump_request = NO_BUMP)
+  & (!hit | (arrive & slot.state = SLOT_WALK))
+  & (!arrive | hit | slot.state != SLOT_WALK | !hold())
   & (new_bump != SHOOTDOWN_BUMP | shootdown = SD_IDLE)
   & (!request0 | (current + previous < LIMIT & slot.state = SLOT_FREE))
   & (!request1 | (current + previous < LIMIT & entry.valid))
-  & (!arrive | slot.state = SLOT_WALK)
-  & (!answer | slot.state = SLOT_DONE | (slot.state = SLOT_WALK & arrive))
+  & (!arrive | slot.state = SLOT_WALK | slot.state = SLOT_CHECK)
+  & (!answer | slot.state = SLOT_DONE
+     | (arrive & (slot.state = SLOT_CHECK | (slot.state = SLOT_WALK & hit))))
   & (forall i: access_id_t do !retired(retire_mask, i) | access[i].valid end)
   & retire_count(retire_mask) <= 3
 ==>
@@ -324,7 +368,8 @@ begin
   if FORCE_PREV_ZERO & (bump_q | cap_previous > 0) then
     prev_zero := false;
   end;
-  ready := !bump_q & !(bump_needs_empty(epoch) & previous != 0);
+  ready := !bump_q & !(bump_needs_empty(epoch) & previous != 0)
+           & !checking();
   taken := bump_request != NO_BUMP & ready;
   done := shootdown = SD_WAIT & prev_zero;
 
@@ -392,30 +437,30 @@ begin
     slot.stale := false;
     slot.doomed := false;
   case SLOT_WALK:
-    if arrive then
-      if bump_q then
-        -- an answer in a bump cycle is dropped and looked up again
+    if arrive & hit then
+      if bump_q | slot.stale then
+        -- an L2 answer in or after a bump cycle is dropped and looked up again
         set_slot(slot, SLOT_SEND);
-      elsif slot.stale then
-        -- a stale walk restarts from the root and answers nothing
+      else
+        assert !slot.doomed "an L2 answer from before the bump installs";
+        install(answer, false, next_response[0]);
+      end;
+    elsif arrive then
+      if slot.stale then
+        -- a stale walk restarts from the root and starts no check
         slot.stale := false;
         slot.doomed := false;
       else
-        assert !slot.doomed "a walk from before the bump installs";
-        entry.valid := true;
-        entry.doomed := false;
-        if answer then
-          next_response[0].valid := true;
-          next_response[0].read_epoch := epoch;
-          next_response[0].fresh := true;
-          next_response[0].doomed := false;
-          set_slot(slot, SLOT_FREE);
-        else
-          set_slot(slot, SLOT_DONE);
-          slot.fresh := true;
-          slot.doomed := false;
-        end;
+        assert !slot.doomed "a walk from before the bump starts its check";
+        set_slot(slot, SLOT_CHECK);
+        slot.doomed := false;
       end;
+    end;
+  case SLOT_CHECK:
+    assert !bump_q "a bump takes effect during an ownership check";
+    if arrive then
+      assert !slot.doomed "a walk from before the bump installs";
+      install(answer, true, next_response[0]);
     end;
   case SLOT_DONE:
     if answer then
@@ -425,7 +470,8 @@ begin
       next_response[0].doomed := slot.doomed;
       set_slot(slot, SLOT_FREE);
     elsif bump_q then
-      -- a finished answer that has not left by a bump is fetched again
+      -- a finished L2 answer that has not left by a bump is fetched again
+      assert !slot.checked "a bump takes effect before a checked result reaches the core";
       set_slot(slot, SLOT_SEND);
     end;
   end;
@@ -451,7 +497,7 @@ begin
       slot.fresh := false;
     end;
     if bump_shootdown_q then
-      if slot.state = SLOT_WALK | slot.state = SLOT_DONE then
+      if slot.state = SLOT_WALK | slot.state = SLOT_CHECK | slot.state = SLOT_DONE then
         slot.doomed := true;
       end;
       for p: port_t do

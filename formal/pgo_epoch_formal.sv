@@ -1,0 +1,278 @@
+// Proof harness for the epoch unit: counters, drain and the wrap rule
+//
+// The core is modelled as a small pool of accesses, each holding the tag that its capture
+// returned. A token names a held access and frees it, so the token stream is always legal.
+// A freed access stays in the pool for one more cycle as retiring, because the unit applies
+// a token in the cycle after it arrives. Only enclaves 0 and 1 are active, and we build the
+// enclave inputs from one bit so that the other 62 enclaves are constants of the model.
+
+module pgo_epoch_formal
+  import pgo_pkg::*;
+#(
+    localparam int unsigned CHANNELS = 3,
+    localparam int unsigned ACCESSES = 3,
+    localparam int unsigned ACCESS_W = $clog2(ACCESSES),
+    localparam int unsigned COUNT_SUM_W = COUNT_W + 3
+) (
+    input logic                               clk_i,
+    input logic                               bump_valid_i,
+    input logic                               bump_enclave_i,
+    input logic [CHANNELS-1:0]                capture_valid_i,
+    input logic [CHANNELS-1:0]                capture_enclave_i,
+    input logic [CHANNELS-1:0]                retire_valid_i,
+    input logic [CHANNELS-1:0][ACCESS_W-1:0]  retire_access_i,
+    input logic [ENCLAVE_W-1:0]               readback_enclave_i
+);
+
+  // Reset in the first cycle only
+  logic rst_ni;
+  // The proof starts from this value, so reset is held in the first cycle only.
+  // verilator lint_off PROCASSINIT
+  // verilator lint_off SYNCASYNCNET
+  logic started_q = 1'b0;
+  // verilator lint_on SYNCASYNCNET
+  // verilator lint_on PROCASSINIT
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_ni = started_q;
+
+  // Design
+  logic                                    bump_ready;
+  logic            [ENCLAVES-1:0]          prev_zero;
+  logic                                    broadcast_valid;
+  bump_t                                   broadcast;
+  logic            [CHANNELS-1:0][ENCLAVE_W-1:0] capture_enclave;
+  logic            [CHANNELS-1:0][EPOCH_W-1:0]   capture_epoch;
+  logic                                    accept;
+  epoch_tag_t      [CHANNELS-1:0]          retire_tag;
+  epoch_readback_t                         readback;
+  logic                                    underflow;
+
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      capture_enclave[c] = ENCLAVE_W'(capture_enclave_i[c]);
+    end
+  end
+
+  pgo_epoch u_dut (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .sdn_epoch_bump_valid_i     (bump_valid_i),
+      .sdn_epoch_bump_enclave_i   (ENCLAVE_W'(bump_enclave_i)),
+      .epoch_sdn_bump_ready_o     (bump_ready),
+      .epoch_sdn_prev_zero_o      (prev_zero),
+      .epoch_bump_valid_o         (broadcast_valid),
+      .epoch_bump_o               (broadcast),
+      .tlb_epoch_capture_valid_i  (capture_valid_i),
+      .tlb_epoch_capture_enclave_i(capture_enclave),
+      .epoch_tlb_capture_epoch_o  (capture_epoch),
+      .epoch_tlb_accept_o         (accept),
+      .core_retire_valid_i        (retire_valid_i),
+      .core_retire_tag_i          (retire_tag),
+      .regs_epoch_enclave_i       (readback_enclave_i),
+      .epoch_regs_readback_o      (readback),
+      .epoch_regs_underflow_o     (underflow)
+  );
+
+  // Epoch and counters of the two active enclaves, through the read-back port
+  logic [1:0][EPOCH_W-1:0] epoch;
+  logic [1:0][COUNT_W-1:0] current;
+  logic [1:0][COUNT_W-1:0] previous;
+
+  assign epoch[0]    = u_dut.epoch_q[0];
+  assign epoch[1]    = u_dut.epoch_q[1];
+  assign current[0]  = u_dut.current_q[0];
+  assign current[1]  = u_dut.current_q[1];
+  assign previous[0] = u_dut.previous_q[0];
+  assign previous[1] = u_dut.previous_q[1];
+
+  // Accesses held by the core
+  typedef enum logic [1:0] {
+    ACCESS_FREE,
+    ACCESS_HELD,
+    ACCESS_RETIRING
+  } access_e;
+
+  access_e    [ACCESSES-1:0] access_q;
+  logic       [ACCESSES-1:0] access_enclave_q;
+  logic       [ACCESSES-1:0][EPOCH_W-1:0] access_epoch_q;
+  logic       [CHANNELS-1:0][ACCESS_W-1:0] capture_access;
+  logic       [ACCESSES-1:0] captured;
+  logic       [ACCESSES-1:0] retired;
+
+  // Each capture takes the lowest free access not taken by a lower channel
+  logic       [CHANNELS-1:0] capture_room;
+
+  always_comb begin
+    logic [ACCESSES-1:0] taken;
+    taken = '0;
+    capture_access = '0;
+    capture_room = '0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      for (int a = ACCESSES - 1; a >= 0; a--) begin
+        if ((access_q[a] == ACCESS_FREE) && !taken[a]) begin
+          capture_access[c] = ACCESS_W'(a);
+          capture_room[c]   = 1'b1;
+        end
+      end
+      if (capture_valid_i[c]) begin
+        taken[capture_access[c]] = 1'b1;
+      end
+    end
+    captured = taken;
+  end
+
+  always_comb begin
+    retired = '0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      retire_tag[c].enclave = ENCLAVE_W'(access_enclave_q[retire_access_i[c]]);
+      retire_tag[c].epoch   = access_epoch_q[retire_access_i[c]];
+      if (retire_valid_i[c]) begin
+        retired[retire_access_i[c]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      access_q <= {ACCESSES{ACCESS_FREE}};
+    end else begin
+      for (int a = 0; a < ACCESSES; a++) begin
+        if (access_q[a] == ACCESS_RETIRING) begin
+          access_q[a] <= ACCESS_FREE;
+        end
+        if (retired[a]) begin
+          access_q[a] <= ACCESS_RETIRING;
+        end
+      end
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (capture_valid_i[c]) begin
+          access_q[capture_access[c]]         <= ACCESS_HELD;
+          access_enclave_q[capture_access[c]] <= capture_enclave_i[c];
+          access_epoch_q[capture_access[c]]   <= capture_epoch[c];
+        end
+      end
+    end
+  end
+
+  // Environment: a capture needs a free access, a token names a held one, and no access is
+  // retired twice or in the cycle it is captured
+  always_comb begin
+    if (rst_ni) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (capture_valid_i[c]) begin
+          assume (capture_room[c]);
+        end
+        if (retire_valid_i[c]) begin
+          assume (retire_access_i[c] < ACCESS_W'(ACCESSES));
+          assume (access_q[retire_access_i[c]] == ACCESS_HELD);
+          for (int d = 0; d < c; d++) begin
+            assume (!retire_valid_i[d] || (retire_access_i[d] != retire_access_i[c]));
+          end
+        end
+      end
+    end
+  end
+
+  // Bump requests are held until taken
+  logic                 bump_wait_q;
+  logic                 bump_wait_enclave_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bump_wait_q <= 1'b0;
+    end else begin
+      bump_wait_q         <= bump_valid_i && !bump_ready;
+      bump_wait_enclave_q <= bump_enclave_i;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && bump_wait_q) begin
+      assume (bump_valid_i && (bump_enclave_i == bump_wait_enclave_q));
+    end
+  end
+
+  // Accesses by the counter that their tag names
+  logic [1:0][COUNT_W-1:0] current_held;
+  logic [1:0][COUNT_W-1:0] previous_held;
+  logic [1:0]              old_held;
+  logic [COUNT_SUM_W-1:0]  counter_sum;
+
+  always_comb begin
+    current_held  = '0;
+    previous_held = '0;
+    old_held      = '0;
+    for (int a = 0; a < ACCESSES; a++) begin
+      for (int e = 0; e < 2; e++) begin
+        if ((access_q[a] != ACCESS_FREE) && (access_enclave_q[a] == e[0])) begin
+          if (access_epoch_q[a] == epoch[e]) begin
+            current_held[e] += COUNT_W'(1);
+          end else begin
+            previous_held[e] += COUNT_W'(1);
+            old_held[e] = old_held[e] || (access_q[a] == ACCESS_HELD);
+          end
+        end
+      end
+    end
+    counter_sum = COUNT_SUM_W'(current[0]) + COUNT_SUM_W'(current[1])
+                  + COUNT_SUM_W'(previous[0]) + COUNT_SUM_W'(previous[1]);
+  end
+
+  // Captures less applied tokens
+  logic [COUNT_SUM_W-1:0] balance_q;
+  logic [CHANNELS-1:0]    applied_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      balance_q <= '0;
+      applied_q <= '0;
+    end else begin
+      applied_q <= retire_valid_i;
+      balance_q <= balance_q + COUNT_SUM_W'($countones(capture_valid_i))
+                   - COUNT_SUM_W'($countones(applied_q));
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_enclave
+    always_comb begin
+      if (rst_ni) begin
+        current_exact : assert (current[e] == current_held[e]);
+        previous_exact : assert (previous[e] == previous_held[e]);
+        if (prev_zero[e]) begin
+          drained_means_no_old : assert (!old_held[e]);
+        end
+      end
+    end
+
+    for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
+      always_comb begin
+        if (rst_ni && prev_zero[e] && capture_valid_i[c] && (capture_enclave_i[c] == e[0])) begin
+          drained_capture_current : assert (capture_epoch[c] == epoch[e]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      balance_is_sum : assert (balance_q == counter_sum);
+      balance_is_total : assert (balance_q == COUNT_SUM_W'(u_dut.total_q));
+      no_underflow : assert (!underflow);
+    end
+  end
+
+  // A bump waits at the wrap only while the previous counter is not empty
+  always_comb begin
+    if (rst_ni && bump_valid_i && u_dut.running_q && !broadcast_valid) begin
+      wrap_waits_for_drain : assert (bump_ready || (previous[bump_enclave_i] != '0));
+    end
+  end
+
+  logic unused_outputs;
+  assign unused_outputs = ^{broadcast, accept, readback, prev_zero[ENCLAVES-1:2]};
+
+endmodule
