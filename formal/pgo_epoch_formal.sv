@@ -1,10 +1,11 @@
-// Proof harness for the epoch unit: counters, drain and the wrap rule
+// Proof harness for the epoch unit: counters, drain, the bump wait and parked bumps
 //
 // The core is modelled as a small pool of accesses, each holding the tag that its capture
 // returned. A token names a held access and frees it, so the token stream is always legal.
 // A freed access stays in the pool for one more cycle as retiring, because the unit applies
 // a token in the cycle after it arrives. Only enclaves 0 and 1 are active, and we build the
-// enclave inputs from one bit so that the other 62 enclaves are constants of the model.
+// enclave inputs from one bit so that the other 62 enclaves are constants of the model. The
+// busy inputs of the bump wait are free.
 
 module pgo_epoch_formal
   import pgo_pkg::*;
@@ -21,8 +22,12 @@ module pgo_epoch_formal
     input logic [CHANNELS-1:0]                capture_enclave_i,
     input logic [CHANNELS-1:0]                retire_valid_i,
     input logic [CHANNELS-1:0][ACCESS_W-1:0]  retire_access_i,
-    input logic [ENCLAVE_W-1:0]               readback_enclave_i
+    input logic [ENCLAVE_W-1:0]               readback_enclave_i,
+    input logic [4:0]                         busy_i
 );
+
+  localparam int unsigned PENDING_BOUND = 6;
+  localparam int unsigned PENDING_W = 3;
 
   // Reset in the first cycle only
   logic rst_ni;
@@ -50,6 +55,7 @@ module pgo_epoch_formal
   epoch_tag_t      [CHANNELS-1:0]          retire_tag;
   epoch_readback_t                         readback;
   logic                                    underflow;
+  logic                                    hold;
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
@@ -74,7 +80,12 @@ module pgo_epoch_formal
       .core_retire_tag_i          (retire_tag),
       .regs_epoch_enclave_i       (readback_enclave_i),
       .epoch_regs_readback_o      (readback),
-      .epoch_regs_underflow_o     (underflow)
+      .epoch_regs_underflow_o     (underflow),
+      .own_epoch_busy_i           (busy_i[0]),
+      .ptw_epoch_busy_i           (busy_i[1]),
+      .l2_epoch_busy_i            (busy_i[2]),
+      .tlb_epoch_busy_i           (busy_i[4:3]),
+      .epoch_own_hold_o           (hold)
   );
 
   // Epoch and counters of the two active enclaves, through the read-back port
@@ -265,10 +276,40 @@ module pgo_epoch_formal
     end
   end
 
-  // A bump waits at the wrap only while the previous counter is not empty
+  // A bump fires only with the hold up and nothing busy, and one into epoch 0 or 128 only with
+  // an empty previous counter
   always_comb begin
-    if (rst_ni && bump_valid_i && u_dut.running_q && !broadcast_valid) begin
-      wrap_waits_for_drain : assert (bump_ready || (previous[bump_enclave_i] != '0));
+    if (rst_ni && u_dut.bump_fire) begin
+      fire_under_hold : assert (hold && (busy_i == '0));
+      fire_at_wrap_drained : assert ((epoch[u_dut.wait_enclave_q[0]][EPOCH_W-2:0] != '1)
+                                     || (previous[u_dut.wait_enclave_q[0]] == '0));
+    end
+  end
+
+  // A waiting or parked bump takes effect within the bound once nothing is busy and its
+  // previous counter has drained
+  logic [1:0]                pending;
+  logic [1:0][PENDING_W-1:0] pending_age_q;
+
+  assign pending = {u_dut.wait_select_q[1] || u_dut.parked_q[1],
+                    u_dut.wait_select_q[0] || u_dut.parked_q[0]};
+
+  for (genvar e = 0; e < 2; e++) begin : g_pending
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || !pending[e] || (busy_i != '0) || (previous[e] != '0)) begin
+        pending_age_q[e] <= '0;
+      end else if (pending_age_q[e] != '1) begin
+        pending_age_q[e] <= pending_age_q[e] + 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        pending_in_bound : assert (pending_age_q[e] < PENDING_W'(PENDING_BOUND));
+        if (pending[e]) begin
+          pending_not_drained : assert (!prev_zero[e]);
+        end
+      end
     end
   end
 

@@ -1,8 +1,9 @@
-# Bounded: 8 cycles from reset, which covers an allocation, merges from both lanes, the walk,
-# its completion and the forward. Deeper runs did not finish in ten minutes.
+# Unbounded, by k-induction of depth 3 over the harness's invariants: the live entries and the
+# open L1 slots agree, live entries ask for different pages, and the walk and forward
+# registers name the entries they belong to.
 [options]
-mode bmc
-depth 8
+mode prove
+depth 3
 
 [engines]
 smtbmc bitwuzla

@@ -6,12 +6,14 @@
 // runs from the first cycle after reset. Timeouts, quiesce and fences are off, and enclaves
 // are drawn from two values.
 //
-// The epoch unit is reduced to its handshake with the ring node. It takes a bump whenever it
-// is not broadcasting one and the free stall input is low, broadcasts it in the next cycle,
-// and holds prev-zero low for an enclave in the broadcast cycle and for as long as a free
-// flag says that the previous counter is not empty. That flag may only be raised at the end
-// of the broadcast cycle or of the cycle after, when the counter move and the late captures
-// land. The epoch proof shows the real unit within these bounds.
+// The epoch unit is reduced to its handshake with the ring node. It takes a bump whenever the
+// free stall input is low and marks the enclave pending, which merges later bumps of it. A
+// free fire input lets one pending bump take effect, with its broadcast in the next cycle,
+// as the real unit does once the checks have drained or a parked bump's previous counter has
+// emptied. Prev-zero is low for an enclave while a bump of it is pending or in broadcast, and
+// for as long as a free flag says that the previous counter is not empty. That flag may only
+// be raised at the end of the broadcast cycle or of the cycle after, when the counter move
+// and the late captures land. The epoch proof shows the real unit within these bounds.
 
 module pgo_sdn_formal
   import pgo_pkg::*;
@@ -25,12 +27,15 @@ module pgo_sdn_formal
     input logic [NODES-1:0]                      bump_valid_i,
     input logic [NODES-1:0][ENCLAVE_W-1:0]       bump_enclave_i,
     input logic [NODES-1:0]                      stall_i,
+    input logic [NODES-1:0]                      fire_i,
+    input logic [NODES-1:0]                      fire_enclave_i,
     input logic [NODES-1:0][PROOF_ENCLAVES-1:0]  previous_set_i,
     input logic [NODES-1:0][PROOF_ENCLAVES-1:0]  previous_clear_i
 );
 
   // Cycles from the later of the accept and the last cycle in which a node stalled its bump
-  // port or held the enclave's previous counter, to DONE
+  // port, held a bump pending without firing one, or held the enclave's previous counter,
+  // to DONE
   localparam int unsigned DONE_BOUND = 24;
   localparam int unsigned WAIT_W = 6;
 
@@ -66,7 +71,9 @@ module pgo_sdn_formal
   logic       [NODES-1:0]                     bumped_q;
   logic       [NODES-1:0][ENCLAVE_W-1:0]      bumped_enclave_q;
   logic       [NODES-1:0][PROOF_ENCLAVES-1:0] previous_busy_q;
+  logic       [NODES-1:0][PROOF_ENCLAVES-1:0] pending_q;
   logic       [NODES-1:0]                     taken;
+  logic       [NODES-1:0]                     fire;
 
   for (genvar n = 0; n < NODES; n++) begin : g_node
     logic       fence_ready;
@@ -94,7 +101,6 @@ module pgo_sdn_formal
         .sdn_epoch_bump_valid_o     (epoch_bump_valid[n]),
         .sdn_epoch_bump_enclave_o   (epoch_bump_enclave[n]),
         .epoch_sdn_bump_ready_i     (epoch_ready[n]),
-        .epoch_bump_valid_i         (broadcast_q[n]),
         .epoch_sdn_prev_zero_i      (prev_zero[n]),
         .core_fence_valid_i         (1'b0),
         .core_fence_ready_o         (fence_ready),
@@ -109,13 +115,14 @@ module pgo_sdn_formal
     logic unused_fence;
     assign unused_fence = ^{fence_ready, fence_done, inval_valid, inval};
 
-    assign epoch_ready[n] = running_q[n] && !broadcast_q[n] && !stall_i[n];
+    assign epoch_ready[n] = running_q[n] && !stall_i[n];
     assign taken[n] = epoch_bump_valid[n] && epoch_ready[n];
+    assign fire[n] = fire_i[n] && pending_q[n][fire_enclave_i[n]] && !broadcast_q[n];
 
     always_comb begin
       prev_zero[n] = '1;
       for (int e = 0; e < PROOF_ENCLAVES; e++) begin
-        prev_zero[n][e] = !previous_busy_q[n][e]
+        prev_zero[n][e] = !previous_busy_q[n][e] && !pending_q[n][e]
                           && !(broadcast_q[n] && (broadcast_enclave_q[n] == ENCLAVE_W'(e)));
       end
     end
@@ -128,12 +135,21 @@ module pgo_sdn_formal
         bumped_q[n]            <= 1'b0;
         bumped_enclave_q[n]    <= '0;
         previous_busy_q[n]     <= '0;
+        pending_q[n]           <= '0;
       end else begin
         running_q[n]   <= 1'b1;
-        broadcast_q[n] <= taken[n];
+        broadcast_q[n] <= fire[n];
         bumped_q[n]    <= broadcast_q[n];
-        if (taken[n]) begin
-          broadcast_enclave_q[n] <= epoch_bump_enclave[n];
+        if (fire[n]) begin
+          broadcast_enclave_q[n] <= ENCLAVE_W'(fire_enclave_i[n]);
+        end
+        for (int e = 0; e < PROOF_ENCLAVES; e++) begin
+          // A bump taken while its enclave's bump fires merges into that one
+          if (fire[n] && (fire_enclave_i[n] == e[0])) begin
+            pending_q[n][e] <= 1'b0;
+          end else if (taken[n] && (epoch_bump_enclave[n] == ENCLAVE_W'(e))) begin
+            pending_q[n][e] <= 1'b1;
+          end
         end
         if (broadcast_q[n]) begin
           bumped_enclave_q[n] <= broadcast_enclave_q[n];
@@ -283,7 +299,7 @@ module pgo_sdn_formal
       blocked[i] = 1'b0;
       for (int n = 0; n < NODES; n++) begin
         command_arrives[i][n] = passing[n] && is_class(seen_q[n], RING_COMMAND, i, 0);
-        blocked[i] = blocked[i] || stall_i[n]
+        blocked[i] = blocked[i] || stall_i[n] || ((pending_q[n] != '0) && !fire[n])
                      || previous_busy_q[n][sweep_enclave_q[i][0]];
       end
     end

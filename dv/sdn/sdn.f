@@ -5,6 +5,7 @@ rtl/pgo_sdn_bump.sv
 rtl/pgo_sdn_fence.sv
 rtl/pgo_sdn.sv
 rtl/checkers/pgo_epoch_checker.sv
+rtl/checkers/pgo_epoch_props.sv
 rtl/checkers/pgo_sdn_checker.sv
 rtl/checkers/pgo_sdn_props.sv
 dv/sdn/pgo_sdn_tb.sv

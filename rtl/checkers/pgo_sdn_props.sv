@@ -17,7 +17,6 @@ module pgo_sdn_props
     input logic                           sdn_epoch_bump_valid_o,
     input logic           [ENCLAVE_W-1:0] sdn_epoch_bump_enclave_o,
     input logic                           epoch_sdn_bump_ready_i,
-    input logic                           epoch_bump_valid_i,
     input logic           [ ENCLAVES-1:0] epoch_sdn_prev_zero_i
 );
 
@@ -46,26 +45,12 @@ module pgo_sdn_props
   assign ack_home = running_q && (seen_q.kind == RING_ACK) && (seen_q.initiator == node_id_i);
 
   // Bump port
-  logic                 taken;
-  logic                 broadcast_q;
-  logic [ENCLAVE_W-1:0] broadcast_enclave_q;
+  logic taken;
 
   assign taken = sdn_epoch_bump_valid_o && epoch_sdn_bump_ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      broadcast_q         <= 1'b0;
-      broadcast_enclave_q <= '0;
-    end else begin
-      broadcast_q <= taken;
-      if (taken) begin
-        broadcast_enclave_q <= sdn_epoch_bump_enclave_o;
-      end
-    end
-  end
-
   // Responder: one acknowledgment for each command that passed, after a bump taken since the
-  // command arrived, its counter move and an empty previous counter
+  // command arrived and a later cycle in which the epoch unit reported the enclave drained
   for (genvar i = 0; i < RING_NODES; i++) begin : g_initiator
     localparam logic [NODE_W-1:0] INITIATOR = NODE_W'(i);
 
@@ -76,7 +61,6 @@ module pgo_sdn_props
     logic [    SEQ_W-1:0] owed_seq_q;
     logic [ENCLAVE_W-1:0] owed_enclave_q;
     logic                 taken_q;
-    logic                 moved_q;
     logic                 drained_q;
 
     assign command_in  = passing && (seen_q.kind == RING_COMMAND) && (seen_q.initiator == INITIATOR);
@@ -89,7 +73,6 @@ module pgo_sdn_props
         owed_seq_q     <= '0;
         owed_enclave_q <= '0;
         taken_q        <= 1'b0;
-        moved_q        <= 1'b0;
         drained_q      <= 1'b0;
       end else begin
         if (command_in) begin
@@ -97,7 +80,6 @@ module pgo_sdn_props
           owed_seq_q     <= seen_q.seq;
           owed_enclave_q <= seen_q.enclave;
           taken_q        <= 1'b0;
-          moved_q        <= 1'b0;
           drained_q      <= 1'b0;
         end else begin
           if (announce_in || ack_sent) begin
@@ -106,10 +88,7 @@ module pgo_sdn_props
           if (owed_q && taken && (sdn_epoch_bump_enclave_o == owed_enclave_q)) begin
             taken_q <= 1'b1;
           end
-          if (taken_q && broadcast_q && (broadcast_enclave_q == owed_enclave_q)) begin
-            moved_q <= 1'b1;
-          end
-          if (moved_q && epoch_sdn_prev_zero_i[owed_enclave_q]) begin
+          if (taken_q && epoch_sdn_prev_zero_i[owed_enclave_q]) begin
             drained_q <= 1'b1;
           end
         end
@@ -186,7 +165,7 @@ module pgo_sdn_props
 
   logic unused_request;
   assign unused_request = ^{regs_sdn_shootdown_valid_i, regs_sdn_shootdown_i.enclave,
-                            epoch_bump_valid_i, ring_o.enclave, sdn_regs_status_o.timeout};
+                            ring_o.enclave, sdn_regs_status_o.timeout};
 
 endmodule
 
