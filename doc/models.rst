@@ -12,12 +12,23 @@ The epoch pipeline model follows one node cycle by cycle, with one rule per
 clock edge. Its state is the epoch unit of one enclave (epoch, current and
 previous counters, the registered bump broadcast and the flag for a bump in
 the previous cycle), two L1 ports with their response registers, one TLB
-entry, one miss slot with its L2 lookup or walk, the accesses held by the
-core, and the bump requester of the ring node. Port 0 can miss and then waits
-in the slot, and port 1 only hits. In every cycle the model chooses freely
-which ports take a request, whether an L2 answer arrives, whether a finished
-slot answers, whether a bump or a shootdown's bump is requested, and which
-accesses retire on the three token channels.
+entry, one miss slot with its L2 lookup or walk and the ownership check of
+the walk's data page, the accesses held by the core, and the bump requester
+of the ring node. Port 0 can miss and then waits in the slot, and port 1 only
+hits. In every cycle the model chooses freely which ports take a request,
+whether an L2 hit arrives, whether the walk reaches its check or the check
+ends, whether a finished slot answers, whether a bump or a shootdown's bump is
+requested, and which accesses retire on the three token channels.
+
+A waiting bump holds off new ownership checks, so a walk that reaches its data
+page while a bump is requested or in its broadcast cycle waits in the slot. The
+bump is taken only when no check is in progress and no checked result is still
+in the slot on its way to the core. A result from an L2 hit is not checked, so
+it does not hold up a bump, and one that has not left when the bump takes
+effect is looked up again. A bump into epoch 0 or 128 with old accesses
+outstanding waits as before. With one enclave this is the same as the parked
+bump of the design, and other enclaves' bumps passing a parked one are checked
+by the epoch proof instead (see Formal proofs).
 
 Ghost fields tell the model what is old. An access, response or slot answer
 is fresh until a bump passes it, and everything in flight at the end of a
@@ -28,8 +39,10 @@ shootdown's broadcast cycle is doomed. The model checks the following:
 - a response's tag is the epoch as it stood in the cycle the entry was read
 - no token takes a counter below zero, and the core never holds more accesses
   than the outstanding limit allows
-- a walk that a bump met never installs, and no entry from before a
-  shootdown's bump survives it
+- a walk that a bump met never starts its check or installs, and no entry
+  from before a shootdown's bump survives it
+- a bump never takes effect while a check is in progress or while a checked
+  result has not yet been given to the core
 - once the ring node has seen prev-zero after a shootdown's bump, nothing
   doomed is left at the core, in a response register or in the slot
 - every shootdown can still complete from every reachable state
@@ -66,9 +79,21 @@ Results
      - time
      - result
    * - as committed
-     - 5,632
-     - 5 s
+     - 6,524
+     - 42 s on two threads
      - no error
+   * - bump ready ignores the checks in progress and the checked result
+     - 373
+     - 1 s
+     - bump takes effect during an ownership check
+   * - no hold on new checks while a bump waits
+     - 42
+     - under 1 s
+     - bump takes effect during an ownership check
+   * - bump ready ignores the checked result in the slot
+     - 594
+     - 1 s
+     - bump takes effect before a checked result reaches the core
    * - epoch modulus 8
      - 24,322
      - 18 s
@@ -100,9 +125,11 @@ Results
 
 ``make model`` runs the first row. The other rows were run by hand on copies
 of the model with one constant or one line changed, to see that each rule is
-needed and that the checks can fail, and no make target repeats them. A
-failing run stops at its first error, so its state count varies with thread
-timing.
+needed and that the checks can fail, and no make target repeats them. The
+three rows on the bump wait were run on the model as committed, and the rows
+from epoch modulus 8 down on the model before the bump wait and the check
+were added, and have not been repeated since. A failing run stops at its first
+error, so its state count varies with thread timing.
 
 What the model found
 ~~~~~~~~~~~~~~~~~~~~
@@ -281,6 +308,14 @@ announcement is sent again. Dropping the pending command and acknowledgment
 of the announcing node is not needed once acknowledgments count only after
 the command is home, and it is kept because it costs little.
 
+The bump wait for ownership checks and the parked bump at a wrap leave the
+node's behaviour on the ring as the model has it. A part still acknowledges
+only once its bump has taken effect and the previous counter is zero, and a
+part whose bump must wait stays in its bump phase. The model takes a bump in
+the edge in which it is wanted, so it does not hold a bump back for checks,
+and the ring proof below lets the epoch unit hold a bump for any number of
+cycles instead.
+
 An earlier version of this model also checked that an undisturbed shootdown
 ends within a fixed number of edges. On the three-node ring it took more than
 12 edges when announcements and the other initiator's messages held the slots
@@ -300,3 +335,76 @@ Decisions
   node's own announcement.
 - The announcement is sent again after an interval at least one ring round
   trip long, so that at most one copy travels at a time.
+
+Formal proofs
+-------------
+
+``make formal`` runs every proof in ``formal/`` with SymbiYosys, side by side.
+An unbounded proof holds from every reachable state. A bounded one holds for
+the stated number of cycles after reset, and its file says why that depth was
+chosen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - proof
+     - what it shows
+     - kind
+   * - ``pgo_sdn``
+     - three ring nodes: nothing on the ring is lost, doubled or changed, at
+       most one command and one announcement of each node and one
+       acknowledgment of each pair of nodes travel at a time, and DONE comes
+       only after every other node has sent its acknowledgment
+     - unbounded (PDR)
+   * - ``pgo_sdn_bounded``
+     - three ring nodes: each node acknowledges each command exactly once, with
+       its sequence number, after a bump taken since the command arrived has
+       taken effect and the enclave has read drained, every acknowledgment is
+       home by DONE, and DONE follows within 24 cycles of the accept or of the
+       last cycle in which some node's epoch unit held a bump back or held
+       accesses of the enclave
+     - bounded, 30 cycles
+   * - ``pgo_epoch``
+     - the counters hold exactly the accesses whose tags name them, so no
+       legal token underflows, captures less applied tokens equal the counters
+       and the running total, drained is never reported while an access with
+       an old tag is outstanding or a bump of the enclave is pending, a bump
+       takes effect only under the hold with nothing busy, and one into epoch
+       0 or 128 only with an empty previous counter
+     - unbounded (induction)
+   * - ``pgo_l2_missq``
+     - every queued miss is answered exactly once, each walk is handed out
+       once, and a completion is forwarded to every slot that asked for its
+       page and to no other
+     - unbounded (induction)
+   * - ``pgo_own``
+     - no check is answered from data read before the latest flush, every
+       answer closes an open check, and table reads stay within their slots
+     - bounded, 14 cycles
+   * - ``pgo_axi``
+     - the read ID pool
+     - unbounded (PDR)
+
+The ring proof uses three instances of the ring node and reduces the epoch
+unit to its handshake. The abstract unit takes a bump whenever a free input
+lets it, marks the enclave pending, and lets one pending bump take effect
+whenever another free input says so. It reports the enclave drained only with
+no bump pending, outside the broadcast cycle, and while a free flag says that
+the previous counter is empty, which may only be raised in the two cycles when
+the counter move and the late captures land. The epoch proof shows the real
+unit inside these bounds. Timeouts, quiesce, fences and resets after the first
+cycle are left out, and enclaves take two values.
+
+The epoch proof drives the real unit with enclaves 0 and 1 and a core of three
+accesses, each holding the tag its capture returned, so every token stream is
+legal. Its invariants (tags at most 128 epochs behind, the broadcast and wait
+registers consistent with the epochs, and tokens in flight matching the
+accesses that are retiring) make it inductive, so it covers the wrap and the
+parked bumps although these need 128 bumps from reset.
+
+The assertions of the ring and epoch proofs that can be stated at one unit
+are also bound to the units for simulation (``pgo_sdn_props`` and
+``pgo_epoch_props``). The conservation of ring messages and the DONE bound
+need the whole ring and are checked by the proof alone.
+

@@ -305,10 +305,115 @@ module pgo_epoch_formal
 
     always_comb begin
       if (rst_ni) begin
+`ifdef EPOCH_PENDING_BOUND
         pending_in_bound : assert (pending_age_q[e] < PENDING_W'(PENDING_BOUND));
+`endif
         if (pending[e]) begin
           pending_not_drained : assert (!prev_zero[e]);
         end
+      end
+    end
+  end
+
+  // Inductive invariants, so that the proof holds from every reachable state, a wrap included
+  logic [CHANNELS-1:0][ACCESS_W-1:0] retire_access_q;
+
+  logic settled_q;
+
+  always_ff @(posedge clk_i) begin
+    retire_access_q <= retire_access_i;
+    settled_q       <= rst_ni;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      running : assert (!settled_q || u_dut.running_q);
+      bumps_apart : assert (!(u_dut.bump_valid_q && u_dut.bumped_valid_q));
+      if (u_dut.bump_valid_q) begin
+        broadcast_select : assert (u_dut.bump_select_q == (ENCLAVES'(1) << u_dut.bump_enclave_q));
+        broadcast_epoch : assert (u_dut.bump_epoch_q == u_dut.epoch_q[u_dut.bump_enclave_q]);
+        broadcast_next : assert (u_dut.bump_next_epoch_q == u_dut.bump_epoch_q + 1'b1);
+        broadcast_enclave : assert (u_dut.bump_enclave_q < ENCLAVE_W'(2));
+      end else begin
+        broadcast_idle : assert (u_dut.bump_select_q == '0);
+      end
+      if (u_dut.bumped_valid_q) begin
+        bumped_select : assert (u_dut.bumped_select_q == (ENCLAVES'(1) << u_dut.bumped_enclave_q));
+        bumped_epoch : assert (u_dut.bumped_epoch_q + 1'b1
+                               == u_dut.epoch_q[u_dut.bumped_enclave_q]);
+        bumped_enclave : assert (u_dut.bumped_enclave_q < ENCLAVE_W'(2));
+      end else begin
+        bumped_idle : assert (u_dut.bumped_select_q == '0);
+      end
+      if (u_dut.wait_valid_q) begin
+        wait_select : assert (u_dut.wait_select_q == (ENCLAVES'(1) << u_dut.wait_enclave_q));
+        wait_enclave : assert (u_dut.wait_enclave_q < ENCLAVE_W'(2));
+      end else begin
+        wait_idle : assert (u_dut.wait_select_q == '0);
+      end
+      parked_two : assert (u_dut.parked_q[ENCLAVES-1:2] == '0);
+      parked_apart : assert ((u_dut.parked_q & u_dut.wait_select_q) == '0);
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_wrap
+    always_comb begin
+      if (rst_ni) begin
+        if (u_dut.parked_q[e]) begin
+          parked_at_wrap : assert (epoch[e][EPOCH_W-2:0] == '1);
+        end
+        if (u_dut.wait_select_q[e] && (epoch[e][EPOCH_W-2:0] == '1)) begin
+          waiting_at_wrap_drained : assert (previous[e] == '0);
+          waiting_at_wrap_settled : assert (!u_dut.bump_select_q[e] && !u_dut.bumped_select_q[e]);
+        end
+      end
+    end
+  end
+
+  for (genvar a = 0; a < ACCESSES; a++) begin : g_access
+    logic [EPOCH_W-1:0] distance;
+
+    assign distance = epoch[access_enclave_q[a]] - access_epoch_q[a];
+
+    always_comb begin
+      if (rst_ni && (access_q[a] != ACCESS_FREE)) begin
+        tag_window : assert (distance <= EPOCH_W'(1 << (EPOCH_W - 1)));
+        if (distance == EPOCH_W'(1 << (EPOCH_W - 1))) begin
+          tag_window_edge : assert (epoch[access_enclave_q[a]][EPOCH_W-2:0] == '1);
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_token
+    always_comb begin
+      if (rst_ni && u_dut.retire_valid_q[c]) begin
+        token_retiring : assert (access_q[retire_access_q[c]] == ACCESS_RETIRING);
+        token_tag : assert ((u_dut.retire_tag_q[c].epoch == access_epoch_q[retire_access_q[c]])
+                            && (u_dut.retire_tag_q[c].enclave
+                                == ENCLAVE_W'(access_enclave_q[retire_access_q[c]])));
+        for (int d = 0; d < c; d++) begin
+          if (u_dut.retire_valid_q[d]) begin
+            assert (retire_access_q[d] != retire_access_q[c]);
+          end
+        end
+      end
+    end
+  end
+
+  logic [ACCESSES-1:0] retiring;
+
+  always_comb begin
+    for (int a = 0; a < ACCESSES; a++) begin
+      retiring[a] = access_q[a] == ACCESS_RETIRING;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      retiring_tokens : assert ($countones(u_dut.retire_valid_q) == $countones(retiring));
+      for (int a = 0; a < ACCESSES; a++) begin
+        assert (access_q[a] != 2'd3);
       end
     end
   end
