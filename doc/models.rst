@@ -363,7 +363,8 @@ chosen.
        taken effect and the enclave has read drained, every acknowledgment is
        home by DONE, and DONE follows within 24 cycles of the accept or of the
        last cycle in which some node's epoch unit held a bump back or held
-       accesses of the enclave
+       accesses of the enclave (checked only for a shootdown accepted in the
+       first cycle after the announcements, at cycle 5 or 6)
      - bounded, 30 cycles
    * - ``pgo_epoch``
      - the counters hold exactly the accesses whose tags name them, so no

@@ -375,12 +375,13 @@ module pgo_epoch_formal
 
     assign distance = epoch[access_enclave_q[a]] - access_epoch_q[a];
 
+    // A bump into epoch 0 or 128 needs an empty previous counter, so an old tag is never
+    // older than the epoch before the last of these bumps
     always_comb begin
       if (rst_ni && (access_q[a] != ACCESS_FREE)) begin
-        tag_window : assert (distance <= EPOCH_W'(1 << (EPOCH_W - 1)));
-        if (distance == EPOCH_W'(1 << (EPOCH_W - 1))) begin
-          tag_window_edge : assert (epoch[access_enclave_q[a]][EPOCH_W-2:0] == '1);
-        end
+        tag_window : assert (EPOCH_W'(distance - 1'b1)
+                             < EPOCH_W'(epoch[access_enclave_q[a]][EPOCH_W-2:0] + 1'b1)
+                             || (distance == '0));
       end
     end
   end

@@ -1,7 +1,9 @@
 # Three ring nodes as in pgo_sdn.sby: every responder acknowledges each command exactly once,
 # after its bump has drained, every acknowledgment is home by DONE, and DONE follows within
 # the harness's bound. Bounded: 30 cycles from reset, which holds two shootdowns of one
-# initiator back to back with those of the other two crossing them.
+# initiator back to back with those of the other two crossing them. The announcements take
+# the first five cycles, so the 24-cycle DONE bound is checked only for a shootdown accepted
+# in the first cycle that allows one.
 [options]
 mode bmc
 depth 30
