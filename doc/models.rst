@@ -371,8 +371,10 @@ chosen.
        legal token underflows, captures less applied tokens equal the counters
        and the running total, drained is never reported while an access with
        an old tag is outstanding or a bump of the enclave is pending, a bump
-       takes effect only under the hold with nothing busy, and one into epoch
-       0 or 128 only with an empty previous counter
+       takes effect only under the hold with nothing busy, one into epoch 0 or
+       128 only with an empty previous counter, and a waiting or parked bump
+       takes effect within six cycles once nothing is busy and its previous
+       counter is empty, whatever the other enclave's bumps do
      - unbounded (induction)
    * - ``pgo_l2_missq``
      - every queued miss is answered exactly once, each walk is handed out

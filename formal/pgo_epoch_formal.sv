@@ -305,9 +305,7 @@ module pgo_epoch_formal
 
     always_comb begin
       if (rst_ni) begin
-`ifdef EPOCH_PENDING_BOUND
         pending_in_bound : assert (pending_age_q[e] < PENDING_W'(PENDING_BOUND));
-`endif
         if (pending[e]) begin
           pending_not_drained : assert (!prev_zero[e]);
         end

@@ -34,8 +34,8 @@ module pgo_sdn_formal
 );
 
   // Cycles from the later of the accept and the last cycle in which a node stalled its bump
-  // port, held a bump pending without firing one, or held the enclave's previous counter,
-  // to DONE
+  // port, held a bump pending without firing one, held the enclave's previous counter, or
+  // had an EPOCH_BUMP of the enclave waiting, to DONE
   localparam int unsigned DONE_BOUND = 24;
   localparam int unsigned WAIT_W = 6;
 
@@ -300,7 +300,8 @@ module pgo_sdn_formal
       for (int n = 0; n < NODES; n++) begin
         command_arrives[i][n] = passing[n] && is_class(seen_q[n], RING_COMMAND, i, 0);
         blocked[i] = blocked[i] || stall_i[n] || ((pending_q[n] != '0) && !fire[n])
-                     || previous_busy_q[n][sweep_enclave_q[i][0]];
+                     || previous_busy_q[n][sweep_enclave_q[i][0]]
+                     || (bump_valid_i[n] && (bump_enclave_i[n] == sweep_enclave_q[i]));
       end
     end
   end
