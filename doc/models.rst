@@ -357,15 +357,19 @@ chosen.
        acknowledgment of each pair of nodes travel at a time, and DONE comes
        only after every other node has sent its acknowledgment
      - unbounded (PDR)
-   * - ``pgo_sdn_bounded``
+   * - ``pgo_sdn_acks``
      - three ring nodes: each node acknowledges each command exactly once, with
        its sequence number, after a bump taken since the command arrived has
-       taken effect and the enclave has read drained, every acknowledgment is
-       home by DONE, and DONE follows within 24 cycles of the accept or of the
-       last cycle in which some node's epoch unit held a bump back or held
-       accesses of the enclave (checked only for a shootdown accepted in the
-       first cycle after the announcements, at cycle 5 or 6)
+       taken effect and the enclave has read drained, and every
+       acknowledgment is home by DONE
      - bounded, 30 cycles
+   * - ``pgo_sdn_done``
+     - three ring nodes: DONE follows within 24 cycles of the later of the
+       accept and the last cycle in which some node's epoch unit held a bump
+       back, held accesses of the enclave or had an EPOCH_BUMP of the enclave
+       waiting (checked for shootdowns accepted in cycles 6 to 8, the first
+       that the nodes take)
+     - bounded, 34 cycles
    * - ``pgo_epoch``
      - the counters hold exactly the accesses whose tags name them, so no
        legal token underflows, captures less applied tokens equal the counters

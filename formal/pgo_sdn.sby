@@ -1,6 +1,7 @@
 # Three ring nodes with abstract epoch units, every node running from reset: nothing on the
 # ring is lost, doubled or changed, and DONE comes only with every acknowledgment sent.
-# Unbounded. The acknowledgment and DONE-bound properties are in pgo_sdn_bounded.sby.
+# Unbounded. The acknowledgment and DONE-bound properties are in pgo_sdn_acks.sby and
+# pgo_sdn_done.sby.
 [options]
 mode prove
 

@@ -368,7 +368,7 @@ module pgo_sdn_formal
   end
 
   // The framing properties are proved unbounded, and the acknowledgment and bound
-  // properties to the depth of the bounded task
+  // properties to the depths of their own proofs
 `ifndef RING_BOUNDED
   // Nothing lost, doubled or changed on the ring
   for (genvar n = 0; n < NODES; n++) begin : g_forward
@@ -403,15 +403,21 @@ module pgo_sdn_formal
       end
     end
   end
-`else
-  for (genvar i = 0; i < NODES; i++) begin : g_initiator
-    // DONE within the bound
+`endif
+
+`ifdef RING_DONE
+  // DONE within the bound
+  for (genvar i = 0; i < NODES; i++) begin : g_done
     always_comb begin
       if (rst_ni) begin
         done_in_bound : assert (!status[i].busy || (wait_q[i] < WAIT_W'(DONE_BOUND)));
       end
     end
+  end
+`endif
 
+`ifdef RING_ACKS
+  for (genvar i = 0; i < NODES; i++) begin : g_initiator
     for (genvar r = 0; r < NODES; r++) begin : g_responder
       // Every acknowledgment home by DONE
       always_comb begin
