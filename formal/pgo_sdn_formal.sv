@@ -101,6 +101,8 @@ module pgo_sdn_formal
         .sdn_epoch_bump_valid_o     (epoch_bump_valid[n]),
         .sdn_epoch_bump_enclave_o   (epoch_bump_enclave[n]),
         .epoch_sdn_bump_ready_i     (epoch_ready[n]),
+        .epoch_bump_valid_i         (broadcast_q[n]),
+        .epoch_bump_i               (broadcast_enclave_q[n]),
         .epoch_sdn_prev_zero_i      (prev_zero[n]),
         .core_fence_valid_i         (1'b0),
         .core_fence_ready_o         (fence_ready),
