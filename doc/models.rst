@@ -342,7 +342,9 @@ Formal proofs
 ``make formal`` runs every proof in ``formal/`` with SymbiYosys, side by side.
 An unbounded proof holds from every reachable state. A bounded one holds for
 the stated number of cycles after reset, and its file says why that depth was
-chosen.
+chosen. The ownership proof takes the longest, about 190 s of processor time,
+so the target needs a little over three minutes on a machine with a core free
+for each proof.
 
 .. list-table::
    :header-rows: 1
