@@ -80,7 +80,7 @@ Results
      - result
    * - as committed
      - 6,524
-     - 42 s on two threads
+     - 9 s
      - no error
    * - bump ready ignores the checks in progress and the checked result
      - 373
@@ -230,7 +230,8 @@ Results
 
 ``make model`` runs the first row, and the other rows were run by hand on
 copies of the model with one budget or one rule changed. Times are on eight
-threads. Built for two threads, the first row takes about two minutes.
+threads, and the first row was last run on a machine busy with other jobs.
+Built for two threads, it takes about two minutes.
 
 .. list-table::
    :header-rows: 1
@@ -242,7 +243,7 @@ threads. Built for two threads, the first row takes about two minutes.
      - result
    * - as committed: one SHOOTDOWN at each initiator, two resets
      - 2,330,729
-     - 70 s
+     - 107 s
      - no error
    * - two SHOOTDOWNs at node 0, one EPOCH_BUMP, no reset
      - 1,074,183
