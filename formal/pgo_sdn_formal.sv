@@ -13,7 +13,8 @@
 // emptied. Prev-zero is low for an enclave while a bump of it is pending or in broadcast, and
 // for as long as a free flag says that the previous counter is not empty. That flag may only
 // be raised at the end of the broadcast cycle or of the cycle after, when the counter move
-// and the late captures land. The epoch proof shows the real unit within these bounds.
+// and the late captures land. The epoch proof checks these drain and pending rules on the
+// real unit.
 
 module pgo_sdn_formal
   import pgo_pkg::*;
