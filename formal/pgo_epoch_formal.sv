@@ -18,12 +18,12 @@ module pgo_epoch_formal
     input logic                               clk_i,
     input logic                               bump_valid_i,
     input logic                               bump_enclave_i,
-    input logic [CHANNELS-1:0]                capture_valid_i,
-    input logic [CHANNELS-1:0]                capture_enclave_i,
-    input logic [CHANNELS-1:0]                retire_valid_i,
-    input logic [CHANNELS-1:0][ACCESS_W-1:0]  retire_access_i,
+    input logic [ CHANNELS-1:0]               capture_valid_i,
+    input logic [ CHANNELS-1:0]               capture_enclave_i,
+    input logic [ CHANNELS-1:0]               retire_valid_i,
+    input logic [ CHANNELS-1:0][ACCESS_W-1:0] retire_access_i,
     input logic [ENCLAVE_W-1:0]               readback_enclave_i,
-    input logic [4:0]                         busy_i
+    input logic [          4:0]               busy_i
 );
 
   localparam int unsigned PENDING_BOUND = 6;
@@ -45,17 +45,17 @@ module pgo_epoch_formal
   assign rst_ni = started_q;
 
   // Design
-  logic                                    bump_ready;
-  logic            [ENCLAVES-1:0]          prev_zero;
-  logic                                    broadcast_valid;
-  bump_t                                   broadcast;
+  logic                                          bump_ready;
+  logic            [ENCLAVES-1:0]                prev_zero;
+  logic                                          broadcast_valid;
+  bump_t                                         broadcast;
   logic            [CHANNELS-1:0][ENCLAVE_W-1:0] capture_enclave;
-  logic            [CHANNELS-1:0][EPOCH_W-1:0]   capture_epoch;
-  logic                                    accept;
-  epoch_tag_t      [CHANNELS-1:0]          retire_tag;
-  epoch_readback_t                         readback;
-  logic                                    underflow;
-  logic                                    hold;
+  logic            [CHANNELS-1:0][  EPOCH_W-1:0] capture_epoch;
+  logic                                          accept;
+  epoch_tag_t      [CHANNELS-1:0]                retire_tag;
+  epoch_readback_t                               readback;
+  logic                                          underflow;
+  logic                                          hold;
 
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
@@ -107,15 +107,15 @@ module pgo_epoch_formal
     ACCESS_RETIRING
   } access_e;
 
-  access_e    [ACCESSES-1:0] access_q;
-  logic       [ACCESSES-1:0] access_enclave_q;
-  logic       [ACCESSES-1:0][EPOCH_W-1:0] access_epoch_q;
-  logic       [CHANNELS-1:0][ACCESS_W-1:0] capture_access;
-  logic       [ACCESSES-1:0] captured;
-  logic       [ACCESSES-1:0] retired;
+  access_e [ACCESSES-1:0]               access_q;
+  logic    [ACCESSES-1:0]               access_enclave_q;
+  logic    [ACCESSES-1:0][ EPOCH_W-1:0] access_epoch_q;
+  logic    [CHANNELS-1:0][ACCESS_W-1:0] capture_access;
+  logic    [ACCESSES-1:0]               captured;
+  logic    [ACCESSES-1:0]               retired;
 
   // Each capture takes the lowest free access not taken by a lower channel
-  logic       [CHANNELS-1:0] capture_room;
+  logic    [CHANNELS-1:0]               capture_room;
 
   always_comb begin
     logic [ACCESSES-1:0] taken;
@@ -189,8 +189,8 @@ module pgo_epoch_formal
   end
 
   // Bump requests are held until taken
-  logic                 bump_wait_q;
-  logic                 bump_wait_enclave_q;
+  logic bump_wait_q;
+  logic bump_wait_enclave_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -208,10 +208,10 @@ module pgo_epoch_formal
   end
 
   // Accesses by the counter that their tag names
-  logic [1:0][COUNT_W-1:0] current_held;
-  logic [1:0][COUNT_W-1:0] previous_held;
-  logic [1:0]              old_held;
-  logic [COUNT_SUM_W-1:0]  counter_sum;
+  logic [            1:0][COUNT_W-1:0] current_held;
+  logic [            1:0][COUNT_W-1:0] previous_held;
+  logic [            1:0]              old_held;
+  logic [COUNT_SUM_W-1:0]              counter_sum;
 
   always_comb begin
     current_held  = '0;
@@ -243,8 +243,11 @@ module pgo_epoch_formal
       applied_q <= '0;
     end else begin
       applied_q <= retire_valid_i;
-      balance_q <= balance_q + COUNT_SUM_W'($countones(capture_valid_i))
-                   - COUNT_SUM_W'($countones(applied_q));
+      balance_q <= balance_q + COUNT_SUM_W'($countones(
+          capture_valid_i
+      )) - COUNT_SUM_W'($countones(
+          applied_q
+      ));
     end
   end
 
@@ -281,7 +284,8 @@ module pgo_epoch_formal
   always_comb begin
     if (rst_ni && u_dut.bump_fire) begin
       fire_under_hold : assert (hold && (busy_i == '0));
-      fire_at_wrap_drained : assert ((epoch[u_dut.wait_enclave_q[0]][EPOCH_W-2:0] != '1)
+      fire_at_wrap_drained :
+      assert ((epoch[u_dut.wait_enclave_q[0]][EPOCH_W-2:0] != '1)
                                      || (previous[u_dut.wait_enclave_q[0]] == '0));
     end
   end
@@ -291,8 +295,9 @@ module pgo_epoch_formal
   logic [1:0]                pending;
   logic [1:0][PENDING_W-1:0] pending_age_q;
 
-  assign pending = {u_dut.wait_select_q[1] || u_dut.parked_q[1],
-                    u_dut.wait_select_q[0] || u_dut.parked_q[0]};
+  assign pending = {
+    u_dut.wait_select_q[1] || u_dut.parked_q[1], u_dut.wait_select_q[0] || u_dut.parked_q[0]
+  };
 
   for (genvar e = 0; e < 2; e++) begin : g_pending
     always_ff @(posedge clk_i) begin
@@ -337,8 +342,8 @@ module pgo_epoch_formal
       end
       if (u_dut.bumped_valid_q) begin
         bumped_select : assert (u_dut.bumped_select_q == (ENCLAVES'(1) << u_dut.bumped_enclave_q));
-        bumped_epoch : assert (u_dut.bumped_epoch_q + 1'b1
-                               == u_dut.epoch_q[u_dut.bumped_enclave_q]);
+        bumped_epoch :
+        assert (u_dut.bumped_epoch_q + 1'b1 == u_dut.epoch_q[u_dut.bumped_enclave_q]);
         bumped_enclave : assert (u_dut.bumped_enclave_q < ENCLAVE_W'(2));
       end else begin
         bumped_idle : assert (u_dut.bumped_select_q == '0);
@@ -377,7 +382,8 @@ module pgo_epoch_formal
     // older than the epoch before the last of these bumps
     always_comb begin
       if (rst_ni && (access_q[a] != ACCESS_FREE)) begin
-        tag_window : assert (EPOCH_W'(distance - 1'b1)
+        tag_window :
+        assert (EPOCH_W'(distance - 1'b1)
                              < EPOCH_W'(epoch[access_enclave_q[a]][EPOCH_W-2:0] + 1'b1)
                              || (distance == '0));
       end
@@ -388,7 +394,8 @@ module pgo_epoch_formal
     always_comb begin
       if (rst_ni && u_dut.retire_valid_q[c]) begin
         token_retiring : assert (access_q[retire_access_q[c]] == ACCESS_RETIRING);
-        token_tag : assert ((u_dut.retire_tag_q[c].epoch == access_epoch_q[retire_access_q[c]])
+        token_tag :
+        assert ((u_dut.retire_tag_q[c].epoch == access_epoch_q[retire_access_q[c]])
                             && (u_dut.retire_tag_q[c].enclave
                                 == ENCLAVE_W'(access_enclave_q[retire_access_q[c]])));
         for (int d = 0; d < c; d++) begin

@@ -11,17 +11,17 @@ module pgo_l2_missq_formal
 #(
     localparam int unsigned PAGE_W = 2
 ) (
-    input logic                                clk_i,
-    input logic       [        L2_LANES-1:0]   miss_valid_i,
-    input logic       [        L2_LANES-1:0]   miss_dtlb_i,
+    input logic                                             clk_i,
+    input logic       [        L2_LANES-1:0]                miss_valid_i,
+    input logic       [        L2_LANES-1:0]                miss_dtlb_i,
     input logic       [        L2_LANES-1:0][L1_SLOT_W-1:0] miss_slot_i,
-    input logic       [        L2_LANES-1:0][PAGE_W-1:0] miss_page_i,
-    input logic       [        L2_LANES-1:0]   miss_force_walk_i,
-    input logic                                ptw_l2_walk_ready_i,
-    input logic                                ptw_l2_walk_valid_i,
-    input walk_resp_t                          ptw_l2_walk_resp_i,
-    input logic                                stale_i,
-    input logic       [MISS_QUEUE_DEPTH-1:0]   fill_release_i
+    input logic       [        L2_LANES-1:0][   PAGE_W-1:0] miss_page_i,
+    input logic       [        L2_LANES-1:0]                miss_force_walk_i,
+    input logic                                             ptw_l2_walk_ready_i,
+    input logic                                             ptw_l2_walk_valid_i,
+    input walk_resp_t                                       ptw_l2_walk_resp_i,
+    input logic                                             stale_i,
+    input logic       [MISS_QUEUE_DEPTH-1:0]                fill_release_i
 );
 
   localparam int unsigned ITLB_SLOT_W = $clog2(ITLB_SLOTS);
@@ -100,17 +100,17 @@ module pgo_l2_missq_formal
     end
   end
 
-  logic [ITLB_SLOTS-1:0]             itlb_open_q;
-  logic [DTLB_SLOTS-1:0]             dtlb_open_q;
-  logic [ITLB_SLOTS-1:0][PAGE_W-1:0] itlb_page_q;
-  logic [DTLB_SLOTS-1:0][PAGE_W-1:0] dtlb_page_q;
+  logic [      ITLB_SLOTS-1:0]             itlb_open_q;
+  logic [      DTLB_SLOTS-1:0]             dtlb_open_q;
+  logic [      ITLB_SLOTS-1:0][PAGE_W-1:0] itlb_page_q;
+  logic [      DTLB_SLOTS-1:0][PAGE_W-1:0] dtlb_page_q;
 
   // Walks handed out and not completed, with their pages
-  logic                 walk_take;
-  logic [MISS_QUEUE_DEPTH-1:0] walking_q;
+  logic                                    walk_take;
+  logic [MISS_QUEUE_DEPTH-1:0]             walking_q;
   logic [MISS_QUEUE_DEPTH-1:0][PAGE_W-1:0] walk_page_q;
-  logic                 forward_pending_q;
-  logic [PAGE_W-1:0]    forward_page_q;
+  logic                                    forward_pending_q;
+  logic [          PAGE_W-1:0]             forward_page_q;
 
   assign walk_take = l2_ptw_walk_valid_o && ptw_l2_walk_ready_i;
 
@@ -219,8 +219,8 @@ module pgo_l2_missq_formal
       hold_waits : assert (!u_dut.hold_q || (u_dut.state_q[u_dut.hold_index_q] == MQ_WAIT));
       if (forward_pending_q) begin
         forward_done : assert (u_dut.state_q[u_dut.forward_index_q] == MQ_DONE);
-        forward_page : assert (forward_page_q
-                               == u_dut.entry_q[u_dut.forward_index_q].vpn[PAGE_W-1:0]);
+        forward_page :
+        assert (forward_page_q == u_dut.entry_q[u_dut.forward_index_q].vpn[PAGE_W-1:0]);
       end
     end
   end
@@ -229,7 +229,8 @@ module pgo_l2_missq_formal
     always_comb begin
       if (rst_ni) begin
         if (live[index]) begin
-          live_request_shape : assert ((u_dut.entry_q[index].vpn[VPN_W-1:PAGE_W] == '0)
+          live_request_shape :
+          assert ((u_dut.entry_q[index].vpn[VPN_W-1:PAGE_W] == '0)
                                        && (u_dut.entry_q[index].ctx == '0));
         end
         walking_state : assert (walking_q[index] == (u_dut.state_q[index] == MQ_WALK));
@@ -250,8 +251,8 @@ module pgo_l2_missq_formal
     for (genvar slot = 0; slot < ITLB_SLOTS; slot++) begin : g_itlb
       always_comb begin
         if (rst_ni && live[index] && u_dut.entry_q[index].itlb_slots[slot]) begin
-          itlb_member_open : assert (itlb_open_q[slot]
-              && (itlb_page_q[slot] == u_dut.entry_q[index].vpn[PAGE_W-1:0]));
+          itlb_member_open :
+          assert (itlb_open_q[slot] && (itlb_page_q[slot] == u_dut.entry_q[index].vpn[PAGE_W-1:0]));
         end
       end
     end
@@ -259,8 +260,8 @@ module pgo_l2_missq_formal
     for (genvar slot = 0; slot < DTLB_SLOTS; slot++) begin : g_dtlb
       always_comb begin
         if (rst_ni && live[index] && u_dut.entry_q[index].dtlb_slots[slot]) begin
-          dtlb_member_open : assert (dtlb_open_q[slot]
-              && (dtlb_page_q[slot] == u_dut.entry_q[index].vpn[PAGE_W-1:0]));
+          dtlb_member_open :
+          assert (dtlb_open_q[slot] && (dtlb_page_q[slot] == u_dut.entry_q[index].vpn[PAGE_W-1:0]));
         end
       end
     end

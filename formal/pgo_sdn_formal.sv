@@ -22,16 +22,16 @@ module pgo_sdn_formal
     localparam int unsigned NODES          = 3,
     localparam int unsigned PROOF_ENCLAVES = 2
 ) (
-    input logic                                  clk_i,
-    input logic [NODES-1:0]                      shootdown_valid_i,
-    input shootdown_cmd_t [NODES-1:0]            shootdown_i,
-    input logic [NODES-1:0]                      bump_valid_i,
-    input logic [NODES-1:0][ENCLAVE_W-1:0]       bump_enclave_i,
-    input logic [NODES-1:0]                      stall_i,
-    input logic [NODES-1:0]                      fire_i,
-    input logic [NODES-1:0]                      fire_enclave_i,
-    input logic [NODES-1:0][PROOF_ENCLAVES-1:0]  previous_set_i,
-    input logic [NODES-1:0][PROOF_ENCLAVES-1:0]  previous_clear_i
+    input logic                                           clk_i,
+    input logic           [NODES-1:0]                     shootdown_valid_i,
+    input shootdown_cmd_t [NODES-1:0]                     shootdown_i,
+    input logic           [NODES-1:0]                     bump_valid_i,
+    input logic           [NODES-1:0][     ENCLAVE_W-1:0] bump_enclave_i,
+    input logic           [NODES-1:0]                     stall_i,
+    input logic           [NODES-1:0]                     fire_i,
+    input logic           [NODES-1:0]                     fire_enclave_i,
+    input logic           [NODES-1:0][PROOF_ENCLAVES-1:0] previous_set_i,
+    input logic           [NODES-1:0][PROOF_ENCLAVES-1:0] previous_clear_i
 );
 
   // Cycles from the later of the accept and the last cycle in which a node stalled its bump
@@ -61,26 +61,26 @@ module pgo_sdn_formal
   logic       [NODES-1:0]                     shootdown_accept;
   sd_status_t [NODES-1:0]                     status;
   logic       [NODES-1:0]                     epoch_bump_valid;
-  logic       [NODES-1:0][ENCLAVE_W-1:0]      epoch_bump_enclave;
+  logic       [NODES-1:0][     ENCLAVE_W-1:0] epoch_bump_enclave;
   logic       [NODES-1:0]                     epoch_ready;
-  logic       [NODES-1:0][ENCLAVES-1:0]       prev_zero;
+  logic       [NODES-1:0][      ENCLAVES-1:0] prev_zero;
 
   // Abstract epoch units
   logic       [NODES-1:0]                     running_q;
   logic       [NODES-1:0]                     broadcast_q;
-  logic       [NODES-1:0][ENCLAVE_W-1:0]      broadcast_enclave_q;
+  logic       [NODES-1:0][     ENCLAVE_W-1:0] broadcast_enclave_q;
   logic       [NODES-1:0]                     bumped_q;
-  logic       [NODES-1:0][ENCLAVE_W-1:0]      bumped_enclave_q;
+  logic       [NODES-1:0][     ENCLAVE_W-1:0] bumped_enclave_q;
   logic       [NODES-1:0][PROOF_ENCLAVES-1:0] previous_busy_q;
   logic       [NODES-1:0][PROOF_ENCLAVES-1:0] pending_q;
   logic       [NODES-1:0]                     taken;
   logic       [NODES-1:0]                     fire;
 
   for (genvar n = 0; n < NODES; n++) begin : g_node
-    logic       fence_ready;
-    logic       fence_done;
-    logic       inval_valid;
-    inval_t     inval;
+    logic   fence_ready;
+    logic   fence_done;
+    logic   inval_valid;
+    inval_t inval;
 
     pgo_sdn #(
         .RING_NODES(NODES)
@@ -170,8 +170,8 @@ module pgo_sdn_formal
   end
 
   // Monitor: two enclaves, EPOCH_BUMP held until taken
-  logic [NODES-1:0]                 bump_wait_q;
-  logic [NODES-1:0][ENCLAVE_W-1:0]  bump_wait_enclave_q;
+  logic [NODES-1:0]                bump_wait_q;
+  logic [NODES-1:0][ENCLAVE_W-1:0] bump_wait_enclave_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -220,21 +220,20 @@ module pgo_sdn_formal
   end
 
   // Message classes in flight
-  logic [NODES-1:0][1:0]            command_count_q;
-  logic [NODES-1:0][1:0]            announce_count_q;
+  logic [NODES-1:0][      1:0]      command_count_q;
+  logic [NODES-1:0][      1:0]      announce_count_q;
   logic [NODES-1:0][NODES-1:0][1:0] ack_count_q;
-  logic [NODES-1:0][1:0]            command_on_ring;
-  logic [NODES-1:0][1:0]            announce_on_ring;
+  logic [NODES-1:0][      1:0]      command_on_ring;
+  logic [NODES-1:0][      1:0]      announce_on_ring;
   logic [NODES-1:0][NODES-1:0][1:0] ack_on_ring;
-  logic [NODES-1:0][1:0]            command_in;
-  logic [NODES-1:0][1:0]            command_out;
-  logic [NODES-1:0][1:0]            announce_in;
-  logic [NODES-1:0][1:0]            announce_out;
+  logic [NODES-1:0][      1:0]      command_in;
+  logic [NODES-1:0][      1:0]      command_out;
+  logic [NODES-1:0][      1:0]      announce_in;
+  logic [NODES-1:0][      1:0]      announce_out;
   logic [NODES-1:0][NODES-1:0][1:0] ack_in;
   logic [NODES-1:0][NODES-1:0][1:0] ack_out;
 
-  function automatic logic is_class(ring_msg_t msg, ring_kind_e kind, int initiator,
-                                    int responder);
+  function automatic logic is_class(ring_msg_t msg, ring_kind_e kind, int initiator, int responder);
     return (msg.kind == kind) && (msg.initiator == NODE_W'(initiator))
            && ((kind != RING_ACK) || (msg.responder == NODE_W'(responder)));
   endfunction
@@ -251,16 +250,16 @@ module pgo_sdn_formal
     ack_out          = '0;
     for (int i = 0; i < NODES; i++) begin
       for (int n = 0; n < NODES; n++) begin
-        command_on_ring[i]  += 2'(is_class(seen_q[n], RING_COMMAND, i, 0));
+        command_on_ring[i] += 2'(is_class(seen_q[n], RING_COMMAND, i, 0));
         announce_on_ring[i] += 2'(is_class(seen_q[n], RING_ANNOUNCE, i, 0));
-        command_in[i]       += 2'(inserted[n] && is_class(ring[n], RING_COMMAND, i, 0));
-        announce_in[i]      += 2'(inserted[n] && is_class(ring[n], RING_ANNOUNCE, i, 0));
-        command_out[i]      += 2'(consumed[n] && is_class(seen_q[n], RING_COMMAND, i, 0));
-        announce_out[i]     += 2'(consumed[n] && is_class(seen_q[n], RING_ANNOUNCE, i, 0));
+        command_in[i] += 2'(inserted[n] && is_class(ring[n], RING_COMMAND, i, 0));
+        announce_in[i] += 2'(inserted[n] && is_class(ring[n], RING_ANNOUNCE, i, 0));
+        command_out[i] += 2'(consumed[n] && is_class(seen_q[n], RING_COMMAND, i, 0));
+        announce_out[i] += 2'(consumed[n] && is_class(seen_q[n], RING_ANNOUNCE, i, 0));
         for (int r = 0; r < NODES; r++) begin
           ack_on_ring[i][r] += 2'(is_class(seen_q[n], RING_ACK, i, r));
-          ack_in[i][r]      += 2'(inserted[n] && is_class(ring[n], RING_ACK, i, r));
-          ack_out[i][r]     += 2'(consumed[n] && is_class(seen_q[n], RING_ACK, i, r));
+          ack_in[i][r] += 2'(inserted[n] && is_class(ring[n], RING_ACK, i, r));
+          ack_out[i][r] += 2'(consumed[n] && is_class(seen_q[n], RING_ACK, i, r));
         end
       end
     end
@@ -283,19 +282,19 @@ module pgo_sdn_formal
   end
 
   // Shootdowns and their acknowledgments, per initiator
-  logic [NODES-1:0]                 busy_q;
-  logic [NODES-1:0]                 sweep_q;
-  logic [NODES-1:0][ENCLAVE_W-1:0]  sweep_enclave_q;
-  logic [NODES-1:0][SEQ_W-1:0]      sweep_seq_q;
-  logic [NODES-1:0]                 command_sent_q;
-  logic [NODES-1:0][NODES-1:0]      command_seen_q;
-  logic [NODES-1:0][NODES-1:0]      taken_for_q;
-  logic [NODES-1:0][NODES-1:0]      moved_for_q;
-  logic [NODES-1:0][NODES-1:0]      drained_for_q;
-  logic [NODES-1:0][NODES-1:0]      acked_q;
-  logic [NODES-1:0][WAIT_W-1:0]     wait_q;
-  logic [NODES-1:0]                 blocked;
-  logic [NODES-1:0][NODES-1:0]      command_arrives;
+  logic [NODES-1:0]                busy_q;
+  logic [NODES-1:0]                sweep_q;
+  logic [NODES-1:0][ENCLAVE_W-1:0] sweep_enclave_q;
+  logic [NODES-1:0][    SEQ_W-1:0] sweep_seq_q;
+  logic [NODES-1:0]                command_sent_q;
+  logic [NODES-1:0][    NODES-1:0] command_seen_q;
+  logic [NODES-1:0][    NODES-1:0] taken_for_q;
+  logic [NODES-1:0][    NODES-1:0] moved_for_q;
+  logic [NODES-1:0][    NODES-1:0] drained_for_q;
+  logic [NODES-1:0][    NODES-1:0] acked_q;
+  logic [NODES-1:0][   WAIT_W-1:0] wait_q;
+  logic [NODES-1:0]                blocked;
+  logic [NODES-1:0][    NODES-1:0] command_arrives;
 
   always_comb begin
     for (int i = 0; i < NODES; i++) begin
@@ -433,7 +432,8 @@ module pgo_sdn_formal
       // seeing its previous counter drained, with the command's sequence number
       always_comb begin
         if (rst_ni && inserted[r] && is_class(ring[r], RING_ACK, i, r)) begin
-          ack_for_current : assert (status[i].busy && sweep_q[i] && command_seen_q[i][r]
+          ack_for_current :
+          assert (status[i].busy && sweep_q[i] && command_seen_q[i][r]
                                     && (ring[r].seq == sweep_seq_q[i]));
           ack_once : assert (!acked_q[i][r]);
           ack_drained : assert (drained_for_q[i][r]);

@@ -8,28 +8,28 @@ module pgo_epoch_props
     // previous counter is empty, as proved by the epoch proof
     localparam int unsigned PENDING_BOUND = 6
 ) (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input logic       [CHANNELS-1:0]                 tlb_epoch_capture_valid_i,
-    input logic       [CHANNELS-1:0][ENCLAVE_W-1:0]  tlb_epoch_capture_enclave_i,
-    input logic       [CHANNELS-1:0][  EPOCH_W-1:0]  epoch_tlb_capture_epoch_o,
-    input logic       [CHANNELS-1:0]                 core_retire_valid_i,
-    input epoch_tag_t [CHANNELS-1:0]                 core_retire_tag_i,
-    input logic       [ENCLAVES-1:0]                 epoch_sdn_prev_zero_o,
-    input logic                                      epoch_bump_valid_o,
-    input bump_t                                     epoch_bump_o,
-    input logic       [ENCLAVES-1:0][  EPOCH_W-1:0]  epoch_q,
-    input logic       [ENCLAVES-1:0][  COUNT_W-1:0]  current_q,
-    input logic       [ENCLAVES-1:0][  COUNT_W-1:0]  previous_q,
-    input logic       [  COUNT_W:0]                  total_q,
-    input logic       [CHANNELS-1:0]                 retire_valid_q,
-    input logic       [CHANNELS-1:0]                 token_dropped,
-    input logic       [ENCLAVES-1:0]                 wait_select_q,
-    input logic       [ENCLAVES-1:0]                 parked_q,
-    input logic                                      own_epoch_busy_i,
-    input logic                                      ptw_epoch_busy_i,
-    input logic                                      l2_epoch_busy_i,
-    input logic       [         1:0]                 tlb_epoch_busy_i
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic       [CHANNELS-1:0]                tlb_epoch_capture_valid_i,
+    input logic       [CHANNELS-1:0][ENCLAVE_W-1:0] tlb_epoch_capture_enclave_i,
+    input logic       [CHANNELS-1:0][  EPOCH_W-1:0] epoch_tlb_capture_epoch_o,
+    input logic       [CHANNELS-1:0]                core_retire_valid_i,
+    input epoch_tag_t [CHANNELS-1:0]                core_retire_tag_i,
+    input logic       [ENCLAVES-1:0]                epoch_sdn_prev_zero_o,
+    input logic                                     epoch_bump_valid_o,
+    input bump_t                                    epoch_bump_o,
+    input logic       [ENCLAVES-1:0][  EPOCH_W-1:0] epoch_q,
+    input logic       [ENCLAVES-1:0][  COUNT_W-1:0] current_q,
+    input logic       [ENCLAVES-1:0][  COUNT_W-1:0] previous_q,
+    input logic       [   COUNT_W:0]                total_q,
+    input logic       [CHANNELS-1:0]                retire_valid_q,
+    input logic       [CHANNELS-1:0]                token_dropped,
+    input logic       [ENCLAVES-1:0]                wait_select_q,
+    input logic       [ENCLAVES-1:0]                parked_q,
+    input logic                                     own_epoch_busy_i,
+    input logic                                     ptw_epoch_busy_i,
+    input logic                                     l2_epoch_busy_i,
+    input logic       [         1:0]                tlb_epoch_busy_i
 );
 
   localparam int unsigned SUM_W = COUNT_W + ENCLAVE_W + 2;
@@ -50,8 +50,8 @@ module pgo_epoch_props
     if (!rst_ni) begin
       balance_q <= '0;
     end else begin
-      balance_q <= balance_q + SUM_W'($countones(tlb_epoch_capture_valid_i))
-                   - SUM_W'($countones(retire_valid_q & ~token_dropped));
+      balance_q <= balance_q + SUM_W'($countones(tlb_epoch_capture_valid_i)) -
+          SUM_W'($countones(retire_valid_q & ~token_dropped));
     end
   end
 
@@ -75,8 +75,8 @@ module pgo_epoch_props
     logic [CHANNELS-1:0] capture_old;
     logic [CHANNELS-1:0] token_fresh;
     logic [CHANNELS-1:0] token_old;
-    logic [COUNT_W-1:0]  fresh_d;
-    logic [COUNT_W-1:0]  old_d;
+    logic [ COUNT_W-1:0] fresh_d;
+    logic [ COUNT_W-1:0] old_d;
     logic                bumped;
 
     always_comb begin
@@ -120,12 +120,18 @@ module pgo_epoch_props
     end
 
     no_alias :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      COUNT_W'($countones(token_fresh)) <= fresh_q[e] + COUNT_W'($countones(capture_fresh)));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) COUNT_W'($countones(
+        token_fresh
+    )) <= fresh_q[e] + COUNT_W'($countones(
+        capture_fresh
+    )));
 
     no_old_underflow :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      COUNT_W'($countones(token_old)) <= old_q[e] + COUNT_W'($countones(capture_old)));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) COUNT_W'($countones(
+        token_old
+    )) <= old_q[e] + COUNT_W'($countones(
+        capture_old
+    )));
   end
 
   // Waiting or parked bumps

@@ -4,16 +4,16 @@ module pgo_missq_props
   import pgo_pkg::*;
   import pgo_l2_pkg::*;
 (
-    input logic                                     clk_i,
-    input logic                                     rst_ni,
-    input mq_state_e [MISS_QUEUE_DEPTH-1:0]         state_q,
-    input mq_entry_t [MISS_QUEUE_DEPTH-1:0]         entry_q,
-    input logic                                     hold_q,
-    input logic      [      MQ_INDEX_W-1:0]         hold_index_q,
-    input logic                                     forward_q,
-    input logic      [      MQ_INDEX_W-1:0]         forward_index_q,
-    input logic                                     walk_taken,
-    input logic      [      MQ_INDEX_W-1:0]         walk_index
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input mq_state_e [MISS_QUEUE_DEPTH-1:0] state_q,
+    input mq_entry_t [MISS_QUEUE_DEPTH-1:0] entry_q,
+    input logic                             hold_q,
+    input logic      [      MQ_INDEX_W-1:0] hold_index_q,
+    input logic                             forward_q,
+    input logic      [      MQ_INDEX_W-1:0] forward_index_q,
+    input logic                             walk_taken,
+    input logic      [      MQ_INDEX_W-1:0] walk_index
 );
 
   // Entries whose slots are still to be answered

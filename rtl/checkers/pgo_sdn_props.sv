@@ -63,9 +63,9 @@ module pgo_sdn_props
     logic                 taken_q;
     logic                 drained_q;
 
-    assign command_in  = passing && (seen_q.kind == RING_COMMAND) && (seen_q.initiator == INITIATOR);
+    assign command_in = passing && (seen_q.kind == RING_COMMAND) && (seen_q.initiator == INITIATOR);
     assign announce_in = passing && (seen_q.kind == RING_ANNOUNCE) && (seen_q.initiator == INITIATOR);
-    assign ack_sent    = ack_out && (ring_o.initiator == INITIATOR);
+    assign ack_sent = ack_out && (ring_o.initiator == INITIATOR);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
