@@ -887,10 +887,18 @@ async def stale_walk_across_shootdown(dut):
                     and request.retire_cycle < record["done_cycle"],
                     f"DONE at cycle {record['done_cycle']}, the old translation retired at "
                     f"{request.retire_cycle}")
+    # The EPOCH_BUMP and the shootdown's part may have been taken as one bump at the node of
+    # the held read, so its epoch comes from the model once DONE has settled the count.
     for other in range(NODES):
         request = await env.access(other, LOAD, va + 8, priv=1)
         env.require(request.fault, f"node {other}: reclaimed page granted after DONE: "
                                    f"{request.describe()}")
+        epoch = env.model.epoch(other, enclave)
+        env.require(request.epoch_tag == (enclave, epoch),
+                    f"node {other}: reclaimed page after DONE: {request.describe()}, the model "
+                    f"has epoch {epoch}")
+    env.require(env.model.epoch(node, enclave) != old_epoch,
+                f"node {node}: enclave {enclave} still at epoch {old_epoch} after the reclaim")
     await env.finish()
 
 

@@ -613,7 +613,7 @@ async def dr1_table_read_across_reclaim(dut):
     space.map(va, pa, PageSize.SIZE_4K, "rw")
     await env.select(node, space)
     await env.flush_ownership()
-    old = expected(env, node, va + 0x30, LOAD)
+    old = expected(env, node, va + 0x30, Access.LOAD)
     old_epoch = env.model.epoch(node, enclave)
     require(env, old.ok, f"the page is not mapped for the enclave: {old.describe()}")
     core = env.bench.cores[node]
@@ -631,7 +631,7 @@ async def dr1_table_read_across_reclaim(dut):
     # EPOCH_BUMP nor the shootdown can finish.
     env.set_own_entry(pa, FREE)
     env.own_dirty = False
-    denied = expected(env, node, va + 0x30, LOAD)
+    denied = expected(env, node, va + 0x30, Access.LOAD)
     require(env, not denied.ok, f"the freed page still translates: {denied.describe()}")
     bump = cocotb.start_soon(env.epoch_bump(node, enclave))
     await env.shootdown(initiator, enclave, wait=False)
@@ -673,8 +673,14 @@ async def dr1_table_read_across_reclaim(dut):
                 f"{request.retire_cycle}")
     dut._log.info(f"load across the reclaim: {request.describe()}; DONE at {record['done_cycle']}")
 
+    # The EPOCH_BUMP and the shootdown's part may have been taken as one bump at this node, so
+    # the epoch comes from the model once DONE has let it settle the count from EPOCH_VALUE.
     again = await faulted(env, node, LOAD, va + 0x38)
     require(env, again.resp["cause"] == denied.cause, f"reclaimed page after DONE: {again.describe()}")
+    epoch = env.model.epoch(node, enclave)
+    require(env, again.epoch_tag == (enclave, epoch) and epoch != old_epoch,
+            f"reclaimed page after DONE: {again.describe()}, the model has epoch {epoch} after "
+            f"{old_epoch}")
     await env.finish()
 
 
