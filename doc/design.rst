@@ -93,7 +93,7 @@ again.
 
 We keep walks moving under a stream of bumps by making a bump wait for a
 quiet moment instead of cutting work short. ``pgo_epoch`` raises
-``epoch_own_hold`` while a bump waits, and ``pgo_own`` then takes no new
+``epoch_hold`` while a bump waits, and ``pgo_own`` then takes no new
 check. Five busy signals, each driven from flops, say where checked work is
 still on its way:
 

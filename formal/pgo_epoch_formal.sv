@@ -85,7 +85,7 @@ module pgo_epoch_formal
       .ptw_epoch_busy_i           (busy_i[1]),
       .l2_epoch_busy_i            (busy_i[2]),
       .tlb_epoch_busy_i           (busy_i[4:3]),
-      .epoch_own_hold_o           (hold)
+      .epoch_hold_o               (hold)
   );
 
   // Epoch and counters of the two active enclaves, through the read-back port

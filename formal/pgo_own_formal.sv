@@ -21,7 +21,7 @@ module pgo_own_formal
     input own_config_t           regs_own_config_i,
     input logic                  regs_own_flush_i,
     input logic                  epoch_bump_valid_i,
-    input logic                  epoch_own_hold_i
+    input logic                  epoch_hold_i
 );
 
   localparam int unsigned TAGS = 1 << READ_TAG_W;
@@ -71,7 +71,7 @@ module pgo_own_formal
       .regs_own_config_i   (regs_own_config_i),
       .regs_own_flush_i    (regs_own_flush_i),
       .epoch_bump_valid_i  (epoch_bump_valid_i),
-      .epoch_own_hold_i    (epoch_own_hold_i),
+      .epoch_hold_i        (epoch_hold_i),
       .own_epoch_busy_o    (own_epoch_busy_o)
   );
 
@@ -157,7 +157,7 @@ module pgo_own_formal
   // checker idle
   always_ff @(posedge clk_i) begin
     config_q       <= regs_own_config_i;
-    bump_allowed_q <= epoch_own_hold_i && !own_epoch_busy_o;
+    bump_allowed_q <= epoch_hold_i && !own_epoch_busy_o;
   end
 
   always_comb begin

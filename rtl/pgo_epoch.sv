@@ -37,7 +37,7 @@ module pgo_epoch
     input  logic                                           ptw_epoch_busy_i,
     input  logic                                           l2_epoch_busy_i,
     input  logic            [          1:0]                tlb_epoch_busy_i,
-    output logic                                           epoch_own_hold_o
+    output logic                                           epoch_hold_o
 );
 
   localparam int unsigned TOTAL_W = COUNT_W + 1;
@@ -219,7 +219,7 @@ module pgo_epoch
     end
   end
 
-  assign epoch_own_hold_o = hold_q;
+  assign epoch_hold_o = hold_q;
 
   // The counters that a bump adds are chosen by a one-hot select, registered when the bump
   // fires, to keep the decode off the path into the counters.

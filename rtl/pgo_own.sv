@@ -34,7 +34,7 @@ module pgo_own
     input logic        epoch_bump_valid_i,
 
     // Bump wait: no new check while held, checks in progress reported
-    input  logic epoch_own_hold_i,
+    input  logic epoch_hold_i,
     output logic own_epoch_busy_o
 );
 
@@ -176,7 +176,7 @@ module pgo_own
     end
   end
 
-  assign own_ptw_req_ready_o = active_q && free_any && !ready_any && !epoch_own_hold_i;
+  assign own_ptw_req_ready_o = active_q && free_any && !ready_any && !epoch_hold_i;
   assign launch_replay       = ready_any;
   assign launch_new          = ptw_own_req_valid_i && own_ptw_req_ready_o;
 

@@ -141,7 +141,7 @@ module pgo_top
   logic                 epoch_regs_underflow;
 
   // Bump wait
-  logic                 epoch_own_hold;
+  logic                 epoch_hold;
   logic                 own_epoch_busy;
   logic                 ptw_epoch_busy;
   logic                 l2_epoch_busy;
@@ -356,7 +356,7 @@ module pgo_top
     .sdn_inval_valid_i   (sdn_inval_valid),
     .sdn_inval_i         (sdn_inval),
     .l2_sdn_inval_ready_i(l2_sdn_inval_ready),
-    .epoch_hold_i        (epoch_own_hold),
+    .epoch_hold_i        (epoch_hold),
     .ptw_epoch_busy_o    (ptw_epoch_busy)
   );
 
@@ -377,7 +377,7 @@ module pgo_top
     .regs_own_config_i   (regs_own_config),
     .regs_own_flush_i    (regs_own_flush),
     .epoch_bump_valid_i  (epoch_bump_valid),
-    .epoch_own_hold_i    (epoch_own_hold),
+    .epoch_hold_i        (epoch_hold),
     .own_epoch_busy_o    (own_epoch_busy)
   );
 
@@ -404,7 +404,7 @@ module pgo_top
     .ptw_epoch_busy_i           (ptw_epoch_busy),
     .l2_epoch_busy_i            (l2_epoch_busy),
     .tlb_epoch_busy_i           (tlb_epoch_busy),
-    .epoch_own_hold_o           (epoch_own_hold)
+    .epoch_hold_o               (epoch_hold)
   );
 
   // Ring node and fence sequencer

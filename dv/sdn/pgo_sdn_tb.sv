@@ -108,7 +108,7 @@ module pgo_sdn_tb
         .ptw_epoch_busy_i           (epoch_busy_i[n*BUSY_W+1]),
         .l2_epoch_busy_i            (epoch_busy_i[n*BUSY_W+2]),
         .tlb_epoch_busy_i           (epoch_busy_i[n*BUSY_W+3+:2]),
-        .epoch_own_hold_o           (own_hold_o[n])
+        .epoch_hold_o               (own_hold_o[n])
     );
 
     pgo_sdn #(

@@ -39,7 +39,7 @@ module pgo_epoch_checker
     input logic                 ptw_epoch_busy_i,
     input logic                 l2_epoch_busy_i,
     input logic [          1:0] tlb_epoch_busy_i,
-    input logic                 epoch_own_hold_o,
+    input logic                 epoch_hold_o,
     input logic                 wait_valid_q,
     input logic [ENCLAVE_W-1:0] wait_enclave_q,
     input logic [ ENCLAVES-1:0] parked_q,
@@ -131,13 +131,13 @@ module pgo_epoch_checker
 
   broadcast_after_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_bump_valid_o |-> $past(
-      epoch_own_hold_o
+      epoch_hold_o
   ) && $past(
       !busy_any
   ));
 
   hold_while_waiting :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_valid_q |-> epoch_own_hold_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_valid_q |-> epoch_hold_o);
 
   // The wait is bounded
   logic [WAIT_W-1:0] wait_cycles_q;

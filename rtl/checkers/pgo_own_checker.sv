@@ -20,7 +20,7 @@ module pgo_own_checker
     input read_resp_t  axi_own_resp_i,
     input own_config_t regs_own_config_i,
     input logic        epoch_bump_valid_i,
-    input logic        epoch_own_hold_i,
+    input logic        epoch_hold_i,
     input logic        own_epoch_busy_o,
 
     // Internal state
@@ -162,8 +162,7 @@ module pgo_own_checker
   // Bump wait: no check starts under the hold, busy covers every check and read open at the
   // ports, and nothing is in flight when a bump takes effect
   hold_blocks_checks :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    epoch_own_hold_i |-> !own_ptw_req_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_hold_i |-> !own_ptw_req_ready_o);
 
   idle_when_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
