@@ -250,6 +250,19 @@ misses the cache merges onto a read in flight for the same word unless that
 read is stale. Reads go stale only on a write to the ownership registers,
 because a bump waits until no check is in progress.
 
+The ownership proof (``make formal``) is bounded at 14 cycles from reset, and
+we have not reached an inductive proof, because the invariants over the cache
+and the slots' carried data are wide. The depth covers what it checks for the
+following reason. Stale data can reach an answer only through a cache line, a
+table read in flight, a slot's carried data or a pipeline stage, and a
+register write clears or marks each of them in the cycle it happens. A
+failing case is therefore one check's path, a descriptor read and a
+page-entry read, with one register write placed somewhere on it, and that
+fits in 14 cycles with all eight slots and four reads in use. The cache
+cannot fill its 64 lines in 14 cycles, but an eviction only drops data and a
+write clears every line. This is an argument and not a proof, and the
+known-issues list says so.
+
 Epoch counting
 --------------
 
