@@ -1,0 +1,97 @@
+# Layout unit by unit: gatesyn netlist, the stock OpenROAD flow run on laypnr, eqcheck of the routed netlist
+
+PNR_DIR := build/pnr
+PNR_UNITS ?= pgo_regs pgo_epoch pgo_fault pgo_axi pgo_sdn pgo_own pgo_itlb pgo_dtlb pgo_ptw pgo_l2tlb
+PNR_CORES ?= 4
+PNR_TIMEOUT ?= 3600
+PNR_EQUIV_WALL ?= 1800
+
+pnr_kit := $(PDK_ROOT)/ihp-sg13g2/libs.ref
+pnr_cells := $(pnr_kit)/sg13g2_stdcell
+pnr_macro := $(pnr_kit)/sg13g2_sram/lib/RM_IHPSG13_2P_256x32_c2_bm_bist
+pnr_libs := $(pnr_cells)/lib/sg13g2_stdcell_slow_1p08V_125C.lib $(pnr_macro)_slow_1p08V_125C.lib
+pnr_lefs := $(pnr_cells)/lef/sg13g2_tech.lef $(pnr_cells)/lef/sg13g2_stdcell.lef \
+	$(pnr_kit)/sg13g2_sram/lef/RM_IHPSG13_2P_256x32_c2_bm_bist.lef
+pnr_sources = $(synth_packages) $(synth_modules)
+pnr_comma := ,
+pnr_lib_list := $(subst ' ','$(pnr_comma) ',$(patsubst %,'%',$(pnr_libs)))
+
+# Units laid out at reduced sizes name their defines here (pnr_defines_UNIT).
+pnr_defines = PGO_SRAM_MACROS $(pnr_defines_$(1))
+
+pnr_unit_dir = $(PNR_DIR)/$(1)
+pnr_results = $(PNR_DIR)/$(1)/flow/results/ihp-sg13g2/$(1)/base
+pnr_reports = $(PNR_DIR)/$(1)/flow/reports/ihp-sg13g2/$(1)/base
+
+.PHONY: pnr pnr-report
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	@$(PYTHON) pnr/report.py --dir $(PNR_DIR) $(PNR_UNITS)
+
+pnr-%: pnr-synth-% pnr-layout-% pnr-equiv-%
+	@echo "pnr $*: synthesis, layout and equivalence check done"
+
+# Synthesis at the slow corner, with the stage hints that the equivalence check reads
+pnr-synth-%:
+	@test -f rtl/$*.sv || { echo "pnr $*: rtl/$*.sv is not written"; exit 1; }
+	@rm -rf $(call pnr_unit_dir,$*)/synth $(call pnr_unit_dir,$*)/check
+	@mkdir -p $(call pnr_unit_dir,$*)/synth $(call pnr_unit_dir,$*)/check/in
+	@gatesyn --top $* $(addprefix --lib ,$(pnr_libs)) $(addprefix --lef ,$(pnr_lefs)) \
+		--dont-use sg13g2_lgcp_1 --dont-use sg13g2_sighold --dont-use sg13g2_slgcp_1 --dont-use sg13g2_dfrbp_2 \
+		--tie-cells sg13g2_tielo L_LO sg13g2_tiehi L_HI --reset rst_ni --same-polarity --sdc $(SYNTH_SDC) \
+		$(addprefix -D,$(call pnr_defines,$*)) --threads $(PNR_CORES) \
+		--stages $(call pnr_unit_dir,$*)/check/in/stages -o $(call pnr_unit_dir,$*)/synth/$*.v $(pnr_sources) \
+		> $(call pnr_unit_dir,$*)/synth/synth.log 2>&1 || \
+		{ grep -E '^(ERROR|Error)' $(call pnr_unit_dir,$*)/synth/synth.log | head; \
+		echo "pnr $*: synthesis failed, see $(call pnr_unit_dir,$*)/synth/synth.log"; exit 1; }
+	@if grep -q 'SDC-002' $(call pnr_unit_dir,$*)/synth/synth.log; then grep 'SDC-002' $(call pnr_unit_dir,$*)/synth/synth.log; \
+		echo "pnr $*: a constraint was not applied in synthesis"; exit 1; fi
+	@echo "pnr $*: synthesized, $$(grep -c '^ *sg13g2_\|^ *RM_IHPSG13' $(call pnr_unit_dir,$*)/synth/$*.v) cell instances"
+
+# Layout from the netlist to the final GDS
+# Every stage is redone from the netlist, so the flow's folder starts empty.
+# The exit status goes to a file of its own, which the report reads, and 124
+# there is a time-out.
+pnr-layout-%:
+	@test -f $(call pnr_unit_dir,$*)/synth/$*.v || { echo "pnr $*: no netlist, run make pnr-synth-$*"; exit 1; }
+	@rm -rf $(call pnr_unit_dir,$*)/flow $(call pnr_unit_dir,$*)/layout.status
+	@mkdir -p $(call pnr_unit_dir,$*)/flow
+	@echo "pnr $*: layout on $(PNR_CORES) cores, log in $(call pnr_unit_dir,$*)/flow/flow.log"
+	@timeout $(PNR_TIMEOUT) env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
+		DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PNR_ROOT=$(CURDIR) PNR_UNIT=$* \
+		PNR_NETLIST=$(CURDIR)/$(call pnr_unit_dir,$*)/synth/$*.v \
+		WORK_HOME=$(CURDIR)/$(call pnr_unit_dir,$*)/flow \
+		OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) finish \
+		> $(call pnr_unit_dir,$*)/flow/flow.log 2>&1; status=$$?; \
+		echo $$status > $(call pnr_unit_dir,$*)/layout.status; \
+		if [ $$status -eq 124 ]; then echo "pnr $*: layout timed out after $(PNR_TIMEOUT) s"; exit 1; fi; \
+		if [ $$status -ne 0 ]; then tail -n 20 $(call pnr_unit_dir,$*)/flow/flow.log; \
+			echo "pnr $*: layout failed (exit status $$status)"; exit 1; fi
+	@echo "pnr $*: routed, figures in $(call pnr_reports,$*)/signoff.txt"
+
+# Equivalence of the routed netlist with the RTL
+# eqcheck refuses inputs in its working folder, so they go one folder below
+# it. The verdict goes to a file of its own for the report.
+pnr-equiv-%:
+	@test -f $(call pnr_results,$*)/6_final.v || { echo "pnr $*: no routed netlist, run make pnr-layout-$*"; exit 1; }
+	@rm -f $(call pnr_unit_dir,$*)/equivalence.status
+	@mkdir -p $(call pnr_unit_dir,$*)/check/in
+	@cp $(call pnr_results,$*)/6_final.v $(call pnr_unit_dir,$*)/check/in/net.v
+	@gatesyn ref --top $* $(addprefix --lib ,$(pnr_libs)) $(addprefix -D,$(call pnr_defines,$*)) \
+		--findings $(call pnr_unit_dir,$*)/check/in/ref.findings -o $(call pnr_unit_dir,$*)/check/in/ref.v $(pnr_sources) \
+		> $(call pnr_unit_dir,$*)/check/ref.log 2>&1 || \
+		{ echo "failed: no reference" > $(call pnr_unit_dir,$*)/equivalence.status; \
+		echo "pnr $*: the reference was not written, see $(call pnr_unit_dir,$*)/check/ref.log"; exit 1; }
+	@sed -e 's|@TOP@|$*|' -e "s|@LIBS@|$(pnr_lib_list)|" \
+		-e 's|@WALL@|$(PNR_EQUIV_WALL)|' -e 's|@THREADS@|$(PNR_CORES)|' \
+		tools/pnr/equiv.yaml > $(call pnr_unit_dir,$*)/check/job.yaml
+	@cd $(call pnr_unit_dir,$*)/check && eqcheck --config job.yaml > eqcheck.out 2>&1; status=$$?; \
+		grep -o 'Verdict: .*' eqcheck.out; \
+		if [ $$status -ne 0 ] || ! grep -q 'Verdict: EQUIVALENT' eqcheck.out; then \
+			echo "failed: exit status $$status" > ../equivalence.status; \
+			echo "pnr $*: the routed netlist was not proved equal to the RTL, see $(call pnr_unit_dir,$*)/check"; exit 1; fi; \
+		echo "equivalent" > ../equivalence.status; \
+		echo "pnr $*: routed netlist proved equal to the RTL"
