@@ -1,0 +1,62 @@
+# Layout settings of every unit for the stock flow on IHP SG13G2
+
+# PNR_UNIT, PNR_NETLIST and PNR_ROOT come from the make command line.
+ifndef PNR_UNIT
+$(error PNR_UNIT names the unit to lay out)
+endif
+
+pnr_here := $(PNR_ROOT)/pnr
+pnr_sram := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+pnr_macro := RM_IHPSG13_2P_256x32_c2_bm_bist
+
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export PLATFORM = ihp-sg13g2
+
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_ROOT)/syn/pgo.sdc
+
+# Corners and margins
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0.05
+export TNS_END_PERCENT = 100
+
+# Floorplan
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY_LB_ADDON ?= 0.15
+
+# Fill cells only, because the decap cells break rule M1.b in the sign-off DRC
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+
+# Steps added to the flow
+# The floorplan's repair times data pins only, because the reset net is a
+# single unbuffered net until placement buffers it.
+export PRE_FLOORPLAN_TCL = $(pnr_here)/floorplan_pre.tcl
+export POST_FLOORPLAN_TCL = $(pnr_here)/floorplan_post.tcl
+export POST_FINAL_REPORT_TCL = $(pnr_here)/signoff.tcl
+
+# Unit sizes
+# Small units keep the default utilization. The TLBs and walkers are mostly
+# flops in wide compare trees and get more room to route.
+ifneq ($(filter pgo_itlb pgo_dtlb pgo_ptw pgo_own,$(PNR_UNIT)),)
+export CORE_UTILIZATION = 40
+endif
+
+# L2 TLB with its SRAM macros
+# Eighteen 256x32 dual-port macros in two columns of nine, with the logic
+# between the columns and in the channels. Each macro has one port's pins on
+# its top edge and the other's on its bottom edge, so every row keeps a channel.
+ifeq ($(PNR_UNIT),pgo_l2tlb)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 2400 1960
+export CORE_AREA = 40 40 2360 1920
+export MACRO_PLACE_HALO = 8 8
+export MACRO_PLACEMENT_TCL = $(pnr_here)/l2tlb_macros.tcl
+export PDN_TCL = $(pnr_here)/pdn.tcl
+export ADDITIONAL_LEFS = $(pnr_sram)/lef/$(pnr_macro).lef
+export ADDITIONAL_SLOW_LIBS = $(pnr_sram)/lib/$(pnr_macro)_slow_1p08V_125C.lib
+export ADDITIONAL_FAST_LIBS = $(pnr_sram)/lib/$(pnr_macro)_fast_1p32V_m55C.lib
+export ADDITIONAL_TYP_LIBS = $(pnr_sram)/lib/$(pnr_macro)_typ_1p20V_25C.lib
+export ADDITIONAL_GDS = $(pnr_sram)/gds/$(pnr_macro).gds
+endif

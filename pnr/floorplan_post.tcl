@@ -1,0 +1,2 @@
+# Reset paths back in before the constraints are written for the later steps
+unset_path_exceptions -from [get_ports rst_ni]

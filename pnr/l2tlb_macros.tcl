@@ -1,0 +1,47 @@
+# L2 TLB macros in two columns at the core's left and right edges
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_left [expr { double([$core xMin]) / $dbu }]
+set core_bottom [expr { double([$core yMin]) / $dbu }]
+set core_right [expr { double([$core xMax]) / $dbu }]
+set core_top [expr { double([$core yMax]) / $dbu }]
+
+set macro_names {}
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] getType] == "BLOCK" } {
+    lappend macro_names [$inst getName]
+  }
+}
+set macro_names [lsort -dictionary $macro_names]
+set macro_count [llength $macro_names]
+if { $macro_count == 0 } {
+  error "l2tlb_macros: the netlist has no macro"
+}
+
+set first_master [[$block findInst [lindex $macro_names 0]] getMaster]
+set macro_width [expr { double([$first_master getWidth]) / $dbu }]
+set macro_height [expr { double([$first_master getHeight]) / $dbu }]
+
+# Rows are spread evenly, so the channel between two rows is what the height leaves
+set edge_gap 10.0
+set rows [expr { ($macro_count + 1) / 2 }]
+set row_pitch [expr { ($core_top - $core_bottom - 2 * $edge_gap - $macro_height) / max($rows - 1, 1) }]
+if { $row_pitch < $macro_height + 40.0 } {
+  error "l2tlb_macros: $rows rows leave channels under 40 um in the core"
+}
+
+set index 0
+foreach name $macro_names {
+  set column [expr { $index / $rows }]
+  set row [expr { $index % $rows }]
+  if { $column == 0 } {
+    set x [expr { $core_left + $edge_gap }]
+  } else {
+    set x [expr { $core_right - $edge_gap - $macro_width }]
+  }
+  set y [expr { $core_bottom + $edge_gap + $row * $row_pitch }]
+  place_macro -macro_name $name -location [list $x $y] -orientation R0
+  incr index
+}
