@@ -49,8 +49,8 @@ endif
 # its top edge and the other's on its bottom edge, so every row keeps a channel.
 ifeq ($(PNR_UNIT),pgo_l2tlb)
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 2400 1960
-export CORE_AREA = 40 40 2360 1920
+export DIE_AREA = 0 0 3100 3100
+export CORE_AREA = 40 40 3060 3060
 export MACRO_PLACE_HALO = 8 8
 export MACRO_PLACEMENT_TCL = $(pnr_here)/l2tlb_macros.tcl
 export PDN_TCL = $(pnr_here)/pdn.tcl
