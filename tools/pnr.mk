@@ -1,7 +1,6 @@
 # Layout unit by unit: gatesyn netlist, the stock OpenROAD flow run on laypnr, eqcheck of the routed netlist
 
 PNR_DIR := build/pnr
-PNR_UNITS ?= pgo_regs pgo_epoch pgo_fault pgo_axi pgo_sdn pgo_own pgo_itlb pgo_dtlb pgo_ptw pgo_l2tlb
 PNR_CORES ?= 4
 PNR_TIMEOUT ?= 3600
 PNR_EQUIV_WALL ?= 1800
@@ -16,8 +15,8 @@ pnr_sources = $(synth_packages) $(synth_modules)
 pnr_comma := ,
 pnr_lib_list := $(subst ' ','$(pnr_comma) ',$(patsubst %,'%',$(pnr_libs)))
 
-# Units laid out at reduced sizes name their defines here (pnr_defines_UNIT).
-pnr_defines = PGO_SRAM_MACROS $(pnr_defines_$(1))
+# Units and size sets come from pnr/units.mk.
+pnr_defines = PGO_SRAM_MACROS $(if $(filter $(1),$(PNR_REDUCED_UNITS)),$(PNR_REDUCED_DEFINE))
 
 pnr_unit_dir = $(PNR_DIR)/$(1)
 pnr_results = $(PNR_DIR)/$(1)/flow/results/ihp-sg13g2/$(1)/base
