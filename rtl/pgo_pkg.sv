@@ -42,13 +42,14 @@ package pgo_pkg;
   // out alone under 40,000 cells. Every other build uses the full sizes.
 `ifdef PGO_LAYOUT_SIZES
   localparam int unsigned ITLB_ENTRIES = 16;
-  localparam int unsigned DTLB_ENTRIES = 16;
+  localparam int unsigned DTLB_ENTRIES = 8;
+  localparam int unsigned DTLB_SLOTS = 4;
 `else
   localparam int unsigned ITLB_ENTRIES = 32;
   localparam int unsigned DTLB_ENTRIES = 48;
+  localparam int unsigned DTLB_SLOTS = 8;
 `endif
   localparam int unsigned ITLB_SLOTS = 4;
-  localparam int unsigned DTLB_SLOTS = 8;
   localparam int unsigned L1_SLOTS = ITLB_SLOTS + DTLB_SLOTS;
   localparam int unsigned L1_SLOT_W = $clog2(L1_SLOTS);
   localparam int unsigned L2_SETS = 256;
