@@ -38,7 +38,7 @@ package pgo_pkg;
   localparam int unsigned APB_DATA_W = 32;
 
   // Unit sizes
-  // PGO_LAYOUT_SIZES shrinks the largest arrays so that each unit can be laid
+  // PGO_LAYOUT_SIZES shrinks the largest units so that each one can be laid
   // out alone under 40,000 cells. Every other build uses the full sizes.
 `ifdef PGO_LAYOUT_SIZES
   localparam int unsigned ITLB_ENTRIES = 16;
@@ -54,19 +54,16 @@ package pgo_pkg;
   localparam int unsigned L1_SLOT_W = $clog2(L1_SLOTS);
   localparam int unsigned L2_SETS = 256;
   localparam int unsigned L2_WAYS = 4;
-`ifdef PGO_LAYOUT_SIZES
-  localparam int unsigned L2_SUPER_ENTRIES = 16;
-`else
   localparam int unsigned L2_SUPER_ENTRIES = 64;
-`endif
   localparam int unsigned MISS_QUEUE_DEPTH = 8;
   localparam int unsigned MQ_INDEX_W = $clog2(MISS_QUEUE_DEPTH);
-  localparam int unsigned WALKERS = 4;
 `ifdef PGO_LAYOUT_SIZES
+  localparam int unsigned WALKERS = 2;
   localparam int unsigned PWC_S1_ENTRIES = 8;
   localparam int unsigned PWC_G_ENTRIES = 16;
   localparam int unsigned OWN_CACHE_ENTRIES = 32;
 `else
+  localparam int unsigned WALKERS = 4;
   localparam int unsigned PWC_S1_ENTRIES = 32;
   localparam int unsigned PWC_G_ENTRIES = 64;
   localparam int unsigned OWN_CACHE_ENTRIES = 64;
