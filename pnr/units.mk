@@ -5,5 +5,5 @@ PNR_UNITS ?= pgo_regs pgo_epoch pgo_fault pgo_axi pgo_sdn pgo_own pgo_itlb pgo_d
 # Past 40,000 cells at full size. The L2 TLB is not among them, because its
 # 256 sets are fixed by the depth of the SRAM macros and no smaller size set
 # brings it under that figure.
-PNR_REDUCED_UNITS := pgo_itlb pgo_dtlb pgo_own
+PNR_REDUCED_UNITS := pgo_itlb pgo_dtlb pgo_own pgo_ptw
 PNR_REDUCED_DEFINE := PGO_LAYOUT_SIZES
