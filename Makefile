@@ -6,6 +6,7 @@ include tools/equiv.mk
 include tools/equiv_l1.mk
 include pnr/units.mk
 include tools/pnr.mk
+include tools/gate.mk
 include formal/formal.mk
 include formal/mutants/mutants.mk
 
