@@ -1,10 +1,17 @@
-"""Reset of the synthesized netlist from unknown state, four instances on one ring."""
+"""Four instances of the synthesized netlist on one ring: reset from unknown state, then one top-level test."""
+
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from top.tb_types import CONTROL_RESET_N, CONTROL_WIDTH, NODES
+# The top-level bench's modules import each other by their plain names
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
+
+import test_top  # noqa: E402
+from tb_types import CONTROL_RESET_N, CONTROL_WIDTH, NODES  # noqa: E402
 
 CLOCK_NS = 12.5
 RESET_CYCLES = 4
@@ -68,3 +75,9 @@ async def reset_from_unknown(dut):
         assert not unknown, f"cycle {cycle} after reset: unknown outputs {', '.join(unknown)}"
     dut._log.info(f"{len(CONTROL_OUTPUTS)} control outputs known in {RESET_CYCLES} reset cycles "
                   f"and {CHECK_CYCLES} cycles after")
+
+
+@cocotb.test()
+async def top_first_cycle_after_reset(dut):
+    """The top-level test of requests, fences and APB reads in the first cycle after each reset."""
+    await test_top.first_cycle_after_reset.func(dut)
