@@ -24,7 +24,9 @@ pnr_reports = $(PNR_DIR)/$(1)/flow/reports/ihp-sg13g2/$(1)/base
 
 .PHONY: pnr pnr-report
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# Every unit is tried, and the report then fails on any unit that did not pass.
+pnr:
+	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS))
 	@$(MAKE) --no-print-directory pnr-report
 
 pnr-report:
