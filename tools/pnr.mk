@@ -3,6 +3,7 @@
 PNR_DIR := build/pnr
 PNR_CORES ?= 4
 PNR_TIMEOUT ?= 3600
+pnr_timeout = $(or $(PNR_TIMEOUT_$(1)),$(PNR_TIMEOUT))
 PNR_EQUIV_WALL ?= 1800
 
 pnr_kit := $(PDK_ROOT)/ihp-sg13g2/libs.ref
@@ -61,14 +62,14 @@ pnr-layout-%:
 	@rm -rf $(call pnr_unit_dir,$*)/flow $(call pnr_unit_dir,$*)/layout.status
 	@mkdir -p $(call pnr_unit_dir,$*)/flow
 	@echo "pnr $*: layout on $(PNR_CORES) cores, log in $(call pnr_unit_dir,$*)/flow/flow.log"
-	@timeout $(PNR_TIMEOUT) env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
+	@timeout $(call pnr_timeout,$*) env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
 		DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PNR_ROOT=$(CURDIR) PNR_UNIT=$* \
 		PNR_NETLIST=$(CURDIR)/$(call pnr_unit_dir,$*)/synth/$*.v \
 		WORK_HOME=$(CURDIR)/$(call pnr_unit_dir,$*)/flow \
 		OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) finish \
 		> $(call pnr_unit_dir,$*)/flow/flow.log 2>&1; status=$$?; \
 		echo $$status > $(call pnr_unit_dir,$*)/layout.status; \
-		if [ $$status -eq 124 ]; then echo "pnr $*: layout timed out after $(PNR_TIMEOUT) s"; exit 1; fi; \
+		if [ $$status -eq 124 ]; then echo "pnr $*: layout timed out after $(call pnr_timeout,$*) s"; exit 1; fi; \
 		if [ $$status -ne 0 ]; then tail -n 20 $(call pnr_unit_dir,$*)/flow/flow.log; \
 			echo "pnr $*: layout failed (exit status $$status)"; exit 1; fi
 	@echo "pnr $*: routed, figures in $(call pnr_reports,$*)/signoff.txt"
