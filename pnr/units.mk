@@ -7,3 +7,8 @@ PNR_UNITS ?= pgo_regs pgo_epoch pgo_fault pgo_axi pgo_sdn pgo_own pgo_itlb pgo_d
 # brings it under that figure.
 PNR_REDUCED_UNITS := pgo_itlb pgo_dtlb pgo_own pgo_ptw
 PNR_REDUCED_DEFINE := PGO_LAYOUT_SIZES
+
+# Wall-clock limit of one layout in seconds. The L2 TLB is laid out at full
+# size (about 280,000 cells and 18 macros), and on four shared cores it had
+# not finished its clock-tree repair after 40 minutes.
+PNR_TIMEOUT_pgo_l2tlb := 10800
