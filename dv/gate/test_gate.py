@@ -60,7 +60,7 @@ async def reset_from_unknown(dut):
         await FallingEdge(dut.clk_i)
         unknown = unknown_outputs(dut)
         assert not unknown, f"reset cycle {cycle}: unknown outputs {', '.join(unknown)}"
-        busy = [name for name in QUIET_IN_RESET if dut._id(name, extended=False).value.to_unsigned() != 0]
+        busy = [name for name in QUIET_IN_RESET if "1" in str(dut._id(name, extended=False).value)]
         assert not busy, f"reset cycle {cycle}: outputs asserted in reset: {', '.join(busy)}"
 
     release = 0
