@@ -4,6 +4,9 @@ include tools/tools.mk
 include tools/synth.mk
 include tools/equiv.mk
 include tools/equiv_l1.mk
+include pnr/units.mk
+include tools/pnr.mk
+include tools/gate.mk
 include formal/formal.mk
 include formal/mutants/mutants.mk
 
