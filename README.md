@@ -46,7 +46,12 @@ The design as written provides:
   G-stage cache.
 - An ownership checker with a 64-entry cache over a two-level table in memory.
 - Per-enclave 8-bit epochs with outstanding-access counters fed by retire
-  tokens.
+  tokens. A bump waits until the ownership checks in progress and the
+  results already checked have reached the core, and a bump that must wait
+  for an epoch wrap is parked for its enclave while others pass it.
+- Walks that keep going under fences and bumps: a fence restarts only the
+  walks whose context it covers, a bump of an enclave only that enclave's
+  walks, and a host bump none.
 - A shootdown ring node, a fence sequencer for sfence.vma, hfence.vvma,
   hfence.gvma and the Svinval forms, an APB4 register block, an AXI4 manager
   and an ownership-violation log ring.
@@ -80,7 +85,9 @@ against copies of the RTL. `make model` runs the Murphi models of the
 shootdown protocol and the epoch pipeline, `make iss` the QEMU cross-check
 of the reference model, `make synth` synthesizes the full design, and
 `make mutant-equiv` and `make mutant-proofs` prove the equivalent mutants,
-all outside CI. QEMU stands in for Spike, which no package source here
+`make pnr` lays out each unit at both corners and proves each routed netlist
+equal to its RTL, and `make gate` runs the synthesized netlist from unknown
+state through reset and one top-level test, all outside CI. QEMU stands in for Spike, which no package source here
 serves. Which tool runs each step, and its version, is listed in `tools/`.
 
 The covergroups are bound into every `pgo_top`, so they are compiled in each
