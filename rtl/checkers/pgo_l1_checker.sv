@@ -233,12 +233,26 @@ module pgo_l1_checker
     assign inval_covered = inval_taken && inval_covers_ctx(slot_ctx[s], sdn_inval_i);
     assign covered       = epoch_bump_valid_i || inval_covered;
 
+    // The cycle's outcome is registered here, so that both simulators judge the next state alike
+    logic sent_back_q;
+    logic kept_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sent_back_q <= 1'b0;
+        kept_q      <= 1'b0;
+      end else begin
+        sent_back_q <= walk_here && covered;
+        kept_q      <= walk_here && !covered;
+      end
+    end
+
     a_walk_result_stale :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walk_here && covered |=> (slot_state[s] == STATE_SEND));
+      sent_back_q |-> (slot_state[s] == STATE_SEND));
     a_walk_result_kept :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      walk_here && !covered |=> (slot_state[s] == STATE_FREE) || (slot_state[s] == STATE_DONE));
+      kept_q |-> (slot_state[s] == STATE_FREE) || (slot_state[s] == STATE_DONE));
   end
 
   // Lookup answers reach only slots that wait for one, and every such slot gets one
