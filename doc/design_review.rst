@@ -194,7 +194,7 @@ bench whose file list binds them.
      - Nothing defers bumps or fences beyond the check window of WP-1, and
        fences are carried out while a bump waits.
      - progress: shootdown_targets_with_walks, other_context_fences; sdn:
-       fence_during_bump_wait
+       bump_waits_for_busy (fences done while a bump waits)
    * - WP-3
      - Protection passed from walk to walk holds the node's own shootdown
        part for about three cold walks.
@@ -232,9 +232,9 @@ bench whose file list binds them.
      - A bump of any enclave, the host included, clears the stage-1
        walk-cache entries of that requester. Walks in flight are not
        restarted by a host bump.
-     - ptw: host_bump_restarts_nothing (no walk restarted); progress: the
-       handout storms (walks finish with the host's entries cleared at every
-       host bump)
+     - ptw: host_bump_restarts_nothing (no walk restarted, and a second host
+       walk reads every stage-1 level again); progress: the handout storms
+       (walks finish with the host's entries cleared at every host bump)
    * - R3-3
      - An ownership-register write during a bump wait makes the check in
        flight stale. If the checker sent it back to the walker, the hold
@@ -250,7 +250,7 @@ bench whose file list binds them.
      - major
      - A fault taken by a completion slot while the hold is up is held there,
        and counts as no busy, until the bump has taken effect.
-     - ptw: fault_held_during_bump_wait
+     - ptw: test_epoch_hold
    * - R3-5
      - An ownership check in progress when a shootdown's bump arrives holds
        the bump for about two memory reads, so DONE comes later than 48
