@@ -109,22 +109,52 @@ target that measured it. The tests print every target as a `TARGET` line.
 | L2 hit while the miss queue is full | refill by the end of t+4, answer by t+5 | t+3 | `make test` (top: l2_hit_target) |
 | Refill interval, 40-cycle memory, Sv39 and Sv48 | at most 16 cycles | 12.9 cycles | `make test` (top: walk_throughput) |
 | Refill interval, Sv39 over Sv39x4 and Sv48 over Sv48x4 | at most 16 cycles | 13.4 cycles | `make test` (top: walk_throughput) |
-| Idle four-instance shootdown, every initiator, epoch wrap included | 48 cycles | 14 cycles | `make test` (top: shootdown_idle_target, system: idle_shootdown_target) |
-| Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target) |
-| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | not shown: the layout estimate meets 12.5 ns with 0.02 ns to spare, the worst slack before repair is -6.74 ns, and no layout has been run | `make synth` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 96.3% of lines, 97.9% of branches, no exclusions, 21 of 21 cover points | `make coverage` |
+| Idle four-instance shootdown, every initiator, epoch wrap included, no ownership check in progress | 48 cycles | 15 to 16 cycles, also with walks in flight held at a PTE read | `make test` (top: shootdown_idle_target, system: idle_shootdown_target, progress: shootdown_targets_with_walks) |
+| Idle shootdown with an ownership check in progress, 40-cycle memory | 48 cycles | 44 to 48 cycles, printed and not asserted (see known issues) | `make test` (progress: shootdown_targets_with_walks) |
+| Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles, also with walks running and with another enclave parked at its wrap | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target, progress: shootdown_targets_with_walks, parked_wrap_lets_others_pass) |
+| Walks while two monitors hand host pages out, nine mode pairs on four nodes | every walk finishes, none restarted | all finish, none restarted; worst walk 2,418 and 10,418 cycles, worst bump wait 95 and 421, worst DONE 114 and 438, at 40 and 200 cycles of memory latency | `make test` (progress: handout_storm_latency40, handout_storm_latency200) |
+| Walks under fences of other contexts every 50 cycles | none restarted | none restarted, worst walk 1,354 cycles, worst fence 132 cycles | `make test` (progress: other_context_fences) |
+| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | 9 of 10 units met (table below); the L2 TLB misses by 6.4 to 7.6 ns and is not routed | `make pnr` |
+| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.02 ns to spare, worst slack before repair -6.74 ns, on the RTL before the walk-progress change; not re-run on the final RTL | `make synth` |
+| Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in every reset cycle and 64 after; first_cycle_after_reset passes on four instances; run on the netlist of the RTL before the walk-progress change | `make gate` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 96.1% of lines and 97.3% of branches, no exclusions, 21 of 21 cover points | `make coverage` |
+| Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons | `make coverage` |
 | Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 30 rows: 23 killed, 6 proved equivalent, 1 waived | `make mutants`, `make mutant-equiv`, `make mutant-proofs` |
-| Protocol models | no error | no error (2,330,729 and 5,632 states) | `make model` |
-| Formal proofs (AXI ID pool unbounded, ownership staleness 14 cycles, miss queue 8 cycles) | pass | pass | `make formal` |
+| Protocol models | no error | no error (2,330,729 and 6,524 states) | `make model` |
+| Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, ring DONE bound at 34, ownership staleness at 14 | `make formal` |
 | Reference model against QEMU | agree | 729 of 733 accesses agree, 4 are QEMU departures from the privileged specification | `make iss` |
 
+`make pnr` lays out every unit with logic, each from the same flow
+configuration (`pnr/config.mk`) and SDC (`syn/pgo.sdc`), at IHP SG13G2's slow
+and fast corners, and proves each routed netlist equal to its RTL. The
+instruction TLB, data TLB, ownership checker and walkers are past 40,000
+cells at full size, so they are laid out at the package's layout sizes
+(`PGO_LAYOUT_SIZES`: 16 instruction-TLB entries, 8 data-TLB entries and 4
+miss slots, an ownership cache of 32, 2 walkers with walk caches of 8 and
+16), and their full-size timing is shown only by `make synth`. The L2 TLB is
+laid out at full size with its 18 dual-port SRAM macros placed.
+
+| unit | size | setup slow (ns) | hold slow (ns) | setup fast (ns) | hold fast (ns) | cells | area (um2) | macros |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| pgo_itlb | layout size | 2.189 | 0.442 | 2.773 | 0.188 | 44,442 | 590,116 | 0 |
+| pgo_dtlb | layout size | 2.337 | 0.513 | 2.768 | 0.188 | 46,829 | 586,490 | 0 |
+| pgo_ptw (with walk caches) | layout size | 2.186 | 0.375 | 3.204 | 0.175 | 54,057 | 810,952 | 0 |
+| pgo_own | layout size | 2.439 | 0.368 | 3.664 | 0.180 | 33,319 | 498,702 | 0 |
+| pgo_epoch | full | 0.570 | 0.499 | 2.550 | 0.186 | 29,769 | 354,908 | 0 |
+| pgo_sdn | full | 1.467 | 0.422 | 1.900 | 0.192 | 3,689 | 53,271 | 0 |
+| pgo_axi | full | 4.388 | 0.408 | 4.791 | 0.186 | 3,609 | 51,923 | 0 |
+| pgo_regs | full | 2.905 | 0.384 | 3.509 | 0.179 | 3,167 | 46,423 | 0 |
+| pgo_fault | full | 2.920 | 0.398 | 5.947 | 0.185 | 7,546 | 110,238 | 0 |
+| pgo_l2tlb | full | -7.60 after placement | not routed | | | 282,808 before layout | | 18 |
+
+Every routed unit has no router DRC violation and no unrouted net, and its
+routed netlist was proved equal to its RTL.
+
 `make synth` reports 599,402 cells, 72,947 registers and 10.4 mm2 for the
-full design before layout. Its worst slack is taken with ideal clocks and
-wires by fan-out before any buffering, so one unbuffered gate driving an
-address pin of all 18 SRAM macros costs 3.6 ns of it, while the layout
-estimate counts wires, the clock tree and repair. There is no layout target
-yet, so neither layout nor the equivalence check of a routed netlist has been
-run.
+full design before layout, on the RTL before this change. Its worst slack is
+taken with ideal clocks and wires by fan-out before any buffering, so one
+unbuffered gate driving an address pin of all 18 SRAM macros costs 3.6 ns of
+it, while the layout estimate counts wires, the clock tree and repair.
 
 ## Known issues
 
