@@ -2,6 +2,7 @@
 
 import hashlib
 import random
+from dataclasses import dataclass
 
 import cocotb
 from cocotb.clock import Clock
@@ -9,8 +10,9 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from model import Context, FaultKind, PageSize
 from model.constants import MISS_QUEUE_DEPTH, L2Status
-from model.packing import INVAL, L2_LOOKUP_RESP, L2_REQ, L2_WALK_RESP, WALK_REQ, WALK_RESP, WALK_RESULT, pack, unpack, width
-from model.units import MissQueueView, TlbView, bump_covers_entry, entry_matches
+from model.packing import (INVAL, L2_LOOKUP_RESP, L2_REQ, L2_WALK_RESP, TLB_ENTRY, WALK_REQ, WALK_RESP,
+                           WALK_RESULT, pack, unpack, width)
+from model.units import MissQueueView, TlbView, bump_covers_entry, entry_matches, inval_covers_entry
 
 ITLB_SLOTS = 4
 DTLB_SLOTS = 8
@@ -59,6 +61,16 @@ class PageTables:
         self.large_share = large_share
         self.fault_share = fault_share
         self.forced = {}
+        self.revision = {}
+        self.fault_all = False
+
+    def remap(self, ctx, vpn, flip_global=False):
+        """The page of vpn gets a new translation (frame, permissions, owner, key), as after a PTE
+        write. Its global bit stays as it was unless flip_global is set."""
+        size, _ = self.layout(ctx, vpn)
+        key = (context_key(ctx), vpn & ~(SIZE_PAGES[size] - 1))
+        revision, _ = self.revision.get(key, (0, False))
+        self.revision[key] = (revision + 1, flip_global)
 
     def force_size(self, ctx, vpn, size, s1_size):
         self.forced[(context_key(ctx), vpn >> 9)] = (size, s1_size)
@@ -82,13 +94,15 @@ class PageTables:
         size, s1_size = self.layout(ctx, vpn)
         mask = SIZE_PAGES[size] - 1
         page = vpn & ~mask
-        h = _hash(self.seed, "page", context_key(ctx), page)
-        fault = (h % 1000) < 1000 * self.fault_share and ctx.enclave != 0
+        revision, flip_global = self.revision.get((context_key(ctx), page), (0, False))
+        h = _hash(self.seed, "page", context_key(ctx), page, *([revision] if revision else []))
+        first = _hash(self.seed, "page", context_key(ctx), page)
+        fault = self.fault_all or ((h % 1000) < 1000 * self.fault_share and ctx.enclave != 0)
         entry = {
             "vpn": vpn, "size": size, "s1_size": s1_size, "enclave": ctx.enclave,
             "virt": int(ctx.virt), "s1_bare": int(ctx.s1_mode == 0),
             "g_bare": int(ctx.g_mode == 0), "asid": ctx.asid,
-            "is_global": int((h >> 12) % 8 == 0), "vmid": ctx.vmid,
+            "is_global": int((first >> 12) % 8 == 0) ^ int(flip_global), "vmid": ctx.vmid,
             "ppn": ((h >> 16) & ((1 << 28) - 1)) & ~mask, "s1_read": 1, "s1_write": (h >> 44) & 1,
             "s1_execute": (h >> 45) & 1, "s1_user": (h >> 46) & 1, "s1_dirty": 1, "g_read": 1,
             "g_write": 1, "g_execute": 1, "g_dirty": 1, "pbmt": 0,
@@ -122,6 +136,8 @@ class Slot:
         self.vpn = 0
         self.ctx = None
         self.force = False
+        self.channel = None      # channel the request must use, or any of its L1's
+        self.grant_channel = None
         self.first_valid = None  # cycle in which the current request was first offered
         self.accept_cycle = None
         self.answers = []        # (cycle, kind, latency, entry or result)
@@ -129,6 +145,18 @@ class Slot:
     @property
     def key(self):
         return (self.dtlb, self.index)
+
+
+@dataclass
+class Lookup:
+    grant: int
+    channel: int
+    lane: int
+    slot: tuple
+    vpn: int
+    ctx: object
+    kind: str
+    entry: dict = None
 
 
 class Harness:
@@ -157,15 +185,19 @@ class Harness:
         self.counts = {"hit": 0, "queued": 0, "full": 0, "walks": 0, "merge": 0, "stale": 0,
                        "bump": 0, "inval": 0, "completion": 0}
         self.max_latency = 0
+        self.trace = []
+        self.completion_cycles = []
+        self.bump_cycles = []
+        self.inval_cycles = []
 
     # Scenario interface
     def slot(self, dtlb, index):
         return (self.dtlb if dtlb else self.itlb)[index]
 
-    def request(self, dtlb, index, vpn, ctx, force=False):
+    def request(self, dtlb, index, vpn, ctx, force=False, channel=None):
         slot = self.slot(dtlb, index)
         assert slot.state == "idle", f"slot {slot.key} is busy"
-        slot.vpn, slot.ctx, slot.force = vpn, ctx, force
+        slot.vpn, slot.ctx, slot.force, slot.channel = vpn, ctx, force, channel
         slot.state = "send"
         slot.first_valid = None
 
@@ -176,8 +208,9 @@ class Harness:
         self.errors.append(f"cycle {self.cycle}: {message}")
         self.dut._log.error("cycle %d: %s", self.cycle, message)
 
-    async def reset(self):
-        cocotb.start_soon(Clock(self.dut.clk_i, 10, unit="ns").start())
+    async def reset(self, start_clock=True):
+        if start_clock:
+            cocotb.start_soon(Clock(self.dut.clk_i, 10, unit="ns").start())
         dut = self.dut
         dut.rst_ni.value = 0
         dut.tlb_l2_req_valid_i.value = 0
@@ -224,7 +257,8 @@ class Harness:
             if self.channel_slot[channel] is None:
                 pool = self.itlb if channel == 0 else self.dtlb
                 for slot in pool:
-                    if slot.state == "send" and slot not in self.channel_slot:
+                    if (slot.state == "send" and slot not in self.channel_slot
+                            and slot.channel in (None, channel)):
                         self.channel_slot[channel] = slot
                         break
         valid = 0
@@ -284,7 +318,7 @@ class Harness:
         for lane in range(2):
             if lane_valid >> lane & 1:
                 resp = unpack(L2_LOOKUP_RESP, field_bits(dut.l2_tlb_lookup_resp_o, lane * LOOKUP_W, LOOKUP_W))
-                self.check_answer(resp, stale)
+                self.check_answer(resp, stale, lane)
 
         # Walk completion forwarded from the previous cycle
         walk_valid = int(dut.l2_tlb_walk_valid_o.value)
@@ -315,6 +349,7 @@ class Harness:
                 self.fail(f"completion for index {index} with no walk")
             else:
                 self.counts["completion"] += 1
+                self.completion_cycles.append((self.cycle, walk.vpn, walk.ctx))
                 if result["status"] == FaultKind.NONE:
                     self.view.fill(result["entry"])
                 self.forward_expect = (walk, result)
@@ -336,20 +371,23 @@ class Harness:
             if slot is not None and ready >> channel & 1:
                 slot.state = "sent"
                 slot.accept_cycle = self.cycle
+                slot.grant_channel = channel
                 self.channel_slot[channel] = None
 
         # Clears take effect at the end of the cycle
         if bump is not None:
             self.counts["bump"] += 1
+            self.bump_cycles.append((self.cycle, bump))
             self.view.bump(bump)
         if inval_taken:
             self.counts["inval"] += 1
             inval = self.inval_pending
+            self.inval_cycles.append((self.cycle, inval))
             self.view.invalidate(inval)
             self.inval_pending = None
             self.inval_taken_cycle = self.cycle
 
-    def check_answer(self, resp, stale):
+    def check_answer(self, resp, stale, lane=0):
         slot = self.slot(resp["dtlb"], resp["slot"])
         if slot.state != "sent":
             self.fail(f"answer for slot {slot.key} in state {slot.state}")
@@ -357,6 +395,11 @@ class Harness:
         if slot.accept_cycle != self.cycle - 1:
             self.fail(f"slot {slot.key} answered {self.cycle - slot.accept_cycle} cycles after it was taken")
         latency = self.cycle - slot.first_valid
+        kind = {L2Status.HIT: "hit", L2Status.QUEUED: "queued", L2Status.QUEUE_FULL: "full"}.get(
+            resp["status"], "bad")
+        self.trace.append(Lookup(slot.accept_cycle, slot.grant_channel, lane, slot.key, slot.vpn,
+                                 slot.ctx, "dropped" if stale else kind,
+                                 resp["entry"] if kind == "hit" else None))
         if stale:
             slot.state = "send"
             slot.first_valid = None
@@ -788,4 +831,279 @@ async def fill_beside_lone_lookups(dut):
     late = [(cycle, latency) for cycle, _, latency, _ in hits if latency != 1]
     assert not late, f"lookups held beside the fill, (cycle, latency): {late[:4]}"
     await h.settle()
+    h.summary()
+
+
+# Cycle-exact superpage hazards
+class Streams:
+    """Keeps chosen channels asking every cycle, each cycling through its own list of pages."""
+
+    def __init__(self, h):
+        self.h = h
+        self.plans = {}
+        self.turns = {}
+
+    def add(self, channel, pages, start, stop):
+        self.plans[channel] = (pages, start, stop)
+        self.turns[channel] = 0
+
+    def stop(self):
+        self.plans = {}
+
+    def feed(self):
+        upcoming = self.h.cycle + 1
+        for channel, (pages, start, stop) in self.plans.items():
+            if not start <= upcoming < stop:
+                continue
+            pool = self.h.itlb if channel == 0 else self.h.dtlb
+            if any(slot.state == "send" and slot.channel == channel for slot in pool):
+                continue
+            idle = [slot for slot in pool if slot.state == "idle"]
+            if not idle:
+                continue
+            vpn, ctx = pages[self.turns[channel] % len(pages)]
+            self.turns[channel] += 1
+            self.h.request(idle[0].dtlb, idle[0].index, vpn, ctx, channel=channel)
+
+    async def run_until(self, cycle, before_step=None):
+        while self.h.cycle < cycle:
+            self.feed()
+            if before_step is not None:
+                before_step(self.h.cycle + 1)
+            await self.h.step()
+
+
+async def walk_due_at(h, vpn, ctx, cycle):
+    """Wait until the walk of (vpn, ctx) is taken, then make it complete in the given cycle."""
+    for _ in range(50):
+        for item in h.walk_pending:
+            walk = next((w for w in h.mq.walks if w.index == item[1] and w.state == "walking"), None)
+            if walk is not None and walk.key == (vpn, ctx):
+                item[0] = cycle
+                h.walk_pending.sort(key=lambda pending: pending[0])
+                return
+        await h.step()
+    raise AssertionError(f"the walk of vpn {vpn:#x} was not taken")
+
+
+SUPER_SIZES = (PageSize.SIZE_2M, PageSize.SIZE_1G, PageSize.SIZE_512G)
+
+
+def super_vpn(rng, size, taken=()):
+    """A page number in a superpage of the given size that no page of taken shares."""
+    while True:
+        vpn = rng.randrange(1 << 38)
+        if all(vpn // SIZE_PAGES[other_size] != other // SIZE_PAGES[other_size]
+               and vpn // SIZE_PAGES[size] != other // SIZE_PAGES[size]
+               for other, other_size in taken):
+            return vpn
+
+
+def same_page(item, vpn, ctx, size):
+    return item.ctx == ctx and item.vpn // SIZE_PAGES[size] == vpn // SIZE_PAGES[size]
+
+
+def page_lookups(h, vpn, ctx, size, start=0, stop=None, kinds=("hit", "queued", "full")):
+    """Answered lookups of one page, in grant order, granted in [start, stop)."""
+    return sorted((item for item in h.trace
+                   if same_page(item, vpn, ctx, size) and item.kind in kinds and item.grant >= start
+                   and (stop is None or item.grant < stop)), key=lambda item: (item.grant, item.lane))
+
+
+def entry_key(entry):
+    return pack(TLB_ENTRY, entry)
+
+
+async def fill_batch(h, pages):
+    """Miss on up to twelve pages at once from every slot and wait for the walks."""
+    slots = [(0, index) for index in range(ITLB_SLOTS)] + [(1, index) for index in range(DTLB_SLOTS)]
+    for start in range(0, len(pages), len(slots)):
+        for (dtlb, index), (vpn, ctx) in zip(slots, pages[start:start + len(slots)]):
+            h.request(dtlb, index, vpn, ctx)
+        await h.settle()
+
+
+async def probe(h, pages):
+    """Look every page up once, two channels at a time, and return the pages that missed."""
+    missed = []
+    for start in range(0, len(pages), 2):
+        batch = pages[start:start + 2]
+        mark = len(h.trace)
+        for lane_index, (vpn, ctx) in enumerate(batch):
+            h.request(1, lane_index, vpn, ctx, channel=1 + lane_index)
+        await h.settle()
+        for vpn, ctx in batch:
+            answers = [item for item in h.trace[mark:] if item.vpn == vpn and item.ctx == ctx
+                       and item.kind != "dropped"]
+            if not answers or answers[-1].kind != "hit":
+                missed.append((vpn, ctx))
+    return missed
+
+
+def watched_switch(items, old, new):
+    """Grant cycles of the last answer of kind old and the first of kind new after it."""
+    first_new = next((index for index, item in enumerate(items) if new(item)), None)
+    if first_new is None:
+        return None, None
+    earlier = [item.grant for item in items[:first_new] if old(item)]
+    return (max(earlier) if earlier else None), items[first_new].grant
+
+
+def lanes_at(items, cycle):
+    return {(item.channel, item.lane) for item in items if item.grant == cycle}
+
+
+# Watched page on these channels, and a resident filler page on the others, so that the
+# watched lookups take each channel and each lane in turn.
+RACE_CONFIGS = (((0,), ()), ((1,), ()), ((2,), ()), ((0,), (2,)), ((1,), (0,)), ((1,), (2,)),
+                ((0, 2), ()), ((0, 1), ()), ((1, 2), ()))
+
+
+async def resident_fillers(h, rng, contexts, taken):
+    fillers = []
+    for ctx in contexts:
+        vpn = super_vpn(rng, PageSize.SIZE_2M, taken)
+        taken.append((vpn, PageSize.SIZE_2M))
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_2M, PageSize.SIZE_2M)
+        fillers.append((vpn, ctx))
+    await fill_batch(h, fillers)
+    return fillers
+
+
+async def complete_at(h, vpn, ctx, lead, force=False):
+    """Send a miss of (vpn, ctx) and hold its walk so that it completes lead + 6 cycles later."""
+    h.walk_delay = (1000, 1000)
+    h.request(1, 7, vpn, ctx, force=force)
+    await h.run(2)
+    completion = h.cycle + lead + 6
+    await walk_due_at(h, vpn, ctx, completion)
+    h.walk_delay = (20, 20)
+    return completion
+
+
+@cocotb.test()
+async def superpage_fill_meets_lookup(dut):
+    """A superpage fill lands while its page is looked up every cycle, on each channel and lane."""
+    h = Harness(dut, 111)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(111)
+    contexts = (CONTEXTS[0], CONTEXTS[1], CONTEXTS[3])
+    taken = []
+    fillers = await resident_fillers(h, rng, contexts, taken)
+
+    sides = set()
+    offsets = []
+    late_misses = []
+    splits = []
+    for round_index, ((watched, others), size) in enumerate(
+            (config, size) for config in RACE_CONFIGS for size in SUPER_SIZES):
+        ctx = contexts[round_index % len(contexts)]
+        lead = 1 + round_index % 2
+        vpn = super_vpn(rng, size, taken)
+        taken.append((vpn, size))
+        h.tables.force_size(ctx, vpn, size, size)
+        completion = await complete_at(h, vpn, ctx, lead)
+
+        # Stream from lead cycles before the completion to 8 after it
+        streams = Streams(h)
+        start, stop = completion - lead, completion + 8
+        for channel in watched:
+            streams.add(channel, [(vpn, ctx), (vpn ^ 0x5, ctx)], start, stop)
+        for channel in others:
+            streams.add(channel, [fillers[round_index % len(fillers)]], start, stop)
+        await streams.run_until(stop + 2)
+        await h.settle()
+
+        # The miss-to-hit switch must fall between two consecutive grant cycles
+        items = page_lookups(h, vpn, ctx, size, start, stop)
+        last_miss, first_hit = watched_switch(items, lambda item: item.kind != "hit",
+                                              lambda item: item.kind == "hit")
+        label = f"round {round_index} size {size} channels {watched}+{others}"
+        assert first_hit is not None, f"{label}: the fill never became visible in the stream"
+        assert last_miss is not None, f"{label}: no lookup was granted before the fill landed"
+        if last_miss == first_hit:
+            splits.append(label)
+        assert first_hit - last_miss <= 1, (
+            f"{label}: lookups missing at {last_miss - completion:+d} and hitting at "
+            f"{first_hit - completion:+d} leave the switch between them unwatched")
+        sides |= lanes_at(items, last_miss) | lanes_at(items, first_hit)
+        offsets.append(first_hit - completion)
+        late_misses += [f"{label} grant {item.grant - completion:+d}" for item in items
+                        if item.grant > first_hit and item.kind != "hit"]
+
+    dut._log.info("first hit, cycles after the completion: %s", sorted(set(offsets)))
+    dut._log.info("(channel, lane) on either side of the switch: %s", sorted(sides))
+    if splits:
+        dut._log.warning("lanes of one cycle disagreed on the switch: %s", splits)
+    if late_misses:
+        dut._log.warning("misses after the fill was visible: %s", late_misses)
+    assert {channel for channel, _ in sides} == {0, 1, 2}, f"channels at the switch: {sorted(sides)}"
+    assert {lane for _, lane in sides} == {0, 1}, f"lanes at the switch: {sorted(sides)}"
+    h.summary()
+
+
+@cocotb.test()
+async def superpage_overwrite_in_flight(dut):
+    """A fill that overwrites an entry of the same page and context lands while the page is looked up every cycle."""
+    h = Harness(dut, 131)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(131)
+    contexts = (CONTEXTS[1], CONTEXTS[0], CONTEXTS[4])
+    taken = []
+    fillers = await resident_fillers(h, rng, contexts, taken)
+
+    sides = set()
+    for round_index, ((watched, others), size) in enumerate(
+            (config, size) for config in RACE_CONFIGS for size in SUPER_SIZES):
+        ctx = contexts[round_index % len(contexts)]
+        lead = 1 + round_index % 2
+        vpn = super_vpn(rng, size, taken)
+        taken.append((vpn, size))
+        h.tables.force_size(ctx, vpn, size, size)
+        await fill_batch(h, [(vpn, ctx)])
+        old = entry_key(h.tables.walk(vpn, ctx)["entry"])
+
+        # The page is remapped and a force-walk request fetches the new translation
+        h.tables.remap(ctx, vpn)
+        new = entry_key(h.tables.walk(vpn, ctx)["entry"])
+        assert old != new
+        completion = await complete_at(h, vpn, ctx, lead, force=True)
+
+        streams = Streams(h)
+        start, stop = completion - lead, completion + 8
+        for channel in watched:
+            streams.add(channel, [(vpn, ctx)], start, stop)
+        for channel in others:
+            streams.add(channel, [fillers[round_index % len(fillers)]], start, stop)
+        await streams.run_until(stop + 2)
+        await h.settle()
+
+        label = f"round {round_index} size {size} channels {watched}+{others}"
+        items = page_lookups(h, vpn, ctx, size, start, stop, kinds=("hit",))
+        keys = [entry_key(item.entry) for item in items]
+        assert set(keys) <= {old, new}, f"{label}: a hit returned neither translation"
+        last_old, first_new = watched_switch(items, lambda item: entry_key(item.entry) == old,
+                                             lambda item: entry_key(item.entry) == new)
+        assert first_new is not None, f"{label}: the new translation never appeared in the stream"
+        assert last_old is not None, f"{label}: no lookup hit the old translation before the fill"
+        stale = [item.grant - completion for item in items
+                 if item.grant >= first_new and entry_key(item.entry) == old]
+        assert not stale, (f"{label}: the overwritten translation hit at {stale} after the new one "
+                           f"at {first_new - completion:+d}")
+        assert first_new - last_old <= 1, (
+            f"{label}: old at {last_old - completion:+d} and new at {first_new - completion:+d} "
+            f"leave the switch unwatched")
+        sides |= lanes_at(items, last_old) | lanes_at(items, first_new)
+
+        # Once settled the page answers with the new translation only
+        h.request(0, 3, vpn, ctx)
+        await h.settle()
+        answer = h.slot(0, 3).answers[-1]
+        assert answer[1] == "hit" and entry_key(answer[3]) == new, f"{label}: settled answer {answer[1]}"
+
+    dut._log.info("(channel, lane) on either side of the overwrite: %s", sorted(sides))
+    assert {channel for channel, _ in sides} == {0, 1, 2}, f"channels at the overwrite: {sorted(sides)}"
+    assert {lane for _, lane in sides} == {0, 1}, f"lanes at the overwrite: {sorted(sides)}"
     h.summary()
