@@ -211,6 +211,8 @@ class Harness:
     async def reset(self, start_clock=True):
         if start_clock:
             cocotb.start_soon(Clock(self.dut.clk_i, 10, unit="ns").start())
+        else:
+            await FallingEdge(self.dut.clk_i)
         dut = self.dut
         dut.rst_ni.value = 0
         dut.tlb_l2_req_valid_i.value = 0
@@ -1106,4 +1108,298 @@ async def superpage_overwrite_in_flight(dut):
     dut._log.info("(channel, lane) on either side of the overwrite: %s", sorted(sides))
     assert {channel for channel, _ in sides} == {0, 1, 2}, f"channels at the overwrite: {sorted(sides)}"
     assert {lane for _, lane in sides} == {0, 1}, f"lanes at the overwrite: {sorted(sides)}"
+    h.summary()
+
+
+@cocotb.test()
+async def superpage_overwrite_global_change(dut):
+    """A remapped superpage whose global bit changed replaces the entry that the lookup hit, and leaves no second match."""
+    h = Harness(dut, 141)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(141)
+    taken = []
+    wrong = []
+    for size in SUPER_SIZES:
+        for ctx in (CONTEXTS[0], CONTEXTS[1]):
+            vpn = super_vpn(rng, size, taken)
+            taken.append((vpn, size))
+            h.tables.force_size(ctx, vpn, size, size)
+            await fill_batch(h, [(vpn, ctx)])
+            before = h.tables.walk(vpn, ctx)["entry"]
+            h.tables.remap(ctx, vpn, flip_global=True)
+            after = h.tables.walk(vpn, ctx)["entry"]
+            assert before["is_global"] != after["is_global"]
+
+            # A force-walk request fetches the new translation, which must take the old one's place
+            h.request(1, 0, vpn, ctx, force=True)
+            await h.settle()
+            h.request(1, 1, vpn, ctx)
+            await h.settle()
+            answer = h.slot(1, 1).answers[-1]
+            seen = "old" if answer[3] is not None and entry_key(answer[3]) == entry_key(before) else answer[1]
+            if answer[1] != "hit" or entry_key(answer[3]) != entry_key(after):
+                wrong.append(f"size {size} enclave {ctx.enclave} global {before['is_global']} to "
+                             f"{after['is_global']}: {seen}")
+    h.summary()
+    assert not wrong, f"{len(wrong)} of 6 lookups after the refetch did not return it: {wrong}"
+
+
+VICTIM_SEED = 201
+# (channels looking up the victim, channel looking up the new page)
+VICTIM_CONFIGS = (((0, 2), None), ((2,), 0), ((0,), 2), ((1,), 0), ((1,), None))
+
+
+async def full_array(h, first_run):
+    """Reset, fill the superpage array with 64 live pages and hold one more walk that completes
+    in a known cycle. Every miss after that walk is taken ends in a fault, which installs
+    nothing, so that fill is the only one and evicts exactly one page."""
+    await h.reset(start_clock=first_run)
+    h.tables.fault_share = 0.0
+    h.walk_delay = (4, 8)
+    rng = random.Random(VICTIM_SEED)
+    contexts = (CONTEXTS[0], CONTEXTS[1], CONTEXTS[2], CONTEXTS[4])
+    taken = []
+    pages = []
+    for index in range(65):
+        size = SUPER_SIZES[index % 3]
+        ctx = contexts[index % len(contexts)]
+        vpn = super_vpn(rng, size, taken)
+        taken.append((vpn, size))
+        h.tables.force_size(ctx, vpn, size, size)
+        pages.append((vpn, ctx))
+    resident, new = pages[:64], pages[64]
+    await fill_batch(h, resident)
+    h.tables.fault_all = True
+    missed = await probe(h, resident)
+    assert not missed, f"{len(missed)} of 64 superpages missed after filling, so the array is not full"
+
+    h.tables.fault_all = False
+    h.walk_delay = (1000, 1000)
+    h.request(0, 0, *new)
+    await h.run(2)
+    completion = h.cycle + 8
+    await walk_due_at(h, *new, completion)
+    h.tables.fault_all = True
+    h.walk_delay = (6, 6)
+    return resident, new, completion
+
+
+@cocotb.test()
+async def superpage_victim_race(dut):
+    """With 64 live superpages, a fill replaces a victim while the victim is looked up every cycle on either lane."""
+    sizes = {}
+
+    def size_of(vpn, ctx):
+        return sizes[(vpn, ctx)]
+
+    # Find the victim once, then replay the same stimulus and look it up around the fill
+    h = Harness(dut, VICTIM_SEED)
+    resident, new, completion = await full_array(h, True)
+    for vpn, ctx in resident + [new]:
+        sizes[(vpn, ctx)] = h.tables.layout(ctx, vpn)[0]
+    await h.run(completion + 10 - h.cycle)
+    victims = await probe(h, resident)
+    assert len(victims) == 1, f"the fill evicted {len(victims)} pages"
+    assert not await probe(h, [new]), "the new page missed after its fill"
+    victim = victims[0]
+    h.summary()
+
+    replacing = []
+    bracketed = set()
+    for (victim_channels, new_channel), lead in ((config, lead) for config in VICTIM_CONFIGS
+                                                 for lead in (3, 2, 1, 0, -1)):
+        label = f"victim on {victim_channels}, new page on {new_channel}, from {-lead:+d}"
+        h = Harness(dut, VICTIM_SEED)
+        resident, new, again = await full_array(h, False)
+        assert again == completion, "the replay did not repeat the first run"
+        streams = Streams(h)
+        start, stop = completion - lead, completion + 8
+        for channel in victim_channels:
+            streams.add(channel, [victim], start, stop)
+        if new_channel is not None:
+            streams.add(new_channel, [new], start, stop)
+        await streams.run_until(stop + 2)
+        await h.settle()
+        evicted = await probe(h, resident)
+        h.summary()
+
+        # Lookups before the fill can steer the replacement to another page
+        olds = page_lookups(h, *victim, size_of(*victim), start, stop)
+        news = page_lookups(h, *new, size_of(*new), start, stop)
+        first_new = next((item.grant for item in news if item.kind == "hit"), None)
+        if evicted != [victim]:
+            assert len(evicted) == 1, f"{label}: the fill evicted {len(evicted)} pages"
+            dut._log.info("%s: evicted %#x instead of the watched page", label, evicted[0][0])
+            continue
+
+        # The victim's old entry never answers once the new page, which took its place, has hit
+        if first_new is not None:
+            late = [item.grant - completion for item in olds if item.kind == "hit" and item.grant >= first_new]
+            assert not late, f"{label}: the victim hit at {late} after the new page hit at {first_new - completion:+d}"
+
+        # Once the victim has missed it never hits again, because nothing refills it
+        first_miss = next((item.grant for item in olds if item.kind != "hit"), None)
+        if first_miss is not None:
+            again_hit = [item.grant - completion for item in olds if item.kind == "hit" and item.grant > first_miss]
+            assert not again_hit, f"{label}: the victim hit at {again_hit} after missing at {first_miss - completion:+d}"
+        last_hit, first_miss = watched_switch(olds, lambda item: item.kind == "hit", lambda item: item.kind != "hit")
+        if last_hit is not None and first_miss - last_hit == 1:
+            bracketed |= lanes_at(olds, last_hit) | lanes_at(olds, first_miss)
+        if first_new is not None:
+            lanes = {lane for _, lane in lanes_at(olds, first_new)}
+            replacing += [(lane, label) for lane in lanes]
+        dut._log.info("%s: victim %s, new page first hit at %s", label,
+                      " ".join(f"{item.grant - completion:+d}{item.kind[0]}{item.lane}" for item in olds),
+                      None if first_new is None else f"{first_new - completion:+d}")
+
+    dut._log.info("victim lookups in the cycle the new page first hit: %s", replacing)
+    dut._log.info("(channel, lane) on either side of the victim's last hit: %s", sorted(bracketed))
+    assert bracketed, "no run saw the victim hit and then miss in consecutive grant cycles"
+    assert {lane for lane, _ in replacing} == {0, 1}, (
+        f"victim lookups granted in the replacing cycle only on lanes {sorted({lane for lane, _ in replacing})}")
+
+
+def clear_events(entry, ctx, vpn, other_vpn):
+    """Bumps and invalidations aimed at one cached page, each with whether the model says it covers it."""
+    vmid = {"vmid_valid": int(ctx.virt), "vmid": ctx.vmid}
+    base = {"virt": int(ctx.virt), "g_stage": 0, "addr_valid": 0, "vpn": 0, "asid_valid": 0, "asid": 0,
+            "vmid_valid": 0, "vmid": 0}
+    events = [("bump", enclave) for enclave in sorted({ctx.enclave, entry["owner"], 5})]
+    events += [("inval", {**base, **vmid, "addr_valid": 1, "vpn": vpn}),
+               ("inval", {**base, **vmid, "asid_valid": 1, "asid": ctx.asid}),
+               ("inval", {**base, **vmid, "addr_valid": 1, "vpn": other_vpn}),
+               ("inval", {**base, "virt": 0, "g_stage": 1, "vmid_valid": 1, "vmid": ctx.vmid})]
+    return [(kind, value, bump_covers_entry(entry, value) if kind == "bump" else inval_covers_entry(entry, value))
+            for kind, value in events]
+
+
+def offer_event(h, kind, value):
+    if kind == "bump":
+        h.bump_next = value
+    else:
+        h.inval_pending = dict(value)
+
+
+def event_cycle(h, kind, offered):
+    """Cycle in which an offered bump or invalidation took effect."""
+    cycles = h.bump_cycles if kind == "bump" else h.inval_cycles
+    taken = [cycle for cycle, _ in cycles if cycle >= offered]
+    assert taken, f"the {kind} offered in cycle {offered} was never taken"
+    return taken[0]
+
+
+async def quiet_fences(h):
+    """Wait until no invalidation sweep runs, so that the next one is taken in the cycle it is offered."""
+    await h.run(400, until=lambda: not int(h.dut.l2_sdn_inval_busy_o.value))
+
+
+async def resident(h, vpn, ctx):
+    """Make sure the page is cached: a lookup either hits or walks and refills it."""
+    await quiet_fences(h)
+    h.request(1, 0, vpn, ctx)
+    await h.settle()
+
+
+# Watched page on these channels and the filler on the others: lane 0 alone, lane 1 beside a
+# filler, and both lanes on the watched page.
+CLEAR_CONFIGS = (((2,), ()), ((1,), ()), ((0,), (2,)), ((1,), (0,)), ((0, 2), ()), ((0, 1), ()))
+
+
+@cocotb.test()
+async def superpage_clear_beside_hit(dut):
+    """Bumps and invalidations in the grant cycle and in the cycle after a superpage hit, on both lanes."""
+    h = Harness(dut, 151)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    h.walk_delay = (6, 12)
+    rng = random.Random(151)
+    contexts = (CONTEXTS[0], CONTEXTS[1], CONTEXTS[4], CONTEXTS[3])
+    taken = []
+    pages = []
+    for ctx in contexts:
+        for size in SUPER_SIZES:
+            vpn = super_vpn(rng, size, taken)
+            taken.append((vpn, size))
+            h.tables.force_size(ctx, vpn, size, size)
+            pages.append((vpn, ctx, size))
+    fillers = await resident_fillers(h, rng, (CONTEXTS[2],), taken)
+    await fill_batch(h, [(vpn, ctx) for vpn, ctx, _ in pages])
+
+    seen = set()
+    rounds = 0
+    for page_index, (vpn, ctx, size) in enumerate(pages):
+        entry = h.tables.walk(vpn, ctx)["entry"]
+        other = pages[(page_index + 1) % len(pages)][0]
+        for event_index, (kind, value, covers) in enumerate(clear_events(entry, ctx, vpn, other)):
+            watched, others = CLEAR_CONFIGS[(page_index + event_index) % len(CLEAR_CONFIGS)]
+            await resident(h, vpn, ctx)
+            rounds += 1
+
+            # Lookups every cycle, and the event offered in the fourth
+            streams = Streams(h)
+            start = h.cycle + 2
+            offered = start + 3
+            for channel in watched:
+                streams.add(channel, [(vpn, ctx), (vpn ^ 0x9, ctx)], start, start + 8)
+            for channel in others:
+                streams.add(channel, fillers, start, start + 8)
+            await streams.run_until(start + 10, lambda cycle: cycle == offered and offer_event(h, kind, value))
+            await h.settle()
+
+            taken_at = event_cycle(h, kind, offered)
+            assert taken_at == offered, f"the {kind} offered in cycle {offered} was taken in {taken_at}"
+            items = page_lookups(h, vpn, ctx, size, start, start + 8, kinds=("hit", "queued", "full", "dropped"))
+            for relation, grant in (("grant", taken_at), ("after", taken_at - 1)):
+                seen |= {(kind, covers, relation, lane) for _, lane in lanes_at(items, grant)}
+
+    dut._log.info("%d rounds, (event, covers, cycle, lane) seen: %s", rounds, sorted(seen))
+    missing = [(kind, covers, relation, lane) for kind in ("bump", "inval") for covers in (True, False)
+               for relation in ("grant", "after") for lane in (0, 1)
+               if (kind, covers, relation, lane) not in seen]
+    assert not missing, f"never reached: {missing}"
+    h.summary()
+
+
+@cocotb.test()
+async def superpage_clear_after_fill(dut):
+    """A bump or invalidation covering a superpage lands one to four cycles after its walk completes, with lookups every cycle."""
+    h = Harness(dut, 161)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(161)
+    contexts = (CONTEXTS[0], CONTEXTS[1], CONTEXTS[4])
+    taken = []
+    fillers = await resident_fillers(h, rng, (CONTEXTS[2],), taken)
+    seen = set()
+    round_index = 0
+    for delay in (1, 2, 3, 4):
+        for size in SUPER_SIZES:
+            for kind in ("bump", "inval"):
+                ctx = contexts[round_index % len(contexts)]
+                watched, others = CLEAR_CONFIGS[round_index % len(CLEAR_CONFIGS)]
+                round_index += 1
+                vpn = super_vpn(rng, size, taken)
+                taken.append((vpn, size))
+                h.tables.force_size(ctx, vpn, size, size)
+                entry = h.tables.walk(vpn, ctx)["entry"]
+                events = [(k, value) for k, value, covers in clear_events(entry, ctx, vpn, vpn) if k == kind and covers]
+                event_kind, value = events[round_index % len(events)]
+                await quiet_fences(h)
+                completion = await complete_at(h, vpn, ctx, 1)
+
+                streams = Streams(h)
+                start, stop = completion - 1, completion + 10
+                for channel in watched:
+                    streams.add(channel, [(vpn, ctx)], start, stop)
+                for channel in others:
+                    streams.add(channel, fillers, start, stop)
+                offered = completion + delay
+                await streams.run_until(stop + 2, lambda cycle: cycle == offered and offer_event(h, event_kind, value))
+                await h.settle()
+                taken_at = event_cycle(h, event_kind, offered)
+                seen.add((event_kind, taken_at - completion))
+
+    dut._log.info("(event, cycles after the completion) seen: %s", sorted(seen))
+    assert seen == {(kind, delay) for kind in ("bump", "inval") for delay in (1, 2, 3, 4)}, sorted(seen)
     h.summary()
