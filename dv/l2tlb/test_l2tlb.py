@@ -1403,3 +1403,125 @@ async def superpage_clear_after_fill(dut):
     dut._log.info("(event, cycles after the completion) seen: %s", sorted(seen))
     assert seen == {(kind, delay) for kind in ("bump", "inval") for delay in (1, 2, 3, 4)}, sorted(seen)
     h.summary()
+
+
+@cocotb.test()
+async def superpage_channels_together(dut):
+    """All three channels hit different superpage entries in one cycle, and two lanes hit one entry."""
+    h = Harness(dut, 171)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(171)
+    contexts = (CONTEXTS[0], CONTEXTS[1], CONTEXTS[3], CONTEXTS[4])
+    taken = []
+    pages = []
+    for index in range(24):
+        size = SUPER_SIZES[index % 3]
+        ctx = contexts[index % len(contexts)]
+        vpn = super_vpn(rng, size, taken)
+        taken.append((vpn, size))
+        h.tables.force_size(ctx, vpn, size, size)
+        pages.append((vpn, ctx))
+    await fill_batch(h, pages)
+
+    # Directed: three different entries, then one entry on two or three channels
+    picks = []
+    for index in range(0, 24, 3):
+        picks.append((pages[index], pages[index + 1], pages[index + 2]))
+        picks.append((pages[index], pages[index], pages[index + 1]))
+        picks.append((pages[index + 1], pages[index + 2], pages[index + 2]))
+        picks.append((pages[index + 2], pages[index + 1], pages[index + 2]))
+        picks.append((pages[index], pages[index], pages[index]))
+    same_lane_pairs = 0
+    for pick in picks:
+        mark = len(h.trace)
+        h.request(0, 0, *pick[0])
+        h.request(1, 0, *pick[1], channel=1)
+        h.request(1, 1, *pick[2], channel=2)
+        await h.settle()
+        answers = [h.slot(0, 0).answers[-1], h.slot(1, 0).answers[-1], h.slot(1, 1).answers[-1]]
+        for channel, answer in enumerate(answers):
+            assert answer[1] == "hit", f"channel {channel}: {answer[1]} for a resident superpage"
+            assert answer[2] <= HIT_LATENCY, f"channel {channel}: hit after {answer[2]} cycles"
+        for grant in {item.grant for item in h.trace[mark:]}:
+            both = [item for item in h.trace[mark:] if item.grant == grant]
+            if len(both) == 2 and (both[0].vpn, both[0].ctx) == (both[1].vpn, both[1].ctx):
+                same_lane_pairs += 1
+                assert entry_key(both[0].entry) == entry_key(both[1].entry), "two lanes hit one page with different entries"
+
+    # Constrained random: each channel asks with its own rate, often for another channel's page
+    lanes = [0, 0]
+    mark = len(h.trace)
+    for _ in range(1500):
+        chosen = {}
+        for channel, share in enumerate((0.7, 0.6, 0.8)):
+            pool = h.itlb if channel == 0 else h.dtlb
+            if rng.random() >= share or any(slot.state == "send" and slot.channel == channel for slot in pool):
+                continue
+            idle = [slot for slot in pool if slot.state == "idle"]
+            if not idle:
+                continue
+            if chosen and rng.random() < 0.4:
+                page = rng.choice(list(chosen.values()))
+            else:
+                page = rng.choice(pages)
+            chosen[channel] = page
+            h.request(idle[0].dtlb, idle[0].index, *page, channel=channel)
+        await h.step()
+    await h.settle()
+    for item in h.trace[mark:]:
+        if item.kind != "hit":
+            raise AssertionError(f"{item.kind} for resident page {item.vpn:#x} granted in cycle {item.grant}")
+        lanes[item.lane] += 1
+    dut._log.info("%d directed cycles with one page on both lanes, hits per lane %s, max latency %d",
+                  same_lane_pairs, lanes, h.max_latency)
+    assert same_lane_pairs >= 16 and min(lanes) > 300
+    h.summary()
+
+
+@cocotb.test()
+async def superpage_random_overflow(dut):
+    """Random lookups over 96 superpages on all channels, with refetches, bumps and invalidations, checked against the model."""
+    h = Harness(dut, 181)
+    await h.reset()
+    h.tables.fault_share = 0.02
+    h.walk_delay = (2, 14)
+    h.walk_ready_share = 0.8
+    rng = random.Random(181)
+    contexts = (CONTEXTS[0], CONTEXTS[1], CONTEXTS[2], CONTEXTS[3], CONTEXTS[4])
+    taken = []
+    pages = []
+    for index in range(96):
+        size = SUPER_SIZES[index % 3]
+        ctx = contexts[index % len(contexts)]
+        vpn = super_vpn(rng, size, taken)
+        taken.append((vpn, size))
+        h.tables.force_size(ctx, vpn, size, size)
+        pages.append((vpn, ctx))
+    hot = pages[:24]
+    for _ in range(8000):
+        for channel in range(3):
+            pool = h.itlb if channel == 0 else h.dtlb
+            if rng.random() >= 0.6 or any(slot.state == "send" and slot.channel == channel for slot in pool):
+                continue
+            idle = [slot for slot in pool if slot.state == "idle"]
+            if not idle:
+                continue
+            vpn, ctx = rng.choice(hot) if rng.random() < 0.5 else rng.choice(pages)
+            if rng.random() < 0.3:
+                vpn ^= rng.randrange(1 << 9)
+            force = rng.random() < 0.02
+            if force and rng.random() < 0.5:
+                h.tables.remap(ctx, vpn)
+            h.request(idle[0].dtlb, idle[0].index, vpn, ctx, force=force, channel=channel)
+        if rng.random() < 0.003:
+            h.bump_next = rng.choice([0, 1, 2, 3])
+        if h.inval_pending is None and rng.random() < 0.003:
+            vpn, ctx = rng.choice(pages)
+            h.inval_pending = random_inval(rng, ctx, vpn)
+        await h.step()
+    await h.settle()
+    dut._log.info("random superpage traffic counts %s", h.counts)
+    assert h.counts["hit"] > 3000, f"only {h.counts['hit']} hits"
+    assert h.counts["walks"] > 300 and h.counts["bump"] > 0 and h.counts["inval"] > 0 and h.counts["stale"] > 0
+    h.summary()
