@@ -64,13 +64,22 @@ class PageTables:
         self.revision = {}
         self.fault_all = False
 
-    def remap(self, ctx, vpn, flip_global=False):
-        """The page of vpn gets a new translation (frame, permissions, owner, key), as after a PTE
-        write. Its global bit stays as it was unless flip_global is set."""
+    def page_key(self, ctx, vpn):
         size, _ = self.layout(ctx, vpn)
-        key = (context_key(ctx), vpn & ~(SIZE_PAGES[size] - 1))
-        revision, _ = self.revision.get(key, (0, False))
+        return (context_key(ctx), vpn & ~(SIZE_PAGES[size] - 1))
+
+    def remap(self, ctx, vpn):
+        """The page of vpn gets a new translation (frame, permissions, owner, key) with the same
+        global bit, as after a PTE write."""
+        key = self.page_key(ctx, vpn)
+        revision, flip_global = self.revision.get(key, (0, False))
         self.revision[key] = (revision + 1, flip_global)
+
+    def invert_global(self, ctx, vpn):
+        """The current translation of the page of vpn takes the opposite global bit."""
+        key = self.page_key(ctx, vpn)
+        revision, flip_global = self.revision.get(key, (0, False))
+        self.revision[key] = (revision, not flip_global)
 
     def force_size(self, ctx, vpn, size, s1_size):
         self.forced[(context_key(ctx), vpn >> 9)] = (size, s1_size)
@@ -1120,29 +1129,32 @@ async def superpage_overwrite_global_change(dut):
     rng = random.Random(141)
     taken = []
     wrong = []
-    for size in SUPER_SIZES:
-        for ctx in (CONTEXTS[0], CONTEXTS[1]):
-            vpn = super_vpn(rng, size, taken)
-            taken.append((vpn, size))
-            h.tables.force_size(ctx, vpn, size, size)
-            await fill_batch(h, [(vpn, ctx)])
-            before = h.tables.walk(vpn, ctx)["entry"]
-            h.tables.remap(ctx, vpn, flip_global=True)
-            after = h.tables.walk(vpn, ctx)["entry"]
-            assert before["is_global"] != after["is_global"]
+    for size, ctx, cached_global in ((size, ctx, cached_global) for size in SUPER_SIZES
+                                     for ctx in (CONTEXTS[0], CONTEXTS[1]) for cached_global in (0, 1)):
+        vpn = super_vpn(rng, size, taken)
+        taken.append((vpn, size))
+        h.tables.force_size(ctx, vpn, size, size)
+        if h.tables.walk(vpn, ctx)["entry"]["is_global"] != cached_global:
+            h.tables.invert_global(ctx, vpn)
+        await fill_batch(h, [(vpn, ctx)])
+        before = h.tables.walk(vpn, ctx)["entry"]
+        h.tables.remap(ctx, vpn)
+        h.tables.invert_global(ctx, vpn)
+        after = h.tables.walk(vpn, ctx)["entry"]
+        assert before["is_global"] == cached_global and after["is_global"] != cached_global
 
-            # A force-walk request fetches the new translation, which must take the old one's place
-            h.request(1, 0, vpn, ctx, force=True)
-            await h.settle()
-            h.request(1, 1, vpn, ctx)
-            await h.settle()
-            answer = h.slot(1, 1).answers[-1]
-            seen = "old" if answer[3] is not None and entry_key(answer[3]) == entry_key(before) else answer[1]
-            if answer[1] != "hit" or entry_key(answer[3]) != entry_key(after):
-                wrong.append(f"size {size} enclave {ctx.enclave} global {before['is_global']} to "
-                             f"{after['is_global']}: {seen}")
+        # A force-walk request fetches the new translation, which must take the old one's place
+        h.request(1, 0, vpn, ctx, force=True)
+        await h.settle()
+        h.request(1, 1, vpn, ctx)
+        await h.settle()
+        answer = h.slot(1, 1).answers[-1]
+        seen = "old" if answer[3] is not None and entry_key(answer[3]) == entry_key(before) else answer[1]
+        if answer[1] != "hit" or entry_key(answer[3]) != entry_key(after):
+            wrong.append(f"size {size} enclave {ctx.enclave} global {before['is_global']} to "
+                         f"{after['is_global']}: {seen}")
     h.summary()
-    assert not wrong, f"{len(wrong)} of 6 lookups after the refetch did not return it: {wrong}"
+    assert not wrong, f"{len(wrong)} of 12 lookups after the refetch did not return it: {wrong}"
 
 
 VICTIM_SEED = 201
