@@ -1121,15 +1121,16 @@ async def superpage_overwrite_in_flight(dut):
 
 
 @cocotb.test()
-async def superpage_overwrite_global_change(dut):
-    """A remapped superpage whose global bit changed replaces the entry that the lookup hit, and leaves no second match."""
+async def refetch_global_change(dut):
+    """A remapped page whose global bit changed replaces the entry that the lookup hit, in either array, and leaves no second match."""
     h = Harness(dut, 141)
     await h.reset()
     h.tables.fault_share = 0.0
     rng = random.Random(141)
     taken = []
     wrong = []
-    for size, ctx, cached_global in ((size, ctx, cached_global) for size in SUPER_SIZES
+    sizes = (PageSize.SIZE_4K, PageSize.SIZE_64K) + SUPER_SIZES
+    for size, ctx, cached_global in ((size, ctx, cached_global) for size in sizes
                                      for ctx in (CONTEXTS[0], CONTEXTS[1]) for cached_global in (0, 1)):
         vpn = super_vpn(rng, size, taken)
         taken.append((vpn, size))
@@ -1154,7 +1155,7 @@ async def superpage_overwrite_global_change(dut):
             wrong.append(f"size {size} enclave {ctx.enclave} global {before['is_global']} to "
                          f"{after['is_global']}: {seen}")
     h.summary()
-    assert not wrong, f"{len(wrong)} of 12 lookups after the refetch did not return it: {wrong}"
+    assert not wrong, f"{len(wrong)} of 20 lookups after the refetch did not return it: {wrong}"
 
 
 VICTIM_SEED = 201
