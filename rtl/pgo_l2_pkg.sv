@@ -11,6 +11,7 @@ package pgo_l2_pkg;
   localparam int unsigned L2_LANES = 2;
   localparam int unsigned L2_PORTS = 2;
   localparam int unsigned L2_CHANNELS = 3;
+  localparam int unsigned L2_CHANNEL_W = $clog2(L2_CHANNELS);
   localparam int unsigned SUPER_INDEX_W = $clog2(L2_SUPER_ENTRIES);
 
   // Miss queue entries

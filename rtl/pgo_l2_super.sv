@@ -1,57 +1,92 @@
 // Fully associative array of 2 MiB, 1 GiB and 512 GiB entries in flops.
-// Two lanes search it every cycle and pick the lowest matching index. A fill
-// overwrites an entry with the same page and context, else the first free entry,
-// else the first one not used since the used bits last rolled over. Bumps and
-// invalidations clear their entries at the end of the cycle in which they arrive.
+// Each L1 channel's request is compared with every entry in its grant cycle and
+// the match vectors are registered, so that the next cycle only selects the
+// granted channel's vector, picks the lowest matching index and reads it out.
+// A fill overwrites an entry with the same page and context, else the first free
+// entry, else the first one not used since the used bits last rolled over. Bumps
+// and invalidations clear their entries at the end of the cycle in which they arrive.
 
 module pgo_l2_super
   import pgo_pkg::*;
   import pgo_l2_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    // Searches
-    input  logic       [L2_LANES-1:0]            search_valid_i,
-    input  logic       [L2_LANES-1:0]            search_skip_i,
-    input  logic       [L2_LANES-1:0][VPN_W-1:0] search_vpn_i,
-    input  xlate_ctx_t [L2_LANES-1:0]            search_ctx_i,
-    output logic       [L2_LANES-1:0]            search_hit_o,
-    output tlb_entry_t [L2_LANES-1:0]            search_entry_o,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    // Compares in the grant cycle
+    input  logic       [L2_CHANNELS-1:0][VPN_W-1:0] probe_vpn_i,
+    input  xlate_ctx_t [L2_CHANNELS-1:0]            probe_ctx_i,
+    // Searches in the next cycle
+    input  logic       [   L2_LANES-1:0]            search_valid_i,
+    input  logic       [   L2_LANES-1:0]            search_skip_i,
+    input  logic       [   L2_LANES-1:0][L2_CHANNEL_W-1:0] search_channel_i,
+    output logic       [   L2_LANES-1:0]            search_hit_o,
+    output tlb_entry_t [   L2_LANES-1:0]            search_entry_o,
     // Fill
-    input  logic                                 fill_valid_i,
-    input  tlb_entry_t                           fill_entry_i,
+    input  logic                                    fill_valid_i,
+    input  tlb_entry_t                              fill_entry_i,
     // Clears
-    input  logic                                 bump_valid_i,
-    input  bump_t                                bump_i,
-    input  logic                                 inval_valid_i,
-    input  inval_t                               inval_i
+    input  logic                                    bump_valid_i,
+    input  bump_t                                   bump_i,
+    input  logic                                    inval_valid_i,
+    input  inval_t                                  inval_i
 );
 
-  logic       [L2_SUPER_ENTRIES-1:0]                       valid_q;
-  logic       [L2_SUPER_ENTRIES-1:0]                       used_q;
-  tlb_entry_t [L2_SUPER_ENTRIES-1:0]                       entry_q;
+  logic       [L2_SUPER_ENTRIES-1:0]                          valid_q;
+  logic       [L2_SUPER_ENTRIES-1:0]                          used_q;
+  tlb_entry_t [L2_SUPER_ENTRIES-1:0]                          entry_q;
+
+  // Compare against the entries as they stand and against the fill
+  logic       [     L2_CHANNELS-1:0][L2_SUPER_ENTRIES-1:0]    probe_match;
+  logic       [     L2_CHANNELS-1:0]                          probe_fill_match;
+  logic       [     L2_CHANNELS-1:0][L2_SUPER_ENTRIES-1:0]    probe_match_q;
+  logic       [     L2_CHANNELS-1:0]                          probe_fill_match_q;
+  logic       [L2_SUPER_ENTRIES-1:0]                          filled_q;
+
+  always_comb begin
+    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+      for (int index = 0; index < L2_SUPER_ENTRIES; index++) begin
+        probe_match[channel][index] =
+            entry_match(entry_q[index], probe_vpn_i[channel], probe_ctx_i[channel]);
+      end
+      probe_fill_match[channel] =
+          entry_match(fill_entry_i, probe_vpn_i[channel], probe_ctx_i[channel]);
+    end
+  end
+
+  // The match vectors need no reset, because they are used only under valid_q
+  // and filled_q, which are reset
+  always_ff @(posedge clk_i) begin
+    probe_match_q      <= probe_match;
+    probe_fill_match_q <= probe_fill_match;
+  end
 
   // Search
-  logic       [        L2_LANES-1:0][L2_SUPER_ENTRIES-1:0] lane_match;
-  logic       [        L2_LANES-1:0][   SUPER_INDEX_W-1:0] lane_index;
+  // An entry written by the fill of the grant cycle takes the fill's compare. An
+  // entry cleared in that cycle has its valid bit down by now, so the vectors never
+  // answer with an entry that changed after the compare.
+  logic [L2_LANES-1:0][L2_SUPER_ENTRIES-1:0] lane_match;
+  logic [L2_LANES-1:0][L2_SUPER_ENTRIES-1:0] lane_first;
 
   always_comb begin
     for (int lane = 0; lane < L2_LANES; lane++) begin
-      lane_index[lane]     = '0;
-      search_hit_o[lane]   = 1'b0;
-      search_entry_o[lane] = '0;
-      for (int index = 0; index < L2_SUPER_ENTRIES; index++) begin
-        lane_match[lane][index] = valid_q[index] &&
-            entry_match(entry_q[index], search_vpn_i[lane], search_ctx_i[lane]);
-      end
-      for (int index = L2_SUPER_ENTRIES - 1; index >= 0; index--) begin
-        if (lane_match[lane][index]) begin
-          lane_index[lane] = SUPER_INDEX_W'(index);
+      lane_match[lane] = '0;
+      for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+        if (search_channel_i[lane] == L2_CHANNEL_W'(channel)) begin
+          for (int index = 0; index < L2_SUPER_ENTRIES; index++) begin
+            lane_match[lane][index] = valid_q[index]
+                && (filled_q[index] ? probe_fill_match_q[channel] : probe_match_q[channel][index]);
+          end
         end
       end
-      if (search_valid_i[lane] && !search_skip_i[lane] && (lane_match[lane] != '0)) begin
-        search_hit_o[lane]   = 1'b1;
-        search_entry_o[lane] = entry_q[lane_index[lane]];
+      lane_first[lane] = lane_match[lane] & ~(lane_match[lane] - L2_SUPER_ENTRIES'(1));
+      search_hit_o[lane] = search_valid_i[lane] && !search_skip_i[lane] && (lane_match[lane] != '0);
+      search_entry_o[lane] = '0;
+      for (int index = 0; index < L2_SUPER_ENTRIES; index++) begin
+        search_entry_o[lane] = search_entry_o[lane]
+            | (entry_q[index] & {$bits(tlb_entry_t){lane_first[lane][index]}});
+      end
+      if (!search_hit_o[lane]) begin
+        search_entry_o[lane] = '0;
       end
     end
   end
@@ -114,7 +149,7 @@ module pgo_l2_super
     used_set = '0;
     for (int lane = 0; lane < L2_LANES; lane++) begin
       if (search_hit_o[lane]) begin
-        used_set[lane_index[lane]] = 1'b1;
+        used_set = used_set | lane_first[lane];
       end
     end
     if (fill_valid_i) begin
@@ -128,10 +163,15 @@ module pgo_l2_super
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      used_q  <= '0;
+      valid_q  <= '0;
+      used_q   <= '0;
+      filled_q <= '0;
     end else begin
-      used_q <= used_next;
+      used_q   <= used_next;
+      filled_q <= '0;
+      if (fill_valid_i) begin
+        filled_q[fill_index] <= 1'b1;
+      end
       for (int index = 0; index < L2_SUPER_ENTRIES; index++) begin
         if (fill_valid_i && (fill_index == SUPER_INDEX_W'(index))) begin
           valid_q[index] <= 1'b1;

@@ -38,7 +38,7 @@ module pgo_l2tlb
     output logic l2_epoch_busy_o
 );
 
-  localparam int unsigned CHANNEL_W = $clog2(L2_CHANNELS);
+  localparam int unsigned CHANNEL_W = L2_CHANNEL_W;
   localparam int unsigned PORT_W = $clog2(L2_PORTS);
   localparam int unsigned WAIT_W = 3;
   localparam logic [WAIT_W-1:0] WAIT_LIMIT = '1;
@@ -236,6 +236,7 @@ module pgo_l2tlb
   l2_req_t    [L2_LANES-1:0]             lane_req_q;
   logic       [L2_LANES-1:0]             lane_stale_q;
   logic       [L2_LANES-1:0]             lane_large_q;
+  logic       [L2_LANES-1:0][CHANNEL_W-1:0] lane_channel_q;
   logic       [L2_LANES-1:0][PORT_W-1:0] lane_port_small_q;
   logic       [L2_LANES-1:0][PORT_W-1:0] lane_port_large_q;
   logic       [L2_PORTS-1:0]             port_lookup_q;
@@ -262,6 +263,7 @@ module pgo_l2tlb
       if (lane_use[lane]) begin
         lane_req_q[lane]        <= lane_req[lane];
         lane_large_q[lane]      <= lane_large[lane];
+        lane_channel_q[lane]    <= lane_channel[lane];
         lane_port_small_q[lane] <= lane_port_small[lane];
         lane_port_large_q[lane] <= lane_port_large[lane];
       end
@@ -274,38 +276,42 @@ module pgo_l2tlb
     end
   end
 
-  // Compare: superpage search from the registered requests, done while the RAM reads
-  logic       [L2_LANES-1:0]            search_skip;
-  logic       [L2_LANES-1:0][VPN_W-1:0] search_vpn;
-  xlate_ctx_t [L2_LANES-1:0]            search_ctx;
-  logic       [L2_LANES-1:0]            super_hit;
-  tlb_entry_t [L2_LANES-1:0]            super_entry;
-  logic                                 super_fill_valid;
-  tlb_entry_t                           super_fill_entry;
+  // Superpage array: every channel's request is compared in the grant cycle, and the
+  // compare cycle picks the granted channel's match
+  logic       [L2_CHANNELS-1:0][VPN_W-1:0] probe_vpn;
+  xlate_ctx_t [L2_CHANNELS-1:0]            probe_ctx;
+  logic       [   L2_LANES-1:0]            search_skip;
+  logic       [   L2_LANES-1:0]            super_hit;
+  tlb_entry_t [   L2_LANES-1:0]            super_entry;
+  logic                                    super_fill_valid;
+  tlb_entry_t                              super_fill_entry;
 
   always_comb begin
+    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+      probe_vpn[channel] = tlb_l2_req_i[channel].vpn;
+      probe_ctx[channel] = tlb_l2_req_i[channel].ctx;
+    end
     for (int lane = 0; lane < L2_LANES; lane++) begin
       search_skip[lane] = lane_req_q[lane].force_walk;
-      search_vpn[lane]  = lane_req_q[lane].vpn;
-      search_ctx[lane]  = lane_req_q[lane].ctx;
     end
   end
 
   pgo_l2_super u_super (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .search_valid_i(lane_valid_q),
-      .search_skip_i (search_skip),
-      .search_vpn_i  (search_vpn),
-      .search_ctx_i  (search_ctx),
-      .search_hit_o  (super_hit),
-      .search_entry_o(super_entry),
-      .fill_valid_i  (super_fill_valid),
-      .fill_entry_i  (super_fill_entry),
-      .bump_valid_i  (epoch_bump_valid_i),
-      .bump_i        (epoch_bump_i),
-      .inval_valid_i (inval_taken),
-      .inval_i       (sdn_inval_i)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .probe_vpn_i     (probe_vpn),
+      .probe_ctx_i     (probe_ctx),
+      .search_valid_i  (lane_valid_q),
+      .search_skip_i   (search_skip),
+      .search_channel_i(lane_channel_q),
+      .search_hit_o    (super_hit),
+      .search_entry_o  (super_entry),
+      .fill_valid_i    (super_fill_valid),
+      .fill_entry_i    (super_fill_entry),
+      .bump_valid_i    (epoch_bump_valid_i),
+      .bump_i          (epoch_bump_i),
+      .inval_valid_i   (inval_taken),
+      .inval_i         (sdn_inval_i)
   );
 
   // Compare: tag match per way, with entries that a running sweep covers masked

@@ -20,6 +20,9 @@ module pgo_l2tlb_checker
     input logic            [        L2_LANES-1:0]               l2_tlb_lookup_valid_o,
     input l2_lookup_resp_t [        L2_LANES-1:0]               l2_tlb_lookup_resp_o,
     input logic            [        L2_LANES-1:0]               super_hit,
+    input tlb_entry_t      [        L2_LANES-1:0]               super_lane_entry,
+    input logic            [        L2_LANES-1:0]               lane_valid,
+    input l2_req_t         [        L2_LANES-1:0]               lane_req,
     input logic            [        L2_LANES-1:0]               miss_valid,
     input logic                                                 stale,
     // Invalidations
@@ -224,6 +227,32 @@ module pgo_l2tlb_checker
   super_no_duplicate :
   assert property (!super_duplicate);
 
+  // Superpage search: the match registered in the grant cycle gives the same answer
+  // as a search of the array as it stands in the compare cycle
+  logic       [L2_LANES-1:0] super_expect_hit;
+  tlb_entry_t [L2_LANES-1:0] super_expect_entry;
+
+  always_comb begin
+    for (int lane = 0; lane < L2_LANES; lane++) begin
+      super_expect_hit[lane]   = 1'b0;
+      super_expect_entry[lane] = '0;
+      for (int index = L2_SUPER_ENTRIES - 1; index >= 0; index--) begin
+        if (super_valid[index] && entry_match(super_entry[index], lane_req[lane].vpn, lane_req[lane].ctx)) begin
+          super_expect_hit[lane]   = lane_valid[lane] && !lane_req[lane].force_walk;
+          super_expect_entry[lane] = super_entry[index];
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < L2_LANES; lane++) begin : g_super_search
+    super_search_hit :
+    assert property (super_hit[lane] == super_expect_hit[lane]);
+
+    super_search_entry :
+    assert property (super_expect_hit[lane] |-> (super_lane_entry[lane] == super_expect_entry[lane]));
+  end
+
 endmodule
 
 bind pgo_l2tlb pgo_l2tlb_checker u_pgo_l2tlb_checker (
@@ -241,6 +270,9 @@ bind pgo_l2tlb pgo_l2tlb_checker u_pgo_l2tlb_checker (
     .l2_tlb_lookup_valid_o(l2_tlb_lookup_valid_o),
     .l2_tlb_lookup_resp_o (l2_tlb_lookup_resp_o),
     .super_hit            (super_hit),
+    .super_lane_entry     (super_entry),
+    .lane_valid           (lane_valid_q),
+    .lane_req             (lane_req_q),
     .miss_valid           (miss_valid),
     .stale                (stale),
     .l2_sdn_inval_ready_o (l2_sdn_inval_ready_o),
