@@ -858,9 +858,6 @@ class Streams:
         self.plans[channel] = (pages, start, stop)
         self.turns[channel] = 0
 
-    def stop(self):
-        self.plans = {}
-
     def feed(self):
         upcoming = self.h.cycle + 1
         for channel, (pages, start, stop) in self.plans.items():
@@ -888,7 +885,8 @@ async def walk_due_at(h, vpn, ctx, cycle):
     """Wait until the walk of (vpn, ctx) is taken, then make it complete in the given cycle."""
     for _ in range(50):
         for item in h.walk_pending:
-            walk = next((w for w in h.mq.walks if w.index == item[1] and w.state == "walking"), None)
+            walk = next((queued for queued in h.mq.walks
+                         if queued.index == item[1] and queued.state == "walking"), None)
             if walk is not None and walk.key == (vpn, ctx):
                 item[0] = cycle
                 h.walk_pending.sort(key=lambda pending: pending[0])
@@ -935,7 +933,8 @@ async def fill_batch(h, pages):
 
 
 async def probe(h, pages):
-    """Look every page up once, two channels at a time, and return the pages that missed."""
+    """Look every page up once, two channels at a time, and return the pages that missed. A miss
+    walks and refills its page unless the tables answer every walk with a fault."""
     missed = []
     for start in range(0, len(pages), 2):
         batch = pages[start:start + 2]
