@@ -964,9 +964,11 @@ def lanes_at(items, cycle):
 
 
 # Watched page on these channels, and a resident filler page on the others, so that the
-# watched lookups take each channel and each lane in turn.
+# watched lookups take each channel and each lane in turn. Channel 2 takes lane 1 only
+# when all three channels ask at once.
 RACE_CONFIGS = (((0,), ()), ((1,), ()), ((2,), ()), ((0,), (2,)), ((1,), (0,)), ((1,), (2,)),
-                ((0, 2), ()), ((0, 1), ()), ((1, 2), ()))
+                ((0, 2), ()), ((0, 1), ()), ((1, 2), ()), ((0, 1, 2), ()))
+ALL_SIDES = {(channel, lane) for channel in range(3) for lane in range(2)}
 
 
 async def resident_fillers(h, rng, contexts, taken):
@@ -1048,8 +1050,7 @@ async def superpage_fill_meets_lookup(dut):
         dut._log.warning("lanes of one cycle disagreed on the switch: %s", splits)
     if late_misses:
         dut._log.warning("misses after the fill was visible: %s", late_misses)
-    assert {channel for channel, _ in sides} == {0, 1, 2}, f"channels at the switch: {sorted(sides)}"
-    assert {lane for _, lane in sides} == {0, 1}, f"lanes at the switch: {sorted(sides)}"
+    assert sides == ALL_SIDES, f"(channel, lane) never at the switch: {sorted(ALL_SIDES - sides)}"
     h.summary()
 
 
@@ -1114,8 +1115,7 @@ async def superpage_overwrite_in_flight(dut):
         assert answer[1] == "hit" and entry_key(answer[3]) == new, f"{label}: settled answer {answer[1]}"
 
     dut._log.info("(channel, lane) on either side of the overwrite: %s", sorted(sides))
-    assert {channel for channel, _ in sides} == {0, 1, 2}, f"channels at the overwrite: {sorted(sides)}"
-    assert {lane for _, lane in sides} == {0, 1}, f"lanes at the overwrite: {sorted(sides)}"
+    assert sides == ALL_SIDES, f"(channel, lane) never at the overwrite: {sorted(ALL_SIDES - sides)}"
     h.summary()
 
 
@@ -1159,7 +1159,7 @@ async def refetch_global_change(dut):
 
 VICTIM_SEED = 201
 # (channels looking up the victim, channel looking up the new page)
-VICTIM_CONFIGS = (((0, 2), None), ((2,), 0), ((0,), 2), ((1,), 0), ((1,), None))
+VICTIM_CONFIGS = (((0, 2), None), ((2,), 0), ((0,), 2), ((1,), 0), ((1,), None), ((0, 1, 2), None))
 
 
 async def full_array(h, first_run):
@@ -1267,7 +1267,8 @@ async def superpage_victim_race(dut):
 
     dut._log.info("victim lookups in the cycle the new page first hit: %s", replacing)
     dut._log.info("(channel, lane) on either side of the victim's last hit: %s", sorted(bracketed))
-    assert bracketed, "no run saw the victim hit and then miss in consecutive grant cycles"
+    assert bracketed == ALL_SIDES, (f"(channel, lane) never on either side of the victim's last hit: "
+                                    f"{sorted(ALL_SIDES - bracketed)}")
     assert {lane for lane, _ in replacing} == {0, 1}, (
         f"victim lookups granted in the replacing cycle only on lanes {sorted({lane for lane, _ in replacing})}")
 
@@ -1316,11 +1317,12 @@ async def resident(h, vpn, ctx):
 # Watched page on these channels and the filler on the others: lane 0 alone, lane 1 beside a
 # filler, and both lanes on the watched page.
 CLEAR_CONFIGS = (((2,), ()), ((1,), ()), ((0,), (2,)), ((1,), (0,)), ((0, 2), ()), ((0, 1), ()))
+ALL_CHANNELS = ((0, 1, 2), ())
 
 
 @cocotb.test()
 async def superpage_clear_beside_hit(dut):
-    """Bumps and invalidations in the grant cycle and in the cycle after a superpage hit, on both lanes."""
+    """Bumps and invalidations in the grant cycle and in the cycle after a superpage hit, on every channel and lane."""
     h = Harness(dut, 151)
     await h.reset()
     h.tables.fault_share = 0.0
@@ -1344,31 +1346,34 @@ async def superpage_clear_beside_hit(dut):
         entry = h.tables.walk(vpn, ctx)["entry"]
         other = pages[(page_index + 1) % len(pages)][0]
         for event_index, (kind, value, covers) in enumerate(clear_events(entry, ctx, vpn, other)):
-            watched, others = CLEAR_CONFIGS[(page_index + event_index) % len(CLEAR_CONFIGS)]
-            await resident(h, vpn, ctx)
-            rounds += 1
+            turn = page_index + event_index
+            for (watched, others), delay in ((CLEAR_CONFIGS[turn % len(CLEAR_CONFIGS)], 3),
+                                             (ALL_CHANNELS, 3 + turn % 3)):
+                await resident(h, vpn, ctx)
+                rounds += 1
 
-            # Lookups every cycle, and the event offered in the fourth
-            streams = Streams(h)
-            start = h.cycle + 2
-            offered = start + 3
-            for channel in watched:
-                streams.add(channel, [(vpn, ctx), (vpn ^ 0x9, ctx)], start, start + 8)
-            for channel in others:
-                streams.add(channel, fillers, start, start + 8)
-            await streams.run_until(start + 10, lambda cycle: cycle == offered and offer_event(h, kind, value))
-            await h.settle()
+                # Lookups every cycle, and the event offered a few cycles in. The arbiter rotates
+                # when all three channels ask, so the delay moves channel 2 across both lanes.
+                streams = Streams(h)
+                start = h.cycle + 2
+                offered = start + delay
+                for channel in watched:
+                    streams.add(channel, [(vpn, ctx), (vpn ^ 0x9, ctx)], start, start + 8)
+                for channel in others:
+                    streams.add(channel, fillers, start, start + 8)
+                await streams.run_until(start + 10, lambda cycle: cycle == offered and offer_event(h, kind, value))
+                await h.settle()
 
-            taken_at = event_cycle(h, kind, offered)
-            assert taken_at == offered, f"the {kind} offered in cycle {offered} was taken in {taken_at}"
-            items = page_lookups(h, vpn, ctx, size, start, start + 8, kinds=("hit", "queued", "full", "dropped"))
-            for relation, grant in (("grant", taken_at), ("after", taken_at - 1)):
-                seen |= {(kind, covers, relation, lane) for _, lane in lanes_at(items, grant)}
+                taken_at = event_cycle(h, kind, offered)
+                assert taken_at == offered, f"the {kind} offered in cycle {offered} was taken in {taken_at}"
+                items = page_lookups(h, vpn, ctx, size, start, start + 8, kinds=("hit", "queued", "full", "dropped"))
+                for relation, grant in (("grant", taken_at), ("after", taken_at - 1)):
+                    seen |= {(kind, covers, relation, side) for side in lanes_at(items, grant)}
 
-    dut._log.info("%d rounds, (event, covers, cycle, lane) seen: %s", rounds, sorted(seen))
-    missing = [(kind, covers, relation, lane) for kind in ("bump", "inval") for covers in (True, False)
-               for relation in ("grant", "after") for lane in (0, 1)
-               if (kind, covers, relation, lane) not in seen]
+    dut._log.info("%d rounds, %d of %d (event, covers, cycle, channel and lane) seen", rounds, len(seen), 8 * len(ALL_SIDES))
+    missing = [(kind, covers, relation, side) for kind in ("bump", "inval") for covers in (True, False)
+               for relation in ("grant", "after") for side in sorted(ALL_SIDES)
+               if (kind, covers, relation, side) not in seen]
     assert not missing, f"never reached: {missing}"
     h.summary()
 
