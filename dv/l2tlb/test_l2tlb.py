@@ -983,7 +983,8 @@ async def resident_fillers(h, rng, contexts, taken):
 
 
 async def complete_at(h, vpn, ctx, lead, force=False):
-    """Send a miss of (vpn, ctx) and hold its walk so that it completes lead + 6 cycles later."""
+    """Send a miss of (vpn, ctx) and make its walk complete in the returned cycle, late enough for
+    streams that start lead cycles before it."""
     h.walk_delay = (1000, 1000)
     h.request(1, 7, vpn, ctx, force=force)
     await h.run(2)
