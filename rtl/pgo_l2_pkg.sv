@@ -130,7 +130,9 @@ package pgo_l2_pkg;
     return entry;
   endfunction
 
-  // Two entries that cover one page for exactly the same context
+  // Two entries of one page and size that some lookup would both match. A global
+  // entry shares every address space of its context, so a fill of the page for any
+  // of them replaces it, and the other way round.
   function automatic logic same_page_context(tlb_entry_t a, tlb_entry_t b);
     logic [VPN_W-1:0] mask;
     mask = size_mask(a.size);
@@ -140,9 +142,8 @@ package pgo_l2_pkg;
         && (a.virt == b.virt)
         && (a.s1_bare == b.s1_bare)
         && (a.g_bare == b.g_bare)
-        && (a.is_global == b.is_global)
-        && (a.asid == b.asid)
-        && (a.vmid == b.vmid);
+        && (!a.virt || (a.vmid == b.vmid))
+        && (a.is_global || b.is_global || (a.asid == b.asid));
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

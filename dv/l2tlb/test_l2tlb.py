@@ -1147,6 +1147,9 @@ async def refetch_global_change(dut):
         # A force-walk request fetches the new translation, which must take the old one's place
         h.request(1, 0, vpn, ctx, force=True)
         await h.settle()
+        # An SRAM fill is written a few cycles after its walk, and a lookup that reads
+        # the set before that may still see the old entry, which the model accepts
+        await h.run(16)
         h.request(1, 1, vpn, ctx)
         await h.settle()
         answer = h.slot(1, 1).answers[-1]
