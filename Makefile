@@ -18,19 +18,27 @@ CHECKER_FILES := rtl/pgo_checkers.f
 .PHONY: lint elab test test-setup bench model mutants iss
 
 # Lint
-lint_builds := design checkers
+# Besides the simulated build, the build with the SRAM macros that synthesis and
+# layout take, and the reduced sizes that the layout of the largest units takes
+lint_builds := design checkers macros layout
 design_filelists := $(DESIGN_FILES)
 design_waivers := rtl/lint_waivers.vlt
 checkers_filelists := $(DESIGN_FILES) $(CHECKER_FILES)
 checkers_waivers := rtl/lint_waivers.vlt rtl/lint_waivers_checkers.vlt
+macros_filelists := dv/gate/macros.f $(DESIGN_FILES)
+macros_waivers := rtl/lint_waivers.vlt dv/gate/lint_waivers.vlt
+macros_defines := PGO_SRAM_MACROS
+layout_filelists := $(DESIGN_FILES)
+layout_waivers := rtl/lint_waivers.vlt
+layout_defines := PGO_LAYOUT_SIZES
 
 lint: $(addprefix lint-verilator-,$(lint_builds)) $(addprefix lint-slang-,$(lint_builds))
 
 lint-verilator-%:
-	verilator --lint-only -Wall --top-module $(TOP) $($*_waivers) $(addprefix -f ,$($*_filelists))
+	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -D,$($*_defines)) $($*_waivers) $(addprefix -f ,$($*_filelists))
 
 lint-slang-%:
-	slang --quiet -Wextra -Werror --top $(TOP) -f rtl/lint_waivers.f $(addprefix -f ,$($*_filelists))
+	slang --quiet -Wextra -Werror --top $(TOP) $(addprefix -D,$($*_defines)) -f rtl/lint_waivers.f $(addprefix -f ,$($*_filelists))
 
 # Synthesis lint
 ELAB_TOP := $(TOP)

@@ -40,10 +40,17 @@ module pgo_ram_2p #(
   logic [PADDED_W-1:0] b_wmask_padded;
   logic [PADDED_W-1:0] b_rdata_padded;
 
-  assign a_wdata_padded = PADDED_W'(a_wdata_i);
-  assign a_wmask_padded = PADDED_W'(a_wmask_i);
-  assign b_wdata_padded = PADDED_W'(b_wdata_i);
-  assign b_wmask_padded = PADDED_W'(b_wmask_i);
+  // Padding bits beyond WIDTH are written as zero and never masked in
+  always_comb begin
+    a_wdata_padded              = '0;
+    a_wmask_padded              = '0;
+    b_wdata_padded              = '0;
+    b_wmask_padded              = '0;
+    a_wdata_padded[WIDTH-1:0]   = a_wdata_i;
+    a_wmask_padded[WIDTH-1:0]   = a_wmask_i;
+    b_wdata_padded[WIDTH-1:0]   = b_wdata_i;
+    b_wmask_padded[WIDTH-1:0]   = b_wmask_i;
+  end
   assign a_rdata_o = a_rdata_padded[WIDTH-1:0];
   assign b_rdata_o = b_rdata_padded[WIDTH-1:0];
 
