@@ -421,9 +421,29 @@ lowest enclave first.
 EPOCH_BUMP holds ``apb_pready_o`` low until the bump that serves it takes
 effect, and completes in that bump's broadcast cycle, so a translation
 accepted in the next cycle already sees it. That bump may be one that a
-shootdown's part started for the same enclave. A parked EPOCH_BUMP completes
-only after the enclave's old accesses have retired and the wait is over.
-EPOCH_VALUE shows the old epoch and counters until the bump takes effect.
+shootdown's part started for the same enclave. EPOCH_VALUE shows the old epoch
+and counters until the bump takes effect.
+
+A write to EPOCH_BUMP whose bump is parked is not held. The old accesses that
+a parked bump waits for can include younger accesses on the monitor's own
+core, which cannot retire before the write completes, so holding it could
+deadlock that core. The write completes in the cycle after its bump parks,
+which is two wait states when no shootdown part at the instance is waiting to
+bump. If the enclave already has a parked bump, the write completes in its
+first access cycle and that bump serves it, so the epoch rises once for both.
+The bump takes effect later, as described above. Until then EPOCH_VALUE shows
+the old epoch with its parked bit set, and the bit clears when the bump leaves
+the park and enters the wait. A SHOOTDOWN of the enclave written after the
+write completes is not done before the parked bump has taken effect, because
+its part at this instance is served by the parked bump or by a later one.
+
+For example, take enclave 5 at epoch 127 with one access of epoch 126
+outstanding on the monitor's core. EPOCH_BUMP enc=5 completes with two wait
+states, and EPOCH_VALUE then reads epoch 127, previous counter 1 and the
+parked bit set. A second EPOCH_BUMP enc=5 completes without wait states and
+changes nothing, and an EPOCH_BUMP of enclave 6 is held only for its own bump
+wait. Once the access retires, the parked bit reads 0 and, within the bump
+wait, the epoch of enclave 5 becomes 128.
 
 A shootdown's part acknowledges once its bump has taken effect and the
 enclave's previous counter has then read zero. Meanwhile SD_STATUS reads busy
@@ -527,8 +547,8 @@ Monitor registers
 The APB4 completer has 32-bit registers at word offsets. ``pstrb`` and
 ``pprot`` are ignored and every write writes the whole register. Every access
 completes in its access phase without wait states, except a write to
-EPOCH_BUMP, which holds ``apb_pready_o`` low until its bump takes effect
-(see Bump wait). An access to an unmapped offset, a write to a read-only register and
+EPOCH_BUMP, which holds ``apb_pready_o`` low until its bump takes effect or
+is parked (see Bump wait). An access to an unmapped offset, a write to a read-only register and
 a refused SHOOTDOWN answer PSLVERR and change nothing. A read of a write-only
 register returns zero without an error.
 
@@ -568,7 +588,7 @@ register returns zero without an error.
      - EPOCH_BUMP
      - WO
      - [5:0] enclave to bump at this instance. The bump takes effect in the
-       cycle after the write completes.
+       cycle after the write completes, unless it is parked.
    * - 0x024
      - EPOCH_SELECT
      - RW
@@ -576,7 +596,8 @@ register returns zero without an error.
    * - 0x028
      - EPOCH_VALUE
      - RO
-     - [7:0] epoch, [15:8] current counter, [23:16] previous counter
+     - [7:0] epoch, [15:8] current counter, [23:16] previous counter, [24]
+       a bump of the enclave is parked
    * - 0x030
      - SHOOTDOWN
      - WO
@@ -627,6 +648,10 @@ register returns zero without an error.
      - ERROR
      - RW1C
      - [0] counter underflow, [1] log write error
+
+The parked bit sits in EPOCH_VALUE rather than SD_STATUS because bumps are
+parked per enclave, and there it is read in one access with the epoch and the
+previous counter that the bump waits on.
 
 Bits 1 to 4 of IRQ_STATUS and both ERROR bits are set on the rising edge of
 their event. ``irq_o`` is registered and is high from the cycle after any
@@ -902,6 +927,9 @@ Requests that meet
    * - a bump that must wait for the wrap, and a bump of another enclave
      - the first is parked until its previous counter drains, and the second
        takes effect meanwhile
+   * - an EPOCH_BUMP of an enclave whose bump is parked
+     - the write completes in its first access cycle, and the parked bump
+       serves it when it takes effect
    * - two shootdowns crossing on the ring
      - both complete. At every node each shootdown is served by a bump of
        the enclave taken after it arrived. When both wait at a node at the

@@ -105,6 +105,7 @@ module pgo_sdn_formal
         .epoch_bump_valid_i         (broadcast_q[n]),
         .epoch_bump_i               (broadcast_enclave_q[n]),
         .epoch_sdn_prev_zero_i      (prev_zero[n]),
+        .epoch_sdn_parked_i         ('0),
         .core_fence_valid_i         (1'b0),
         .core_fence_ready_o         (fence_ready),
         .core_fence_req_i           ('0),

@@ -51,6 +51,7 @@
 #define PGO_EPOCH_VALUE_CURRENT_SHIFT   8
 #define PGO_EPOCH_VALUE_PREVIOUS_SHIFT  16
 #define PGO_EPOCH_VALUE_FIELD_MASK      0xFFu
+#define PGO_EPOCH_VALUE_PARKED          (1u << 24)
 
 /* SD_STATUS */
 #define PGO_SD_STATUS_BUSY     (1u << 0)

@@ -17,6 +17,7 @@ module pgo_epoch
     input  logic            [ENCLAVE_W-1:0]                sdn_epoch_bump_enclave_i,
     output logic                                           epoch_sdn_bump_ready_o,
     output logic            [ ENCLAVES-1:0]                epoch_sdn_prev_zero_o,
+    output logic            [ ENCLAVES-1:0]                epoch_parked_o,
     // Bump broadcast to the arrays
     output logic                                           epoch_bump_valid_o,
     output bump_t                                          epoch_bump_o,
@@ -219,7 +220,8 @@ module pgo_epoch
     end
   end
 
-  assign epoch_hold_o = hold_q;
+  assign epoch_hold_o   = hold_q;
+  assign epoch_parked_o = parked_q;
 
   // The counters that a bump adds are chosen by a one-hot select, registered when the bump
   // fires, to keep the decode off the path into the counters.

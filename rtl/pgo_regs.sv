@@ -3,8 +3,8 @@
 // The core writes its translation CSRs through a valid-only port and we keep legal copies,
 // dropping a satp or vsatp write whose MODE we do not support. The APB completer
 // decodes in the setup phase and answers in the first access cycle, except EPOCH_BUMP,
-// which holds PREADY low until the bump takes effect. Interrupt sources are edge-captured into
-// IRQ_STATUS and ERROR, and irq_o is registered.
+// which holds PREADY low until the bump takes effect or is parked. Interrupt sources are
+// edge-captured into IRQ_STATUS and ERROR, and irq_o is registered.
 
 module pgo_regs
   import pgo_pkg::*;
@@ -51,6 +51,7 @@ module pgo_regs
     output logic            [ENCLAVE_W-1:0] regs_epoch_enclave_o,
     input  epoch_readback_t                 epoch_regs_readback_i,
     input  logic                            epoch_regs_underflow_i,
+    input  logic            [ ENCLAVES-1:0] epoch_regs_parked_i,
 
     // Violation log
     output log_config_t regs_fault_config_o,
@@ -101,6 +102,8 @@ module pgo_regs
   localparam int unsigned ERROR_UNDERFLOW = 0;
   localparam int unsigned ERROR_LOG_WRITE = 1;
   localparam int unsigned ERROR_W = 2;
+
+  localparam int unsigned EPOCH_VALUE_PARKED = 24;
 
   // Write-enable select, one bit per writable register
   typedef struct packed {
@@ -236,10 +239,11 @@ module pgo_regs
       ADDR_EPOCH_BUMP: read_data = '0;
       ADDR_EPOCH_SELECT: read_data[ENCLAVE_W-1:0] = epoch_select_q;
       ADDR_EPOCH_VALUE: begin
-        addr_read_only   = 1'b1;
-        read_data[7:0]   = epoch_regs_readback_i.epoch;
-        read_data[15:8]  = epoch_regs_readback_i.current;
+        addr_read_only = 1'b1;
+        read_data[7:0] = epoch_regs_readback_i.epoch;
+        read_data[15:8] = epoch_regs_readback_i.current;
         read_data[23:16] = epoch_regs_readback_i.previous;
+        read_data[EPOCH_VALUE_PARKED] = epoch_regs_parked_i[epoch_select_q];
       end
       ADDR_SHOOTDOWN: read_data = '0;
       ADDR_SD_STATUS: begin

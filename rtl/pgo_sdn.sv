@@ -31,6 +31,7 @@ module pgo_sdn
     input  logic                           epoch_bump_valid_i,
     input  bump_t                          epoch_bump_i,
     input  logic           [ ENCLAVES-1:0] epoch_sdn_prev_zero_i,
+    input  logic           [ ENCLAVES-1:0] epoch_sdn_parked_i,
     // Fences
     input  logic                           core_fence_valid_i,
     output logic                           core_fence_ready_o,
@@ -88,7 +89,8 @@ module pgo_sdn
       .epoch_sdn_bump_ready_i  (epoch_sdn_bump_ready_i),
       .epoch_bump_valid_i      (epoch_bump_valid_i),
       .epoch_bump_i            (epoch_bump_i),
-      .epoch_sdn_prev_zero_i   (epoch_sdn_prev_zero_i)
+      .epoch_sdn_prev_zero_i   (epoch_sdn_prev_zero_i),
+      .epoch_sdn_parked_i      (epoch_sdn_parked_i)
   );
 
   // Fences

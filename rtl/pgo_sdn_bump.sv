@@ -5,7 +5,8 @@
 // port round robin, and a taken bump serves every part waiting to bump the same enclave, as
 // one bump does in the protocol model. The epoch unit takes a bump into its wait stage, parks
 // it, or merges it into one already pending, so a parked bump never holds the port. EPOCH_BUMP
-// completes in the cycle in which the bump that serves it is broadcast.
+// completes in the cycle in which the bump that serves it is broadcast, or as soon as that bump
+// is parked.
 
 module pgo_sdn_bump
   import pgo_pkg::*;
@@ -31,7 +32,8 @@ module pgo_sdn_bump
     input  logic                                 epoch_sdn_bump_ready_i,
     input  logic                                 epoch_bump_valid_i,
     input  bump_t                                epoch_bump_i,
-    input  logic  [ ENCLAVES-1:0]                epoch_sdn_prev_zero_i
+    input  logic  [ ENCLAVES-1:0]                epoch_sdn_prev_zero_i,
+    input  logic  [ ENCLAVES-1:0]                epoch_sdn_parked_i
 );
 
   localparam int unsigned POINTER_W = $clog2(REQUESTERS);
@@ -60,13 +62,16 @@ module pgo_sdn_bump
   logic                                        taken;
   logic        [     PARTS-1:0]                served;
   logic        [     PARTS-1:0]                drained;
+  logic                                        monitor_parked;
+
+  assign monitor_parked = epoch_sdn_parked_i[regs_sdn_bump_enclave_i];
 
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
       request[p]         = phase_q[p] == PART_BUMP;
       request_enclave[p] = enclave_q[p];
     end
-    request[MONITOR]         = regs_sdn_bump_valid_i && !monitor_taken_q;
+    request[MONITOR]         = regs_sdn_bump_valid_i && !monitor_taken_q && !monitor_parked;
     request_enclave[MONITOR] = regs_sdn_bump_enclave_i;
   end
 
@@ -132,20 +137,26 @@ module pgo_sdn_bump
   // The write is served by the first bump of its enclave taken while it waits, from any
   // requester, and completes when that bump is broadcast. A bump taken for the enclave is
   // never broadcast in the cycle it is taken, so the broadcast that follows is its own.
+  // While the enclave has a parked bump the write completes at once and asks for nothing,
+  // since the parked bump takes effect later and serves it. Holding the write there could
+  // deadlock, because the parked bump may wait for accesses that the monitor's own core
+  // holds behind this very write.
   logic monitor_take;
 
   assign monitor_take = taken && regs_sdn_bump_valid_i && !monitor_taken_q
                         && (regs_sdn_bump_enclave_i == bump_enclave_q);
-  assign sdn_regs_bump_ready_o = monitor_taken_q && epoch_bump_valid_i
-                                 && (epoch_bump_i.enclave == regs_sdn_bump_enclave_i);
+  assign sdn_regs_bump_ready_o = regs_sdn_bump_valid_i
+                                 && (monitor_parked
+                                     || (monitor_taken_q && epoch_bump_valid_i
+                                         && (epoch_bump_i.enclave == regs_sdn_bump_enclave_i)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       monitor_taken_q <= 1'b0;
-    end else if (monitor_take) begin
-      monitor_taken_q <= 1'b1;
     end else if (sdn_regs_bump_ready_o) begin
       monitor_taken_q <= 1'b0;
+    end else if (monitor_take) begin
+      monitor_taken_q <= 1'b1;
     end
   end
 

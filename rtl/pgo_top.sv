@@ -130,6 +130,7 @@ module pgo_top
   logic [ENCLAVE_W-1:0] sdn_epoch_bump_enclave;
   logic                 epoch_sdn_bump_ready;
   logic [ENCLAVES-1:0]  epoch_sdn_prev_zero;
+  logic [ENCLAVES-1:0]  epoch_parked;
   logic                 epoch_bump_valid;
   bump_t                epoch_bump;
   logic [2:0]           tlb_epoch_capture_valid;
@@ -232,6 +233,7 @@ module pgo_top
     .regs_epoch_enclave_o       (regs_epoch_enclave),
     .epoch_regs_readback_i      (epoch_regs_readback),
     .epoch_regs_underflow_i     (epoch_regs_underflow),
+    .epoch_regs_parked_i        (epoch_parked),
     .regs_fault_config_o        (regs_fault_config),
     .fault_regs_status_i        (fault_regs_status),
     .irq_o                      (irq_o)
@@ -389,6 +391,7 @@ module pgo_top
     .sdn_epoch_bump_enclave_i   (sdn_epoch_bump_enclave),
     .epoch_sdn_bump_ready_o     (epoch_sdn_bump_ready),
     .epoch_sdn_prev_zero_o      (epoch_sdn_prev_zero),
+    .epoch_parked_o             (epoch_parked),
     .epoch_bump_valid_o         (epoch_bump_valid),
     .epoch_bump_o               (epoch_bump),
     .tlb_epoch_capture_valid_i  (tlb_epoch_capture_valid),
@@ -431,6 +434,7 @@ module pgo_top
     .epoch_bump_valid_i         (epoch_bump_valid),
     .epoch_bump_i               (epoch_bump),
     .epoch_sdn_prev_zero_i      (epoch_sdn_prev_zero),
+    .epoch_sdn_parked_i         (epoch_parked),
     .core_fence_valid_i         (core_fence_valid_i),
     .core_fence_ready_o         (core_fence_ready_o),
     .core_fence_req_i           (core_fence_req_i),

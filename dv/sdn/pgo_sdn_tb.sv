@@ -28,6 +28,7 @@ module pgo_sdn_tb
     input  logic [                NODES*32-1:0] timeout_i,
     input  logic [         NODES*ENCLAVE_W-1:0] readback_enclave_i,
     output logic [        NODES*READBACK_W-1:0] readback_o,
+    output logic [                   NODES-1:0] parked_o,
     output logic [                   NODES-1:0] underflow_o,
     // Core side of the epoch unit
     input  logic [          NODES*CHANNELS-1:0] capture_valid_i,
@@ -63,6 +64,8 @@ module pgo_sdn_tb
     logic            [ENCLAVE_W-1:0]                sdn_epoch_bump_enclave;
     logic                                           epoch_sdn_bump_ready;
     logic            [ ENCLAVES-1:0]                epoch_sdn_prev_zero;
+    logic            [ ENCLAVES-1:0]                epoch_parked;
+    logic            [ENCLAVE_W-1:0]                readback_enclave;
     logic                                           epoch_bump_valid;
     bump_t                                          epoch_bump;
     logic                                           epoch_tlb_accept;
@@ -75,6 +78,7 @@ module pgo_sdn_tb
     fence_req_t                                     fence_req;
     inval_t                                         inval;
 
+    assign readback_enclave    = readback_enclave_i[n*ENCLAVE_W+:ENCLAVE_W];
     assign shootdown.enclave   = shootdown_enclave_i[n*ENCLAVE_W+:ENCLAVE_W];
     assign shootdown.scope_all = shootdown_all_i[n];
     assign fence_req           = fence_req_t'(fence_req_i[n*FENCE_W+:FENCE_W]);
@@ -93,6 +97,7 @@ module pgo_sdn_tb
         .sdn_epoch_bump_enclave_i   (sdn_epoch_bump_enclave),
         .epoch_sdn_bump_ready_o     (epoch_sdn_bump_ready),
         .epoch_sdn_prev_zero_o      (epoch_sdn_prev_zero),
+        .epoch_parked_o             (epoch_parked),
         .epoch_bump_valid_o         (epoch_bump_valid),
         .epoch_bump_o               (epoch_bump),
         .tlb_epoch_capture_valid_i  (capture_valid_i[n*CHANNELS+:CHANNELS]),
@@ -101,7 +106,7 @@ module pgo_sdn_tb
         .epoch_tlb_accept_o         (epoch_tlb_accept),
         .core_retire_valid_i        (retire_valid_i[n*CHANNELS+:CHANNELS]),
         .core_retire_tag_i          (retire_tag),
-        .regs_epoch_enclave_i       (readback_enclave_i[n*ENCLAVE_W+:ENCLAVE_W]),
+        .regs_epoch_enclave_i       (readback_enclave),
         .epoch_regs_readback_o      (readback),
         .epoch_regs_underflow_o     (underflow_o[n]),
         .own_epoch_busy_i           (epoch_busy_i[n*BUSY_W]),
@@ -134,6 +139,7 @@ module pgo_sdn_tb
         .epoch_bump_valid_i         (epoch_bump_valid),
         .epoch_bump_i               (epoch_bump),
         .epoch_sdn_prev_zero_i      (epoch_sdn_prev_zero),
+        .epoch_sdn_parked_i         (epoch_parked),
         .core_fence_valid_i         (fence_valid_i[n]),
         .core_fence_ready_o         (fence_ready_o[n]),
         .core_fence_req_i           (fence_req),
@@ -153,6 +159,7 @@ module pgo_sdn_tb
     assign sdn_bump_valid_o[n]                          = sdn_epoch_bump_valid;
     assign sdn_bump_enclave_o[n*ENCLAVE_W+:ENCLAVE_W]   = sdn_epoch_bump_enclave;
     assign sdn_bump_ready_o[n]                          = epoch_sdn_bump_ready;
+    assign parked_o[n]                                  = epoch_parked[readback_enclave];
 
     logic unused_accept;
     assign unused_accept = epoch_tlb_accept;

@@ -142,6 +142,7 @@ class SdnEnv:
         self.fence_done_count = [0] * NODES
         self.last_fence_done = [-1] * NODES
         self.bumps_done = []
+        self.bumps_parked = []
         self.writes = []
         self.last_token = None
         self.ring_log = []
@@ -267,6 +268,7 @@ class SdnEnv:
         broadcast_enclave = int(dut.epoch_bump_enclave_o.value)
         capture_epoch = int(dut.capture_epoch_o.value)
         readback = int(dut.readback_o.value)
+        parked = int(dut.parked_o.value)
         underflow = int(dut.underflow_o.value)
         hold = int(dut.own_hold_o.value)
 
@@ -302,6 +304,9 @@ class SdnEnv:
                 if values != expected:
                     raise ModelError(f"cycle {cycle}: node {n} enclave {enclave} epoch and counters "
                                      f"{values}, expected {expected}")
+                if (parked >> n) & 1 != (enclave in node.epochs.parked):
+                    raise ModelError(f"cycle {cycle}: node {n} enclave {enclave} parked bit "
+                                     f"{(parked >> n) & 1}, model parked {sorted(node.epochs.parked)}")
             if (underflow >> n) & 1:
                 raise ModelError(f"cycle {cycle}: node {n} reports a counter underflow")
 
@@ -312,6 +317,7 @@ class SdnEnv:
                 captures=[e for e in drive.captures if e is not None],
                 tokens=[(a.enclave, a.epoch) for a in drive.tokens if a is not None]))
 
+        parked_before = [set(node.epochs.parked) for node in self.model.nodes]
         tags = self.model.step(obs)
         self.ring_log.append(messages)
 
@@ -335,11 +341,19 @@ class SdnEnv:
 
             # Monitor handshakes
             drive.shootdown = None
+            # EPOCH_BUMP completes when its bump is broadcast, and at once while the enclave
+            # has a parked bump
+            parked_here = drive.bump is not None and drive.bump in parked_before[n]
+            if parked_here and not (bump_ready >> n) & 1:
+                raise ModelError(f"cycle {cycle}: node {n} EPOCH_BUMP of enclave {drive.bump} held "
+                                 "while its enclave has a parked bump")
             if drive.bump is not None and (bump_ready >> n) & 1:
-                if self.model.nodes[n].epochs.broadcast != drive.bump:
+                if self.model.nodes[n].epochs.broadcast != drive.bump and not parked_here:
                     raise ModelError(f"cycle {cycle}: node {n} EPOCH_BUMP of enclave {drive.bump} "
                                      "completes outside the broadcast of a bump of its enclave")
                 self.bumps_done.append((n, drive.bump, cycle))
+                if parked_here:
+                    self.bumps_parked.append((n, drive.bump, cycle))
                 drive.bump = None
             elif (bump_ready >> n) & 1:
                 raise ModelError(f"cycle {cycle}: node {n} EPOCH_BUMP ready with no request")

@@ -536,10 +536,11 @@ async def acknowledgment_beside_command(dut):
 @cocotb.test()
 async def wrap_bump_parks(dut):
     """A bump into epoch 128 with an old access outstanding parks without holding the bump
-    port. Its EPOCH_BUMP completes only when the bump takes effect, a shootdown of another
-    enclave passes it, and a shootdown of the parked enclave merges into it and completes
-    only after the access retired and the parked bump took effect, which raises the epoch by
-    one."""
+    port, and its EPOCH_BUMP completes in the cycle after the bump is taken, with the parked
+    bit set. A second EPOCH_BUMP of the enclave completes in its first cycle and joins it, a
+    shootdown of another enclave passes it, and a shootdown of the parked enclave merges into
+    it and completes only after the access retired and the parked bump took effect, which
+    raises the epoch by one for all three."""
     env = await started(dut, seed=14)
     enclave, other = 44, 45
     await bump_to(env, enclave, 126, nodes=[0])
@@ -548,8 +549,19 @@ async def wrap_bump_parks(dut):
     await bump_to(env, enclave, 127, nodes=[0])
     epochs = env.model.nodes[0].epochs
     assert epochs.previous[enclave] == 1
-    env.drive[0].bump = enclave
-    await env.until(lambda: enclave in epochs.parked, 10, "bump into epoch 128 parked")
+    assert not int(dut.parked_o.value) & 1
+
+    await env.epoch_bump(0, enclave, limit=6)
+    assert env.bumps_parked and env.bumps_parked[-1][:2] == (0, enclave), \
+        "EPOCH_BUMP into epoch 128 completed, but not on its parked bump"
+    assert enclave in epochs.parked and epochs.epoch[enclave] == 127
+    assert int(dut.parked_o.value) & 1, "parked bit clear while the bump is parked"
+
+    presented = env.cycle + 1
+    await env.epoch_bump(0, enclave, limit=3)
+    assert env.bumps_parked[-1] == (0, enclave, presented), \
+        f"second EPOCH_BUMP completed at {env.bumps_parked[-1]}, presented in cycle {presented}"
+
     accepted, _ = await env.shootdown(2, other)
     assert accepted
     outcome, visible, cycle = await env.outcome(2, limit=100)
@@ -560,10 +572,12 @@ async def wrap_bump_parks(dut):
     assert accepted
     await env.cycles(60)
     assert env.model.status(1)[0] == 1, "done while the parked bump waits"
-    assert env.drive[0].bump == enclave, "EPOCH_BUMP completed while its bump is parked"
     assert epochs.epoch[enclave] == 127 and enclave in epochs.parked
+    assert int(dut.parked_o.value) & 1
+
     await env.retire_all(0)
-    await env.until(lambda: env.drive[0].bump is None, 20, "EPOCH_BUMP into epoch 128")
+    await env.until(lambda: epochs.epoch[enclave] == 128, 20, "parked bump into epoch 128")
+    assert not int(dut.parked_o.value) & 1, "parked bit set after the bump took effect"
     assert (await env.outcome(1))[0] == "done"
     assert epochs.epoch[enclave] == 128, epochs.epoch[enclave]
     await env.settle()
@@ -572,8 +586,9 @@ async def wrap_bump_parks(dut):
 @cocotb.test()
 async def parked_bumps_drain_in_order(dut):
     """Shootdowns of three enclaves from three initiators park their bumps at one node, an
-    EPOCH_BUMP of a fourth enclave passes them, and each parked bump takes effect once its own
-    old access retires, whatever the order of the retirements."""
+    EPOCH_BUMP of a fourth enclave passes them, EPOCH_BUMPs of the three complete at once and
+    join them, and each parked bump takes effect once its own old access retires, whatever the
+    order of the retirements, raising its epoch by one."""
     env = await started(dut, seed=16)
     enclaves = (50, 51, 52)
     for enclave in enclaves:
@@ -589,12 +604,18 @@ async def parked_bumps_drain_in_order(dut):
     await env.until(lambda: epochs.parked == set(enclaves), 40, "three parked bumps")
     await env.epoch_bump(2, 53, limit=20)
     assert epochs.epoch[53] == 1
+    for enclave in enclaves:
+        env.drive[2].readback = enclave
+        await env.epoch_bump(2, enclave, limit=3)
+        assert int(dut.parked_o.value) >> 2 & 1
+    assert len(env.bumps_parked) == len(enclaves)
     for initiator, enclave in ((1, 51), (3, 52), (0, 50)):
         access = next(a for a in env.outstanding[2] if a.enclave == enclave)
         env.retire(access)
         await env.until(lambda: epochs.epoch[enclave] == 128, 20, f"parked bump of enclave {enclave}")
         assert all(epochs.epoch[e] == 127 for e in enclaves if e in epochs.parked)
         assert (await env.outcome(initiator, limit=40))[0] == "done"
+    assert all(epochs.epoch[enclave] == 128 for enclave in enclaves)
     await env.settle()
 
 

@@ -24,6 +24,7 @@ module pgo_epoch_checker
     input logic                               sdn_epoch_bump_valid_i,
     input logic  [ENCLAVE_W-1:0]              sdn_epoch_bump_enclave_i,
     input logic                               epoch_sdn_bump_ready_o,
+    input logic  [ ENCLAVES-1:0]              epoch_parked_o,
     input logic                               epoch_bump_valid_o,
     input bump_t                              epoch_bump_o,
     input logic                               epoch_tlb_accept_o,
@@ -117,6 +118,45 @@ module pgo_epoch_checker
       end
     end
   end
+
+  // Bumps taken at the port and not yet fired. Each one is in the wait stage or parked, and
+  // a bump taken for an enclave that has one merges into it.
+  logic                request_taken;
+  logic [ENCLAVES-1:0] taken_q;
+  logic [ENCLAVES-1:0] taken_now;
+  logic [ENCLAVES-1:0] fired_now;
+  logic [ENCLAVES-1:0] parked_expected;
+
+  assign request_taken = sdn_epoch_bump_valid_i && epoch_sdn_bump_ready_o;
+
+  always_comb begin
+    for (int e = 0; e < ENCLAVES; e++) begin
+      taken_now[e] = request_taken && (sdn_epoch_bump_enclave_i == ENCLAVE_W'(e));
+      fired_now[e] = bump_fire && (wait_enclave_q == ENCLAVE_W'(e));
+      parked_expected[e] = taken_q[e] && !(wait_valid_q && (wait_enclave_q == ENCLAVE_W'(e)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= (taken_q & ~fired_now) | (taken_now & ~taken_q);
+    end
+  end
+
+  parked_exactly :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_parked_o == parked_expected);
+
+  // A new bump into epoch 0 or 128 with old accesses outstanding parks
+  parked_at_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    request_taken && !taken_q[sdn_epoch_bump_enclave_i]
+      && (epoch_q[sdn_epoch_bump_enclave_i][EPOCH_W-2:0] == '1)
+      && (previous_q[sdn_epoch_bump_enclave_i] != '0)
+      |=> epoch_parked_o[$past(
+      sdn_epoch_bump_enclave_i
+  )]);
 
   // A bump takes effect in the cycle after it fires, and fires only from the wait stage
   // with the hold up and nothing busy, so every check was answered before it

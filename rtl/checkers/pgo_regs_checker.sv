@@ -10,6 +10,7 @@ module pgo_regs_checker
     input logic                  apb_pwrite_i,
     input logic [APB_ADDR_W-1:0] apb_paddr_i,
     input logic [APB_DATA_W-1:0] apb_pwdata_i,
+    input logic [APB_DATA_W-1:0] apb_prdata_o,
     input logic                  apb_pready_o,
     input logic                  apb_pslverr_o,
     input logic                  regs_own_flush_o,
@@ -17,8 +18,13 @@ module pgo_regs_checker
     input logic                  sdn_regs_bump_ready_i,
     input logic [ ENCLAVE_W-1:0] regs_sdn_bump_enclave_o,
     input logic                  regs_sdn_shootdown_valid_o,
+    input logic [  ENCLAVES-1:0] epoch_regs_parked_i,
+    input logic [ ENCLAVE_W-1:0] epoch_select_q,
     input logic                  irq_o
 );
+
+  localparam logic [APB_ADDR_W-1:0] ADDR_EPOCH_VALUE = 12'h028;
+  localparam int unsigned EPOCH_VALUE_PARKED = 24;
 
   logic access;
 
@@ -65,6 +71,23 @@ module pgo_regs_checker
   bump_completes_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     regs_sdn_bump_valid_o |-> (apb_pready_o == sdn_regs_bump_ready_i));
+
+  // A parked bump never holds the write that it serves
+  parked_bump_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    regs_sdn_bump_valid_o && epoch_regs_parked_i[regs_sdn_bump_enclave_o] |-> apb_pready_o);
+
+  // Reads answer in their first access cycle with the parked bit of the setup cycle
+  logic parked_selected;
+
+  assign parked_selected = epoch_regs_parked_i[epoch_select_q];
+
+  parked_bit_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_pready_o && !apb_pwrite_i && (apb_paddr_i == ADDR_EPOCH_VALUE)
+      |-> apb_prdata_o[EPOCH_VALUE_PARKED] == $past(
+      parked_selected
+  ));
 
   shootdown_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -22,6 +22,7 @@ module pgo_sdn_checker
     input logic                       epoch_sdn_bump_ready_i,
     input logic                       epoch_bump_valid_i,
     input bump_t                      epoch_bump_i,
+    input logic       [ ENCLAVES-1:0] epoch_sdn_parked_i,
     input logic                       core_fence_valid_i,
     input logic                       core_fence_ready_o,
     input fence_req_t                 core_fence_req_i,
@@ -109,7 +110,8 @@ module pgo_sdn_checker
   ));
 
   // EPOCH_BUMP completes in the broadcast cycle of a bump of its enclave, which was taken
-  // at the epoch unit's port after the write began
+  // at the epoch unit's port after the write began, or in a cycle in which its enclave has a
+  // parked bump
   logic monitor_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -125,8 +127,13 @@ module pgo_sdn_checker
 
   monitor_bump_effect :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sdn_regs_bump_ready_o |-> regs_sdn_bump_valid_i && monitor_seen_q && epoch_bump_valid_i &&
+    sdn_regs_bump_ready_o && !epoch_sdn_parked_i[regs_sdn_bump_enclave_i]
+      |-> regs_sdn_bump_valid_i && monitor_seen_q && epoch_bump_valid_i &&
       (epoch_bump_i.enclave == regs_sdn_bump_enclave_i));
+
+  monitor_parked_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    regs_sdn_bump_valid_i && epoch_sdn_parked_i[regs_sdn_bump_enclave_i] |-> sdn_regs_bump_ready_o);
 
   // Shootdown status
   accept_needs_request :
