@@ -12,6 +12,7 @@ from tb_types import NODES, RING_ANNOUNCE, RING_COMMAND
 
 SCOPE_ALL = regs.SHOOTDOWN_SCOPE_ALL
 IDLE_TARGET = 48
+PARK_WAIT_STATES = 2
 TRAFFIC_TARGET = 8
 VA_BASE = 0x10_0000_0000
 
@@ -38,6 +39,31 @@ def tagged(enclave):
 def last_retire(requests):
     cycles = [request.retire_cycle for request in requests]
     return None if None in cycles else max(cycles)
+
+
+async def epoch_word(env, node, enclave):
+    """EPOCH_VALUE of an enclave: (epoch, current, previous, parked)."""
+    port = env.ports[node]
+    await port.write(regs.EPOCH_SELECT, enclave)
+    value = await port.read(regs.EPOCH_VALUE)
+    return value & 0xFF, value >> 8 & 0xFF, value >> 16 & 0xFF, bool(value & regs.EPOCH_VALUE_PARKED)
+
+
+async def wait_epoch_moved(env, node, enclave, epoch, limit):
+    """Poll EPOCH_VALUE until the epoch leaves the given value; returns the setup cycle of
+    that read, which must show the parked bit clear."""
+    port = env.ports[node]
+    await port.write(regs.EPOCH_SELECT, enclave)
+    start = env.bench.cycle
+    while env.bench.cycle - start < limit:
+        read = await port.read_transfer(regs.EPOCH_VALUE)
+        value = read["data"]
+        if value & 0xFF != epoch:
+            env.require(not value & regs.EPOCH_VALUE_PARKED,
+                        f"node {node}: enclave {enclave} reads epoch {value & 0xFF} with the "
+                        f"parked bit set")
+            return read["setup_cycle"]
+    env.bench.fail(f"node {node}: enclave {enclave} still at epoch {epoch} after {limit} cycles")
 
 
 # Targets
@@ -228,19 +254,24 @@ async def epoch_wrap_outstanding(dut):
                     + "; ".join(request.describe() for request in first + second))
         await env.check_epoch(node, enclave, f"at epoch {(target - 1) % 256} with both counters")
 
-        waiting = port.issue(True, regs.EPOCH_BUMP, enclave)
+        # The bump into epoch 0 or 128 parks, and its write is not held
+        write = await port.write(regs.EPOCH_BUMP, enclave, limit=40)
+        env.require(write["wait_states"] == PARK_WAIT_STATES,
+                    f"the EPOCH_BUMP into epoch {target} took {write['wait_states']} wait states "
+                    f"with {len(first)} accesses of epoch {(target - 2) % 256} outstanding, "
+                    f"expected {PARK_WAIT_STATES}")
         await bench.cycles(150)
-        env.require(not waiting["event"].is_set(),
-                    f"the EPOCH_BUMP into epoch {target} completed at cycle {waiting['cycle']} "
-                    f"with {len(first)} accesses of epoch {(target - 2) % 256} outstanding")
+        seen = await epoch_word(env, node, enclave)
+        env.require(seen == ((target - 1) % 256, len(second), len(first), True),
+                    f"EPOCH_VALUE while the bump into epoch {target} is parked is {seen}")
         released = env.release(node, lambda request: request in first)
-        await port.wait(waiting, limit=1000)
+        moved = await wait_epoch_moved(env, node, enclave, (target - 1) % 256, 400)
         last = last_retire(released)
-        env.require(last is not None and waiting["cycle"] > last,
-                    f"the EPOCH_BUMP into epoch {target} completed at cycle {waiting['cycle']}, "
-                    f"before the last token of epoch {(target - 2) % 256} at cycle {last}")
-        bench.log.info("EPOCH_BUMP into epoch %d completed %d cycles after the last old token",
-                       target, waiting["cycle"] - last)
+        env.require(last is not None and moved > last,
+                    f"the bump into epoch {target} took effect by cycle {moved}, before the last "
+                    f"token of epoch {(target - 2) % 256} at cycle {last}")
+        bench.log.info("bump into epoch %d seen %d cycles after the last old token",
+                       target, moved - last)
         seen = await env.check_epoch(node, enclave, f"after the bump into epoch {target}")
         env.require(seen == (target, 0, len(second)),
                     f"EPOCH_VALUE after the bump into epoch {target} is {seen}")
@@ -248,6 +279,125 @@ async def epoch_wrap_outstanding(dut):
         await bench.drain()
         await env.check_epoch(node, enclave, f"after epoch {target} drained")
     await env.check_no_errors(what="after the epoch wrap")
+    await env.finish()
+
+
+# A parked bump does not hold the monitor
+
+async def park_bump(env, node, enclave, asid, va_base):
+    """Take the enclave to epoch 127 with accesses of epoch 126 held in its previous counter
+    and accesses of epoch 127 held in its current one; returns both lists."""
+    bench = env.bench
+    port = env.ports[node]
+    space, pages, _ = await enclave_space(env, enclave, asid=asid, pages=3, nodes=[node],
+                                          va_base=va_base)
+    vas = [va for va, _ in pages]
+    await env.warm(node, vas)
+    await bench.drain()
+    count = (126 - env.model.instances[node].counters.epoch[enclave]) % 256
+    bumps = [port.issue(True, regs.EPOCH_BUMP, enclave) for _ in range(count)]
+    if bumps:
+        await port.wait(bumps[-1], limit=3000)
+    env.hold([node])
+    old = await env.traffic(node, vas, 4)
+    await env.epoch_bump(node, enclave)
+    await bench.cycles(4)
+    new = await env.traffic(node, vas, 3)
+    env.require(all(request.resp["tag_epoch"] == 126 for request in old)
+                and all(request.resp["tag_epoch"] == 127 for request in new),
+                "scenario: accesses not tagged with epochs 126 and 127: "
+                + "; ".join(request.describe() for request in old + new))
+    return old, new
+
+
+@cocotb.test()
+async def parked_bump_frees_apb(dut):
+    """The monitor's core holds an access of enclave 12 whose token it sends only once the
+    EPOCH_BUMP into epoch 128 has completed, as a younger access behind the APB store would.
+    The write completes, the parked bit reads 1, another EPOCH_BUMP of the enclave joins the
+    parked bump without wait states, and after the token the bump takes effect once."""
+    env = await begin(dut, 230, watchdog=30000)
+    bench = env.bench
+    node, enclave = 2, 12
+    port = env.ports[node]
+    old, new = await park_bump(env, node, enclave, asid=12, va_base=VA_BASE)
+
+    write = port.issue(True, regs.EPOCH_BUMP, enclave)
+    completed = await port.finished(write, 200)
+    env.require(completed, "EPOCH_BUMP into epoch 128 still held after 200 cycles while the "
+                           "accesses that its bump waits for wait for the write")
+    env.require(write["wait_states"] == PARK_WAIT_STATES and not write["error"],
+                f"EPOCH_BUMP into epoch 128 took {write['wait_states']} wait states, "
+                f"PSLVERR {write['error']}, expected {PARK_WAIT_STATES} and no error")
+    seen = await epoch_word(env, node, enclave)
+    env.require(seen == (127, len(new), len(old), True),
+                f"EPOCH_VALUE after the write is {seen}, expected epoch 127, counts "
+                f"{len(new)}/{len(old)} and the parked bit")
+    status = await env.sd_status(node)
+    env.require(status == 0, f"SD_STATUS reads {status:#x} with no shootdown written")
+
+    joined = await port.write(regs.EPOCH_BUMP, enclave, limit=40)
+    env.require(joined["wait_states"] == 0,
+                f"EPOCH_BUMP of the parked enclave took {joined['wait_states']} wait states")
+    await bench.cycles(100)
+    seen = await epoch_word(env, node, enclave)
+    env.require(seen == (127, len(new), len(old), True),
+                f"EPOCH_VALUE 100 cycles after the second write is {seen}")
+
+    released = env.release(node, lambda request: request in old)
+    moved = await wait_epoch_moved(env, node, enclave, 127, 400)
+    last = last_retire(released)
+    env.require(last is not None and moved > last,
+                f"the parked bump took effect by cycle {moved}, the last old token came at {last}")
+    seen = await env.check_epoch(node, enclave, "after the parked bump took effect")
+    env.require(seen == (128, 0, len(new)),
+                f"EPOCH_VALUE after the parked bump is {seen}, expected epoch 128 once, "
+                f"counts 0/{len(new)}")
+    env.release(node)
+    await bench.drain()
+    await env.check_no_errors(nodes=[node], what="after the parked bump")
+    await env.finish()
+
+
+@cocotb.test()
+async def parked_bump_lets_other_bump_pass(dut):
+    """While a bump of enclave 14 is parked, an EPOCH_BUMP of enclave 15 at the same node is
+    held only for its own bump and has taken effect when it completes, and enclave 14 stays
+    parked until its old accesses retire."""
+    env = await begin(dut, 231, watchdog=30000)
+    bench = env.bench
+    node, enclave, other = 3, 14, 15
+    port = env.ports[node]
+    old, new = await park_bump(env, node, enclave, asid=14, va_base=VA_BASE)
+    other_space, other_pages, _ = await enclave_space(env, other, asid=15, pages=2, nodes=[node],
+                                                      va_base=VA_BASE + 0x100_0000)
+    other_vas = [va for va, _ in other_pages]
+
+    write = await port.write(regs.EPOCH_BUMP, enclave, limit=40)
+    env.require(write["wait_states"] == PARK_WAIT_STATES,
+                f"EPOCH_BUMP into epoch 128 took {write['wait_states']} wait states")
+    before = env.model.instances[node].counters.epoch[other]
+    for round_index in range(3):
+        await port.write(regs.EPOCH_BUMP, other, limit=400)
+        seen = await epoch_word(env, node, other)
+        env.require(seen == ((before + 1 + round_index) % 256, 0, 0, False),
+                    f"EPOCH_VALUE of enclave {other} after its bump {round_index} is {seen}")
+        parked = await epoch_word(env, node, enclave)
+        env.require(parked == (127, len(new), len(old), True),
+                    f"EPOCH_VALUE of enclave {enclave} is {parked} while it should be parked")
+    await env.select(node, other_space)
+    later = await env.traffic(node, other_vas, 3)
+    env.require(all(request.resp["tag_epoch"] == (before + 3) % 256 for request in later),
+                "accesses of the bumped enclave not tagged with its new epoch: "
+                + "; ".join(request.describe() for request in later))
+
+    env.release(node, lambda request: request in old)
+    await wait_epoch_moved(env, node, enclave, 127, 400)
+    seen = await env.check_epoch(node, enclave, "after the parked bump took effect")
+    env.require(seen == (128, 0, len(new)), f"EPOCH_VALUE of enclave {enclave} is {seen}")
+    env.release(node)
+    await bench.drain()
+    await env.check_epoch(node, other, "after its bumps")
     await env.finish()
 
 

@@ -123,6 +123,9 @@ class Env:
         self.touched = {0}
         self.orphans = []
         self.bump_writes = {}
+        self.epoch_select = [0] * NODES
+        self.parked_bumps = {}
+        self.retired_at = {}
         self.measurements = []
         self.check_ownership = True
         self.translations = 0
@@ -380,6 +383,9 @@ class Env:
         self.model.fence(node, Fence(FenceKind.SFENCE_VMA, False), time=self.bench.cycle)
         self.model.fence(node, Fence(FenceKind.HFENCE_GVMA, True), time=self.bench.cycle)
         self.own_registers[node] = dict.fromkeys(self.own_registers[node], 0)
+        self.epoch_select[node] = 0
+        self.parked_bumps = {key: value for key, value in self.parked_bumps.items()
+                             if key[0] != node}
         for waiting in self.done_checks:
             waiting["check"] = [entry for entry in waiting["check"] if entry[0] != node]
             waiting["check_nodes"] = [index for index in waiting["check_nodes"] if index != node]
@@ -460,6 +466,7 @@ class Env:
 
     def _on_retire(self, request):
         resp = request.resp
+        self.retired_at[(request.node, resp["tag_enclave"])] = request.retire_cycle
         if not self.model.retire(request.node, resp["tag_enclave"], resp["tag_epoch"],
                                  time=request.retire_cycle):
             self.bench.fail(f"retire token for {request.describe()} has no outstanding response")
@@ -471,11 +478,13 @@ class Env:
             self.model.fence_done(node, fence.get("handle"), time=fence["done_cycle"])
 
     def _on_apb(self, node, operation):
-        if not operation["write"]:
-            return
         address = operation["addr"]
         cycle = operation["cycle"]
         if operation["error"]:
+            return
+        if not operation["write"]:
+            if address == regs.EPOCH_VALUE:
+                self._parked_bump_seen(node, operation)
             return
         if address in self.own_registers[node]:
             self.own_registers[node][address] = operation["wdata"]
@@ -484,11 +493,29 @@ class Env:
             config = OwnConfig(bool(values[regs.OWN_CTRL] & 1), base,
                                values[regs.OWN_LIMIT] & 0x7FFFF)
             self.model.set_own_config(node, config, time=cycle)
+        elif address == regs.EPOCH_SELECT:
+            self.epoch_select[node] = operation["wdata"] & 0x3F
         elif address == regs.EPOCH_BUMP:
             enclave = operation["wdata"] & 0x3F
             self.touched.add(enclave)
+            if (node, enclave) in self.parked_bumps:
+                if operation.get("wait_states") == 0:
+                    # Only a write that joins a parked bump completes without wait states
+                    return
+                # Joined the parked bump, or came after it took effect unseen
+                handle = self.model.bump_begin(node, enclave, time=operation["issue_cycle"],
+                                               shared=True)
+                self.model.bump_end(node, handle, time=cycle + 1)
+                return
             handle = self.model.bump_begin(node, enclave, time=operation["issue_cycle"])
-            self.model.bump_end(node, handle, time=cycle + 1)
+            if self._may_park(node, enclave, operation["issue_cycle"]):
+                # The write may have completed on a parked bump that takes effect later. It
+                # stays open until an epoch read back shows that the bump has taken effect.
+                low, high = self.model.epoch_range(node, enclave)
+                starts = {(count - 1) % 256 for count in range(low, high + 1)}
+                self.parked_bumps[(node, enclave)] = (handle, starts)
+            else:
+                self.model.bump_end(node, handle, time=cycle + 1)
         elif address == regs.SHOOTDOWN:
             enclave = operation["wdata"] & 0x3F
             self.touched.add(enclave)
@@ -500,6 +527,51 @@ class Env:
                        for index in nodes]
             self.shootdowns[node] = {"enclave": enclave, "nodes": nodes, "handles": handles,
                                      "write_cycle": cycle, "done_cycle": None, "initiator": node}
+
+    def _may_park(self, node, enclave, issue_cycle):
+        """Whether a bump just begun can go into epoch 0 or 128 with old accesses outstanding.
+
+        Tokens reach the counters a cycle after they are sent, and a shootdown's bump can
+        take effect just before, so recent tokens and running shootdowns count as old
+        accesses too.
+        """
+        state = self.model.instances[node]
+        low, high = self.model.epoch_range(node, enclave)
+        if not any(count % 128 == 0 for count in range(low, high + 1)):
+            return False
+        current = (low - 1) % 256
+        older = self.model.outstanding(node, enclave)
+        if low == high:
+            older -= state.outstanding[(enclave, current)]
+        recent = self.retired_at.get((node, enclave), issue_cycle - 8) >= issue_cycle - 4
+        running = any(record.shared and (record.end is None or not record.settled)
+                      for record in state.bumps if record.enclave == enclave)
+        return older > 0 or recent or running
+
+    def _parked_bump_seen(self, node, operation):
+        """Close a possibly parked EPOCH_BUMP once an epoch read back has moved past it.
+
+        While the bump is parked no other bump of the enclave takes effect, so a moved epoch
+        means it has. The counters then follow the tags of the accesses outstanding.
+        """
+        enclave = self.epoch_select[node]
+        entry = self.parked_bumps.get((node, enclave))
+        if entry is None or operation["data"] is None or operation["data"] & 0xFF in entry[1]:
+            return
+        handle, _ = entry
+        del self.parked_bumps[(node, enclave)]
+        state = self.model.instances[node]
+        counters = state.counters
+        epoch = counters.epoch[enclave]
+        following = (epoch + 1) % 256
+        older = self.model.outstanding(node, enclave) - state.outstanding[(enclave, epoch)] \
+            - state.outstanding[(enclave, following)]
+        counters.current[enclave] = state.outstanding[(enclave, epoch)]
+        counters.previous[enclave] = older
+        self.model.bump_end(node, handle, time=operation.get("setup_cycle", operation["cycle"] - 1))
+        counters.current[enclave] = state.outstanding[(enclave, following)]
+        counters.previous[enclave] = self.model.outstanding(node, enclave) \
+            - counters.current[enclave]
 
     def shootdown_ended(self, node, cycle, check=True):
         """SD_STATUS showed the end: close the bumps and, for DONE, check nothing old is left."""
