@@ -427,9 +427,9 @@ and counters until the bump takes effect.
 A write to EPOCH_BUMP whose bump is parked is not held. The old accesses that
 a parked bump waits for can include younger accesses on the monitor's own
 core, which cannot retire before the write completes, so holding it could
-deadlock that core. The write completes in the cycle after its bump parks,
-which is two wait states when no shootdown part at the instance is waiting to
-bump. If the enclave already has a parked bump, the write completes in its
+deadlock that core. The write completes in the cycle after its bump is taken
+and parked, which is two wait states when no shootdown part at the instance is
+waiting to bump. If the enclave already has a parked bump, the write completes in its
 first access cycle and that bump serves it, so the epoch rises once for both.
 The bump takes effect later, as described above. Until then EPOCH_VALUE shows
 the old epoch with its parked bit set, and the bit clears when the bump leaves

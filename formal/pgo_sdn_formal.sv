@@ -14,7 +14,8 @@
 // for as long as a free flag says that the previous counter is not empty. That flag may only
 // be raised at the end of the broadcast cycle or of the cycle after, when the counter move
 // and the late captures land. The epoch proof checks these drain and pending rules on the
-// real unit.
+// real unit. The abstract unit never reports a bump as parked, so here EPOCH_BUMP always
+// completes at the broadcast that serves it.
 
 module pgo_sdn_formal
   import pgo_pkg::*;
