@@ -429,8 +429,9 @@ a parked bump waits for can include younger accesses on the monitor's own
 core, which cannot retire before the write completes, so holding it could
 deadlock that core. The write completes in the cycle after its bump is taken
 and parked, which is two wait states when no shootdown part at the instance is
-waiting to bump. If the enclave already has a parked bump, the write completes in its
-first access cycle and that bump serves it, so the epoch rises once for both.
+waiting to bump. If the enclave already has a parked bump, the write completes
+in its first access cycle and that bump serves it, so the epoch rises once for
+both.
 The bump takes effect later, as described above. Until then EPOCH_VALUE shows
 the old epoch with its parked bit set, and the bit clears when the bump leaves
 the park and enters the wait. A SHOOTDOWN of the enclave written after the
@@ -548,9 +549,9 @@ The APB4 completer has 32-bit registers at word offsets. ``pstrb`` and
 ``pprot`` are ignored and every write writes the whole register. Every access
 completes in its access phase without wait states, except a write to
 EPOCH_BUMP, which holds ``apb_pready_o`` low until its bump takes effect or
-is parked (see Bump wait). An access to an unmapped offset, a write to a read-only register and
-a refused SHOOTDOWN answer PSLVERR and change nothing. A read of a write-only
-register returns zero without an error.
+is parked (see Bump wait). An access to an unmapped offset, a write to a
+read-only register and a refused SHOOTDOWN answer PSLVERR and change nothing.
+A read of a write-only register returns zero without an error.
 
 .. list-table::
    :header-rows: 1
