@@ -143,6 +143,9 @@ an epoch modulus of 4 the counterexample is 15 cycles long. The fix is that a
 bump into epoch 0 and a bump into epoch 128 both wait until the previous
 counter is zero. Every tag held in the previous counter is then less than 128
 epochs behind the current one. The ring-and-epoch model uses the same rule.
+The ring node's testbench brings the case back at full size in sdn:
+wrap_bump_parks, where a bump into epoch 128 with an access of epoch 127
+outstanding must park until that access retires.
 
 Decisions
 ~~~~~~~~~
@@ -300,6 +303,14 @@ command comes home and is ignored. The second rule is that the timeout cannot
 expire while the initiator's own command is on the ring, so an old command
 can never come home in place of a new one. The design keeps a 4-bit sequence
 number on top of both.
+
+Two tests replay these counterexamples against the RTL. In sdn:
+stale_acknowledgment, node 1 is held in reset while node 0 times out sixteen
+shootdowns, so node 2 still owes an acknowledgment that carries the current
+sequence number when the next command is sent, and DONE must wait for the real
+one. In system: dr6_stale_ack_after_initiator_reset, node 0 is reset while
+node 3 holds accesses for its shootdown, and the late acknowledgment of that
+shootdown must not complete the one that node 0 starts after its release.
 
 The announcement rules are needed as follows. A node that initiates in the
 first cycles after its release, before its announcement has returned, can
