@@ -6,8 +6,9 @@ import cocotb
 from cocotb.triggers import Lock
 
 from model import (Access, Allocator, CsrSelect, Fence, FenceKind, GMode, GuestSpace, HostSpace,
-                   Model, OwnConfig, OwnershipTable, PageSize, PageTable, PortContext, Priv,
-                   Response, S1Mode, own_lookup, owned_by, pack_fence, rights, satp_value)
+                   Model, OwnConfig, OwnershipTable, OwnState, PageSize, PageTable, PortContext,
+                   Priv, RegionKind, Response, S1Mode, own_lookup, owned_by, pack_fence, rights,
+                   satp_value)
 from model import Request as ModelRequest
 
 import tb_regs as regs
@@ -29,6 +30,8 @@ LOG_BASE = 0x00_7000_0000
 GUEST_TABLES = 0x00_1000_0000
 GUEST_DATA = 0x00_4000_0000
 REGION = 1 << 21
+PAGE_ENTRY_ARRAY = 512 * 2
+TABLE_POINTER_MASK = ((1 << 40) - 1) & ~0xFFF
 
 SIZE_BYTES = {PageSize.SIZE_4K: 1 << 12, PageSize.SIZE_64K: 1 << 16, PageSize.SIZE_2M: 1 << 21,
               PageSize.SIZE_1G: 1 << 30, PageSize.SIZE_512G: 1 << 39}
@@ -106,6 +109,8 @@ class Env:
         self.random = self.bench.random
         self.model = Model(instances=NODES)
         self.memory = self.model.memory
+        self.table_pointers = {}
+        self.memory.listeners.append(self._note_table_pointer)
         self.bench.memory.attach(self.memory)
         self.own = OwnershipTable(self.memory, Allocator(OWN_TABLE_PAGES, 1 << 28), OWN_LIMIT,
                                   base=OWN_BASE)
@@ -127,7 +132,11 @@ class Env:
         self.check_ownership = True
         self.translations = 0
         self.faults = 0
+        self.key_floor = [0] * NODES
+        self.read_keys = {}
+        self.reads_checked = 0
         bench = self.bench
+        bench.memory.read_hooks.append(self._on_read)
         bench.cycle_hooks.append(self._on_cycle)
         bench.accept_hooks.append(self._on_accept)
         bench.response_hooks.append(self._on_response)
@@ -380,6 +389,7 @@ class Env:
         self.model.fence(node, Fence(FenceKind.SFENCE_VMA, False), time=self.bench.cycle)
         self.model.fence(node, Fence(FenceKind.HFENCE_GVMA, True), time=self.bench.cycle)
         self.own_registers[node] = dict.fromkeys(self.own_registers[node], 0)
+        self._move_key_floor(node)
         for waiting in self.done_checks:
             waiting["check"] = [entry for entry in waiting["check"] if entry[0] != node]
             waiting["check_nodes"] = [index for index in waiting["check_nodes"] if index != node]
@@ -389,6 +399,85 @@ class Env:
                                  if index != node]
             self.orphans.append(record)
         self.shootdowns[node] = None
+
+    # Key index of every AXI read
+    def _note_table_pointer(self, address, data):
+        """Remember every word that could be a region descriptor pointing at a page-entry array."""
+        value = int.from_bytes(data, "little")
+        if value & 3 == RegionKind.TABLE:
+            self.table_pointers.setdefault(value & TABLE_POINTER_MASK, []).append(
+                (address, self.memory.version, value))
+
+    def _move_key_floor(self, node):
+        """Start a new window of ownership answers, after a reset or an ownership-register change.
+
+        A key cached before the change, in the ownership cache or the stage-1 walk cache, must not
+        reach a read after it, so the window of allowed keys restarts at the change.
+        """
+        self.key_floor[node] = self.memory.version
+        self.read_keys = {key: value for key, value in self.read_keys.items() if key[0] != node}
+
+    def _configs_since(self, node, floor):
+        """Every ownership configuration of the node in force at some version from floor on."""
+        configs = []
+        for start, config in self.model.instances[node].own_configs:
+            if start <= floor:
+                configs = [config]
+            else:
+                configs.append(config)
+        return configs
+
+    def _table_read(self, node, address, floor):
+        """True when the address was a word of the node's ownership table since floor."""
+        for config in self._configs_since(node, floor):
+            if not config.enable:
+                continue
+            if config.base <= address < config.base + 8 * config.limit:
+                return True
+            for descriptor, version, value in self.table_pointers.get(address & ~0xFFF, ()):
+                if address & 0xFFF >= PAGE_ENTRY_ARRAY:
+                    continue
+                if not config.base <= descriptor < config.base + 8 * config.limit:
+                    continue
+                if version >= floor or self.memory.read64(descriptor, floor) == value:
+                    return True
+        return False
+
+    def _page_keys(self, node, address, floor):
+        """Keys of the page holding address over the versions from floor to now.
+
+        Only answers that let a table page be read count: owned, in any state but reserved.
+        """
+        cache_key = (node, address & ~0xFFF)
+        cached = self.read_keys.get(cache_key)
+        now = self.memory.version
+        if cached is not None and cached[0] == floor:
+            keys, seen = cached[1], cached[2]
+            start = seen + 1
+        else:
+            keys, start = set(), floor
+        if start <= now:
+            for _, _, answer in self.model.own_entries(node, address, floor=start,
+                                                       time=float("inf")):
+                entry = answer.entry
+                if entry.owned and entry.state != OwnState.RSVD and not answer.error:
+                    keys.add(entry.key)
+        self.read_keys[cache_key] = (floor, keys, now)
+        return keys
+
+    def _on_read(self, item):
+        """A PTE read carries its table page's key index and an ownership-table read key 0."""
+        node = item["node"]
+        address = item["addr"]
+        floor = self.key_floor[node]
+        expected = set(self._page_keys(node, address, floor))
+        if self._table_read(node, address, floor):
+            expected.add(0)
+        self.reads_checked += 1
+        if item["key"] not in expected:
+            allowed = ", ".join(str(key) for key in sorted(expected)) or "none, no entry lets it be read"
+            self.bench.fail(f"node {node} AXI read of {address:#x} at cycle {item['cycle']} carries "
+                            f"key index {item['key']}, expected {allowed}")
 
     def _on_csr(self, node, select, data):
         self.model.csr_write(node, select, data, time=self.bench.cycle)
@@ -483,7 +572,10 @@ class Env:
             base = (values[regs.OWN_BASE_LO] & 0xFFFFFFF8) | (values[regs.OWN_BASE_HI] & 0xFF) << 32
             config = OwnConfig(bool(values[regs.OWN_CTRL] & 1), base,
                                values[regs.OWN_LIMIT] & 0x7FFFF)
+            changed = config != self.model.own_config(node)
             self.model.set_own_config(node, config, time=cycle)
+            if changed:
+                self._move_key_floor(node)
         elif address == regs.EPOCH_BUMP:
             enclave = operation["wdata"] & 0x3F
             self.touched.add(enclave)
@@ -589,3 +681,4 @@ class Env:
                         f"node {node}: enclave {enclave} reads epoch {epoch} with counts "
                         f"{current}/{previous} when idle, expected epoch {expected} and 0/0")
         await self.bench.finish(limit=limit)
+        self.bench.log.info("%d AXI reads checked for their key index", self.reads_checked)
