@@ -6,10 +6,10 @@ import cocotb
 
 from model import FREE, FenceKind, owned_by
 
-from progress_env import (DEEPEST, KB4, LOAD, MODES, NODES, OWN_BASE, OWN_TABLE_PAGES, ColdWalk,
-                          GMode, HandOut, PageSize, S1Mode, begin, handout_pages, handout_storm,
-                          regs, release_where, report, require, set_latency, wait_epoch,
-                          walk_limit)
+from progress_env import (DEEPEST, FETCH, KB4, LOAD, MB2, MODES, NODES, OWN_BASE,
+                          OWN_TABLE_PAGES, STORE, ColdWalk, GMode, HandOut, PageSize, S1Mode,
+                          begin, handout_pages, handout_storm, regs, release_where, report,
+                          require, set_latency, wait_epoch, walk_limit)
 
 HANDOUT_ENCLAVE = 9
 OTHER_ASID = 7
@@ -457,4 +457,183 @@ async def parked_wrap_lets_others_pass(dut):
     require(env, (epoch, current, previous) == (128, 0, 0),
             f"node {node}: enclave {parked} reads epoch {epoch} counts {current}/{previous}")
     require(env, ok, "a shootdown target was missed while another enclave waited at its wrap")
+    await env.finish()
+
+
+# An L2 fill waiting for an SRAM port when a bump or a fence arrives
+
+KB64 = 1 << 16
+PRESSURE_PAGES = 128
+PRESSURE_VA = 0x10_0000_0000
+VICTIM_VA = PRESSURE_VA + PRESSURE_PAGES * KB64
+
+
+def pressure_space(env, enclave):
+    """64 KiB pages in uniformly owned 2 MiB blocks, one to each 64 KiB probe set.
+
+    Every lookup of these pages finds its set flagged for 64 KiB entries and reads both SRAM
+    ports, so one lookup a cycle leaves no port for a fill.
+    """
+    space = env.space(enclave, S1Mode.SV39, GMode.BARE, asid=enclave)
+    vas = []
+    per_block = MB2 // KB64
+    for block_index in range(PRESSURE_PAGES // per_block):
+        block = env.data(PageSize.SIZE_2M)
+        env.own_page(block, MB2, enclave, key=enclave)
+        for index in range(per_block):
+            va = PRESSURE_VA + (block_index * per_block + index) * KB64
+            space.map(va, block + index * KB64, PageSize.SIZE_64K, "rwx")
+            vas.append(va)
+    return space, vas
+
+
+def victim_page(env, space, enclave, index):
+    """A 4 KiB page of its own ownership word, so that its data-page check reads memory."""
+    pa = env.data()
+    for _ in range(3):
+        env.data()
+    env.own_page(pa, KB4, enclave, key=enclave, uniform=False)
+    va = VICTIM_VA + index * KB4
+    space.map(va, pa, PageSize.SIZE_4K, "rwx")
+    return va, pa
+
+
+class Pressure:
+    """Requests on all three ports to more 64 KiB pages than an L1 holds, in turn.
+
+    The load and store ports take one half of the pages each and the fetch port all of them, so
+    nearly every request misses its L1 and hits the L2.
+    """
+
+    def __init__(self, env, node, vas):
+        self.env = env
+        self.core = env.bench.cores[node]
+        half = len(vas) // 2
+        self.streams = [(FETCH, vas[half // 2:] + vas[:half // 2]), (LOAD, vas[:half]),
+                        (STORE, vas[half:])]
+        self.requests = []
+        self.stop = False
+
+    async def run(self):
+        positions = [0] * len(self.streams)
+        issue = {FETCH: self.core.fetch, LOAD: self.core.load, STORE: self.core.store}
+        while not self.stop:
+            for index, (port, vas) in enumerate(self.streams):
+                if len(self.core.ports[port].queue) < 2:
+                    va = vas[positions[index] % len(vas)] + 8 * (positions[index] % 8)
+                    positions[index] += 1
+                    self.requests.append(issue[port](va, priv=1))
+            await self.env.bench.cycles(1)
+
+    def missed_between(self, first, last):
+        """(requests accepted in [first, last], of which answered later than the next cycle)."""
+        window = [request for request in self.requests
+                  if request.accept_cycle is not None and first <= request.accept_cycle <= last]
+        missed = [request for request in window
+                  if request.resp is None or request.latency > 1]
+        return len(window), len(missed)
+
+
+async def warm_pressure(env, node, vas):
+    """Every 64 KiB page into the L2, since each bump of their enclave clears them."""
+    requests = [env.bench.cores[node].load(va, priv=1) for va in vas]
+    for request in requests:
+        await env.bench.wait_request(request, walk_limit(40))
+        require(env, not request.fault, f"warm-up: {request.describe()}")
+    await env.bench.drain()
+
+
+async def hold_check(env, node, pa, request_va):
+    """Load request_va and hold the read of pa's ownership word; returns the request."""
+    read = env.bench.reads[node]
+    word = env.own.page_entry_address(pa) & ~7
+    read.hold = lambda item: item["addr"] == word
+    request = env.bench.cores[node].load(request_va, priv=1)
+    await env.bench.wait_for(lambda: read.held, walk_limit(40),
+                             f"the ownership-word read of the page at {pa:#x}")
+    read.hold = None
+    return request
+
+
+def check_pressure(env, pressure, first, last, what):
+    accepted, missed = pressure.missed_between(first, last)
+    report(env, f"waiting_fill_lookups_{what}", missed,
+           note=f"requests accepted from cycle {first} to {last} that missed their L1, "
+                f"of {accepted}")
+    require(env, accepted and 2 * missed >= accepted,
+            f"{what}: only {missed} of {accepted} requests from cycle {first} to {last} missed "
+            f"their L1, so the SRAM ports were not kept busy")
+
+
+@cocotb.test()
+async def waiting_fill_dropped_by_bump_and_fence(dut):
+    env = await begin(dut, 708, watchdog=60000)
+    bench = env.bench
+    node, enclave = 0, 5
+    space, vas = pressure_space(env, enclave)
+    reclaimed_va, reclaimed_pa = victim_page(env, space, enclave, 0)
+    remapped_va, old_pa = victim_page(env, space, enclave, 1)
+    new_pa = env.data()
+    env.own_page(new_pa, KB4, enclave, key=enclave, uniform=False)
+    await env.flush_ownership()
+    await env.select(node, space)
+
+    await warm_pressure(env, node, vas)
+
+    # Reclaim: the page is freed and its owner bumped while the walk checks the data page, so
+    # the check answers from the old word and the bump waits for it
+    victim = await hold_check(env, node, reclaimed_pa, reclaimed_va + 0x10)
+    env.own.set_page(reclaimed_pa, FREE)
+    bump = cocotb.start_soon(env.epoch_bump(node, enclave))
+    pressure = Pressure(env, node, vas)
+    driver = cocotb.start_soon(pressure.run())
+    await bench.cycles(40)
+    bench.reads[node].release()
+    await bench.wait_request(victim, walk_limit(40))
+    operation = await bump
+    pressure.stop = True
+    await driver
+    require(env, not victim.fault and victim.resp["paddr"] == reclaimed_pa + 0x10,
+            f"the load checked before the reclaim answered {victim.describe()}, expected "
+            f"{reclaimed_pa + 0x10:#x}")
+    require(env, operation["cycle"] > victim.resp_cycle,
+            f"EPOCH_BUMP completed at cycle {operation['cycle']}, before the load checked "
+            f"ahead of it was answered at cycle {victim.resp_cycle}")
+    check_pressure(env, pressure, victim.resp_cycle - 4, operation["cycle"], "bump")
+    await env.shootdown(node, enclave)
+    after = await env.access(node, LOAD, reclaimed_va + 0x10)
+    require(env, after.fault and after.resp["cause"] == 5,
+            f"after DONE the reclaimed page answered {after.describe()}, expected a load "
+            f"access fault")
+
+    # Remap: the PTE moves to a new page while the walk checks the data page, and a fence of
+    # the address follows the answer while its fill waits
+    await warm_pressure(env, node, vas)
+    victim = await hold_check(env, node, old_pa, remapped_va + 0x10)
+    space.map(remapped_va, new_pa, PageSize.SIZE_4K, "rwx")
+    fences = []
+
+    def fence_on_answer(request):
+        if request is victim:
+            fences.append(env.fence(node, FenceKind.SFENCE_VMA, addr=remapped_va,
+                                    asid_or_vmid=enclave))
+
+    bench.cores[node].ports[LOAD].on_response.append(fence_on_answer)
+    pressure = Pressure(env, node, vas)
+    driver = cocotb.start_soon(pressure.run())
+    await bench.cycles(40)
+    bench.reads[node].release()
+    await bench.wait_request(victim, walk_limit(40))
+    await bench.wait_event(fences[0]["done"], 3000, "the address fence")
+    pressure.stop = True
+    await driver
+    bench.cores[node].ports[LOAD].on_response.remove(fence_on_answer)
+    require(env, not victim.fault and victim.resp["paddr"] == old_pa + 0x10,
+            f"the load walked before the remap answered {victim.describe()}, expected "
+            f"{old_pa + 0x10:#x}")
+    check_pressure(env, pressure, victim.resp_cycle - 4, fences[0]["accept_cycle"], "fence")
+    after = await env.access(node, LOAD, remapped_va + 0x10)
+    require(env, not after.fault and after.resp["paddr"] == new_pa + 0x10,
+            f"after the fence the remapped page answered {after.describe()}, expected "
+            f"{new_pa + 0x10:#x}")
     await env.finish()

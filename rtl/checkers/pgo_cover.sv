@@ -2,36 +2,46 @@
 
 module pgo_cover
   import pgo_pkg::*;
+  import pgo_l2_pkg::*;
 (
-    input logic                               clk_i,
-    input logic                               rst_ni,
+    input logic                        clk_i,
+    input logic                        rst_ni,
     // L1 misses and answers
-    input logic                   [      2:0] tlb_l2_req_valid,
-    input logic                   [      1:0] l2_tlb_lookup_valid,
-    input logic                               l1_answer_valid,
+    input logic         [         2:0] tlb_l2_req_valid,
+    input logic         [         1:0] l2_tlb_lookup_valid,
+    input logic                        l1_answer_valid,
     // Miss queue and sweep
-    input logic                               missq_full,
-    input logic                   [      1:0] missq_miss_valid,
-    input l2_status_e             [      1:0] missq_miss_status,
-    input logic                               sweep_pending,
+    input logic                        missq_full,
+    input logic         [         1:0] missq_miss_valid,
+    input l2_status_e   [         1:0] missq_miss_status,
+    input logic                        sweep_pending,
+    // L2 fills
+    input logic                        l2_walk_valid,
+    input walk_status_e                l2_walk_status,
+    input page_size_e                  l2_walk_size,
+    input logic         [L2_PORTS-1:0] l2_array_enable,
+    input logic         [L2_PORTS-1:0] l2_array_write,
+    input logic                        l2_bump_valid,
+    input logic                        l2_inval_taken,
+    input logic                        l2_stale,
     // Epochs
-    input logic                               epoch_bump_valid,
-    input logic                               sdn_epoch_bump_valid,
-    input logic                               wrap_wait,
+    input logic                        epoch_bump_valid,
+    input logic                        sdn_epoch_bump_valid,
+    input logic                        wrap_wait,
     // Walkers
-    input logic                   [WALKERS-1:0] walker_restart,
-    input logic                               completion_restart,
+    input logic         [ WALKERS-1:0] walker_restart,
+    input logic                        completion_restart,
     // Ring
-    input logic                   [      1:0] announce_state,
-    input logic                               command_crossing,
+    input logic         [         1:0] announce_state,
+    input logic                        command_crossing,
     // Fences
-    input logic                               core_fence_valid_i,
-    input logic                               core_fence_ready_o,
-    input fence_kind_e                        core_fence_kind,
-    input logic                               fence_draining,
-    input logic                               sdn_inval_valid,
-    input logic                               sdn_inval_g_stage,
-    input logic                               l2_sdn_inval_ready
+    input logic                        core_fence_valid_i,
+    input logic                        core_fence_ready_o,
+    input fence_kind_e                 core_fence_kind,
+    input logic                        fence_draining,
+    input logic                        sdn_inval_valid,
+    input logic                        sdn_inval_g_stage,
+    input logic                        l2_sdn_inval_ready
 );
 
   // Values of the ring node's announcement state
@@ -43,9 +53,40 @@ module pgo_cover
   logic       fence_taken;
   logic       missq_refused;
 
+  logic       sram_fill_arrives;
+  logic       sram_fill_written;
+  logic       ports_to_lookups;
+  logic       fill_pending_q;
+  logic       fill_refused_q;
+
   assign fence_taken = core_fence_valid_i && core_fence_ready_o;
   assign missq_refused = (missq_miss_valid[0] && (missq_miss_status[0] == L2_QUEUE_FULL))
                          || (missq_miss_valid[1] && (missq_miss_status[1] == L2_QUEUE_FULL));
+
+  // SRAM fill waiting for a port
+  assign sram_fill_arrives = l2_walk_valid && (l2_walk_status == WALK_LEAF)
+                             && ((l2_walk_size == SIZE_4K) || (l2_walk_size == SIZE_64K));
+  assign sram_fill_written = |(l2_array_enable & l2_array_write);
+  assign ports_to_lookups = (&l2_array_enable) && !sram_fill_written;
+
+  // A fill is taken as pending from the cycle after its walk result until a RAM write or a
+  // bump or invalidation, and as refused once a cycle gave both ports to lookups meanwhile.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_pending_q <= 1'b0;
+      fill_refused_q <= 1'b0;
+    end else begin
+      if (l2_stale || sram_fill_written) begin
+        fill_pending_q <= 1'b0;
+        fill_refused_q <= 1'b0;
+      end else if (sram_fill_arrives) begin
+        fill_pending_q <= 1'b1;
+        fill_refused_q <= 1'b0;
+      end else if (fill_pending_q && ports_to_lookups) begin
+        fill_refused_q <= 1'b1;
+      end
+    end
+  end
 
   // The draining fence is the one whose invalidation the L2 took last.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -76,6 +117,13 @@ module pgo_cover
 
   cover_lookup_during_sweep :
   cover property (@(posedge clk_i) disable iff (!rst_ni) sweep_pending && (l2_tlb_lookup_valid != '0));
+
+  // Fills refused a port when a bump or an invalidation drops them
+  cover_bump_drops_waiting_fill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) l2_bump_valid && fill_pending_q && fill_refused_q);
+
+  cover_inval_drops_waiting_fill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) l2_inval_taken && fill_pending_q && fill_refused_q);
 
   // Epoch bumps
   cover_bump_with_l2_answer :
@@ -142,6 +190,9 @@ endmodule
 
 // A walker restarts when it returns to WALK_START (1) from any state but idle, which it does
 // only on a stale walk.
+
+// A walker restarts when it returns to WALK_START (1) from any state but idle, which it does
+// only on a stale walk.
 bind pgo_top pgo_cover u_cover (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
@@ -152,6 +203,14 @@ bind pgo_top pgo_cover u_cover (
     .missq_miss_valid    (u_l2tlb.u_missq.miss_valid_i),
     .missq_miss_status   (u_l2tlb.u_missq.miss_status_o),
     .sweep_pending       (u_l2tlb.u_sweep.pending_o),
+    .l2_walk_valid       (u_l2tlb.ptw_l2_walk_valid_i),
+    .l2_walk_status      (u_l2tlb.ptw_l2_walk_resp_i.result.status),
+    .l2_walk_size        (u_l2tlb.ptw_l2_walk_resp_i.result.entry.size),
+    .l2_array_enable     (u_l2tlb.array_enable),
+    .l2_array_write      (u_l2tlb.array_write),
+    .l2_bump_valid       (u_l2tlb.epoch_bump_valid_i),
+    .l2_inval_taken      (u_l2tlb.sdn_inval_valid_i && u_l2tlb.l2_sdn_inval_ready_o),
+    .l2_stale            (u_l2tlb.stale),
     .epoch_bump_valid    (epoch_bump_valid),
     .sdn_epoch_bump_valid(sdn_epoch_bump_valid),
     .wrap_wait           (u_epoch.park_from_port),
