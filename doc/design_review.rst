@@ -223,7 +223,11 @@ bench whose file list binds them.
        in the cycle it takes effect, so it never outlives one.
      - l2tlb: bump_clears_owner_and_requester, random_traffic (fills,
        bumps and invalidations checked against the model); top:
-       enclave_teardown_shared_page
+       enclave_teardown_shared_page; progress:
+       waiting_fill_dropped_by_bump_and_fence (lookups hold both RAM ports
+       while a bump of the owner, then a fence of the address, meets the
+       waiting fill, seen by the cover points cover_bump_drops_waiting_fill
+       and cover_inval_drops_waiting_fill)
    * - R3-2
      - A host bump clears no walk-cache entry, so after a host page that held
        a host page table is handed to enclave 5, host walks keep reading it
