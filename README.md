@@ -115,7 +115,7 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Walks while two monitors hand host pages out, nine mode pairs on four nodes | every walk finishes, none restarted | all finish, none restarted; worst walk 2,418 and 10,418 cycles, worst bump wait 95 and 421, worst DONE 114 and 438, at 40 and 200 cycles of memory latency | `make test` (progress: handout_storm_latency40, handout_storm_latency200) |
 | Walks under fences of other contexts every 50 cycles | none restarted | none restarted, worst walk 1,354 cycles, worst fence 132 cycles | `make test` (progress: other_context_fences) |
 | Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | 9 of 10 units met (table below); the L2 TLB misses by 6.4 to 7.6 ns and is not routed | `make pnr` |
-| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.02 ns to spare, worst slack before repair -6.74 ns, on the RTL before the walk-progress change; not re-run on the final RTL | `make synth` |
+| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.001 ns to spare, worst slack before repair -8.5487 ns, on commit 3f91082 | `make synth` |
 | Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in every reset cycle and 64 after; first_cycle_after_reset passes on four instances; run on the netlist of the RTL before the walk-progress change | `make gate` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 96.1% of lines and 97.3% of branches, no exclusions, 21 of 21 cover points | `make coverage` |
 | Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons | `make coverage` |
@@ -150,11 +150,18 @@ laid out at full size with its 18 dual-port SRAM macros placed.
 Every routed unit has no router DRC violation and no unrouted net, and its
 routed netlist was proved equal to its RTL.
 
-`make synth` reports 599,402 cells, 72,947 registers and 10.4 mm2 for the
-full design before layout, on the RTL before this change. Its worst slack is
-taken with ideal clocks and wires by fan-out before any buffering, so one
-unbuffered gate driving an address pin of all 18 SRAM macros costs 3.6 ns of
-it, while the layout estimate counts wires, the clock tree and repair.
+`make synth` reports 619,151 cells, 74,049 registers and 10,729,434 um2 for
+the full design before layout, on commit 3f91082. Its worst slack is taken
+with ideal clocks and wires by fan-out before any buffering. The worst path
+runs from a data-TLB miss slot (`u_dtlb.u_tlb.u_miss.u_slots.hold_slot_q[0]`)
+to address pin `B_ADDR[6]` of all 18 L2 SRAM macros, and its last gate, one
+unbuffered NAND driving 19 pins, costs 4.66 ns of it. The layout estimate
+counts wires, the clock tree and repair, and its latest path runs from the L2
+miss queue (`u_l2tlb.u_missq.fill_q[4]`) to the superpage array
+(`u_l2tlb.u_super.entry_q[8065]`). Before repair, the worst register inputs
+inside the units are in the L2 TLB (-5.5643 ns), the epoch unit (-1.6517 ns),
+the data TLB (-1.0830 ns) and the instruction TLB (-0.5197 ns), and those of
+every other unit have positive slack.
 
 ## Known issues
 
