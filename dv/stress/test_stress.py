@@ -4,7 +4,7 @@ from bisect import bisect_right
 
 import cocotb
 
-from stress_env import (FETCH, KB4, LOAD, MB2, NODES, STORE, StressEnv, Traffic,
+from stress_env import (FETCH, KB4, LOAD, MB2, NODES, STORE, StressEnv, SuperTraffic, Traffic,
                         ready_bits)
 
 from model import OUTSTANDING_LIMIT, FenceKind, GMode, OwnState, PageSize, S1Mode
@@ -12,6 +12,7 @@ from model import OUTSTANDING_LIMIT, FenceKind, GMode, OwnState, PageSize, S1Mod
 import tb_regs as regs
 
 COUNT_CAP = 255
+SUPERPAGE_ENTRIES = 64
 
 
 async def begin(dut, seed, watchdog, name):
@@ -531,3 +532,114 @@ async def fence_bursts_during_walks(dut):
                 f"scenario: bursts per node {[len(spans) for spans in bursts]}")
     await env.finish(bursts="/".join(str(len(spans)) for spans in bursts), caught=caught,
                      longest_latency=longest)
+
+
+# Superpages past the capacity of the L2 superpage array
+
+async def superpage_traffic(dut, seed, name, settings, layout, cycles, events=None,
+                            unchecked=(NODES - 1,), **options):
+    env = await begin(dut, seed, cycles + 30000, f"{name}_{seed}")
+    # The last instance runs with the ownership check off, so that 1 GiB and 512 GiB leaves
+    # are cached whole instead of as 2 MiB fragments
+    env.unchecked = set(unchecked)
+    memory_settings(env, settings)
+    traffic = SuperTraffic(env, layout=layout, **options)
+    traffic.build()
+    await traffic.start()
+    if events:
+        runner = cocotb.start_soon(traffic.run(cycles))
+        await traffic.events(cycles - 600, events)
+        await runner
+    else:
+        await traffic.run(cycles)
+    await env.bench.drain(limit=8000)
+    env.bench.log.info("superpage traffic: %s", traffic.summary())
+    traffic.check_judged()
+    for node, seen in enumerate(traffic.superpages_seen):
+        env.require(layout == "mixed" or len(seen) > SUPERPAGE_ENTRIES,
+                    f"scenario: node {node} used {len(seen)} superpage fragments, not more "
+                    f"than the {SUPERPAGE_ENTRIES} entries of the superpage array")
+    supers = sum(traffic.answers(size, "l2") for size in (PageSize.SIZE_2M, PageSize.SIZE_1G,
+                                                          PageSize.SIZE_512G))
+    rewalks = traffic.answers(PageSize.SIZE_2M, "walk")
+    env.require(supers >= 100 and rewalks >= 100,
+                f"scenario: {supers} superpage answers hit in the L2 and {rewalks} walked")
+    await env.check_no_errors(what="after superpage traffic")
+    return env, traffic
+
+
+async def superpage_churn(dut, seed, settings):
+    env, traffic = await superpage_traffic(dut, seed, "superpage_churn", settings, "churn", 9000)
+    for size in (PageSize.SIZE_1G, PageSize.SIZE_512G):
+        env.require(traffic.answers(size), f"scenario: no answer from a {size.name} entry")
+    await env.finish(**traffic.summary())
+
+
+@cocotb.test()
+async def superpage_churn_seed_a(dut):
+    await superpage_churn(dut, 411, [{"latency": 12, "jitter": 16}] * NODES)
+
+
+@cocotb.test()
+async def superpage_churn_seed_b(dut):
+    await superpage_churn(dut, 412, [{"latency": 30, "jitter": 10, "stall": 0.2},
+                                     {"latency": 8}, {"latency": 20, "jitter": 40},
+                                     {"latency": 12, "stall": 0.4}])
+
+
+# Superpages remapped and handed over while their neighbours are in use
+
+REMAP_EVENTS = {"swap": 0.4, "move": 0.3, "hand_off": 0.3}
+
+
+async def superpage_remap(dut, seed, settings):
+    env, traffic = await superpage_traffic(dut, seed, "superpage_remap", settings, "churn", 9000,
+                                           events=REMAP_EVENTS, gap=(2500, 3500))
+    for kind in REMAP_EVENTS:
+        env.require(traffic.events_done[kind] >= 3,
+                    f"scenario: only {traffic.events_done[kind]} {kind} events finished")
+    await env.finish(**traffic.summary())
+
+
+@cocotb.test()
+async def superpage_remap_seed_a(dut):
+    await superpage_remap(dut, 413, [{"latency": 12, "jitter": 16}] * NODES)
+
+
+@cocotb.test()
+async def superpage_remap_seed_b(dut):
+    await superpage_remap(dut, 414, [{"latency": 25, "jitter": 30}, {"latency": 10},
+                                     {"latency": 40, "stall": 0.3}, {"latency": 15, "jitter": 5}])
+
+
+# Superpages beside 4 KiB and 64 KiB pages in one region
+
+MIXED_EVENTS = {"swap": 0.4, "move": 0.2, "hand_off": 0.4}
+
+
+async def superpage_mixed_sizes(dut, seed, settings):
+    env, traffic = await superpage_traffic(dut, seed, "superpage_mixed_sizes", settings, "mixed",
+                                           9000, events=MIXED_EVENTS, unchecked=(),
+                                           spaces_per_node=2, rate=0.4, aligned=0.7,
+                                           gap=(2500, 3500))
+    small = traffic.answers(PageSize.SIZE_4K, "l2") + traffic.answers(PageSize.SIZE_64K, "l2")
+    env.require(small >= 100 and traffic.answers(PageSize.SIZE_64K),
+                f"scenario: {small} 4 KiB and 64 KiB answers hit in the L2, "
+                f"{traffic.answers(PageSize.SIZE_64K)} from 64 KiB entries")
+    env.require(traffic.paired_l2_hits() >= 20,
+                f"scenario: only {traffic.paired_l2_hits()} cycles took a superpage and a small "
+                f"page that both hit in the L2")
+    env.require(traffic.events_done["hand_off"] >= 3,
+                f"scenario: only {traffic.events_done['hand_off']} hand-offs finished")
+    await env.finish(**traffic.summary())
+
+
+@cocotb.test()
+async def superpage_mixed_sizes_seed_a(dut):
+    await superpage_mixed_sizes(dut, 415, [{"latency": 12, "jitter": 16}] * NODES)
+
+
+@cocotb.test()
+async def superpage_mixed_sizes_seed_b(dut):
+    await superpage_mixed_sizes(dut, 416, [{"latency": 30, "jitter": 20}, {"latency": 6},
+                                           {"latency": 18, "stall": 0.3}, {"latency": 40}])
