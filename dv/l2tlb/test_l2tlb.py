@@ -2,6 +2,7 @@
 
 import hashlib
 import random
+from dataclasses import dataclass
 
 import cocotb
 from cocotb.clock import Clock
@@ -9,8 +10,9 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from model import Context, FaultKind, PageSize
 from model.constants import MISS_QUEUE_DEPTH, L2Status
-from model.packing import INVAL, L2_LOOKUP_RESP, L2_REQ, L2_WALK_RESP, WALK_REQ, WALK_RESP, WALK_RESULT, pack, unpack, width
-from model.units import MissQueueView, TlbView, bump_covers_entry, entry_matches
+from model.packing import (INVAL, L2_LOOKUP_RESP, L2_REQ, L2_WALK_RESP, TLB_ENTRY, WALK_REQ, WALK_RESP,
+                           WALK_RESULT, pack, unpack, width)
+from model.units import MissQueueView, TlbView, bump_covers_entry, entry_matches, inval_covers_entry
 
 ITLB_SLOTS = 4
 DTLB_SLOTS = 8
@@ -59,6 +61,25 @@ class PageTables:
         self.large_share = large_share
         self.fault_share = fault_share
         self.forced = {}
+        self.revision = {}
+        self.fault_all = False
+
+    def page_key(self, ctx, vpn):
+        size, _ = self.layout(ctx, vpn)
+        return (context_key(ctx), vpn & ~(SIZE_PAGES[size] - 1))
+
+    def remap(self, ctx, vpn):
+        """The page of vpn gets a new translation (frame, permissions, owner, key) with the same
+        global bit, as after a PTE write."""
+        key = self.page_key(ctx, vpn)
+        revision, flip_global = self.revision.get(key, (0, False))
+        self.revision[key] = (revision + 1, flip_global)
+
+    def invert_global(self, ctx, vpn):
+        """The current translation of the page of vpn takes the opposite global bit."""
+        key = self.page_key(ctx, vpn)
+        revision, flip_global = self.revision.get(key, (0, False))
+        self.revision[key] = (revision, not flip_global)
 
     def force_size(self, ctx, vpn, size, s1_size):
         self.forced[(context_key(ctx), vpn >> 9)] = (size, s1_size)
@@ -82,13 +103,15 @@ class PageTables:
         size, s1_size = self.layout(ctx, vpn)
         mask = SIZE_PAGES[size] - 1
         page = vpn & ~mask
-        h = _hash(self.seed, "page", context_key(ctx), page)
-        fault = (h % 1000) < 1000 * self.fault_share and ctx.enclave != 0
+        revision, flip_global = self.revision.get((context_key(ctx), page), (0, False))
+        h = _hash(self.seed, "page", context_key(ctx), page, *([revision] if revision else []))
+        first = _hash(self.seed, "page", context_key(ctx), page)
+        fault = self.fault_all or ((h % 1000) < 1000 * self.fault_share and ctx.enclave != 0)
         entry = {
             "vpn": vpn, "size": size, "s1_size": s1_size, "enclave": ctx.enclave,
             "virt": int(ctx.virt), "s1_bare": int(ctx.s1_mode == 0),
             "g_bare": int(ctx.g_mode == 0), "asid": ctx.asid,
-            "is_global": int((h >> 12) % 8 == 0), "vmid": ctx.vmid,
+            "is_global": int((first >> 12) % 8 == 0) ^ int(flip_global), "vmid": ctx.vmid,
             "ppn": ((h >> 16) & ((1 << 28) - 1)) & ~mask, "s1_read": 1, "s1_write": (h >> 44) & 1,
             "s1_execute": (h >> 45) & 1, "s1_user": (h >> 46) & 1, "s1_dirty": 1, "g_read": 1,
             "g_write": 1, "g_execute": 1, "g_dirty": 1, "pbmt": 0,
@@ -122,6 +145,8 @@ class Slot:
         self.vpn = 0
         self.ctx = None
         self.force = False
+        self.channel = None      # channel the request must use, or any of its L1's
+        self.grant_channel = None
         self.first_valid = None  # cycle in which the current request was first offered
         self.accept_cycle = None
         self.answers = []        # (cycle, kind, latency, entry or result)
@@ -129,6 +154,18 @@ class Slot:
     @property
     def key(self):
         return (self.dtlb, self.index)
+
+
+@dataclass
+class Lookup:
+    grant: int
+    channel: int
+    lane: int
+    slot: tuple
+    vpn: int
+    ctx: object
+    kind: str
+    entry: dict = None
 
 
 class Harness:
@@ -157,15 +194,19 @@ class Harness:
         self.counts = {"hit": 0, "queued": 0, "full": 0, "walks": 0, "merge": 0, "stale": 0,
                        "bump": 0, "inval": 0, "completion": 0}
         self.max_latency = 0
+        self.trace = []
+        self.completion_cycles = []
+        self.bump_cycles = []
+        self.inval_cycles = []
 
     # Scenario interface
     def slot(self, dtlb, index):
         return (self.dtlb if dtlb else self.itlb)[index]
 
-    def request(self, dtlb, index, vpn, ctx, force=False):
+    def request(self, dtlb, index, vpn, ctx, force=False, channel=None):
         slot = self.slot(dtlb, index)
         assert slot.state == "idle", f"slot {slot.key} is busy"
-        slot.vpn, slot.ctx, slot.force = vpn, ctx, force
+        slot.vpn, slot.ctx, slot.force, slot.channel = vpn, ctx, force, channel
         slot.state = "send"
         slot.first_valid = None
 
@@ -176,8 +217,11 @@ class Harness:
         self.errors.append(f"cycle {self.cycle}: {message}")
         self.dut._log.error("cycle %d: %s", self.cycle, message)
 
-    async def reset(self):
-        cocotb.start_soon(Clock(self.dut.clk_i, 10, unit="ns").start())
+    async def reset(self, start_clock=True):
+        if start_clock:
+            cocotb.start_soon(Clock(self.dut.clk_i, 10, unit="ns").start())
+        else:
+            await FallingEdge(self.dut.clk_i)
         dut = self.dut
         dut.rst_ni.value = 0
         dut.tlb_l2_req_valid_i.value = 0
@@ -224,7 +268,8 @@ class Harness:
             if self.channel_slot[channel] is None:
                 pool = self.itlb if channel == 0 else self.dtlb
                 for slot in pool:
-                    if slot.state == "send" and slot not in self.channel_slot:
+                    if (slot.state == "send" and slot not in self.channel_slot
+                            and slot.channel in (None, channel)):
                         self.channel_slot[channel] = slot
                         break
         valid = 0
@@ -284,7 +329,7 @@ class Harness:
         for lane in range(2):
             if lane_valid >> lane & 1:
                 resp = unpack(L2_LOOKUP_RESP, field_bits(dut.l2_tlb_lookup_resp_o, lane * LOOKUP_W, LOOKUP_W))
-                self.check_answer(resp, stale)
+                self.check_answer(resp, stale, lane)
 
         # Walk completion forwarded from the previous cycle
         walk_valid = int(dut.l2_tlb_walk_valid_o.value)
@@ -315,6 +360,7 @@ class Harness:
                 self.fail(f"completion for index {index} with no walk")
             else:
                 self.counts["completion"] += 1
+                self.completion_cycles.append((self.cycle, walk.vpn, walk.ctx))
                 if result["status"] == FaultKind.NONE:
                     self.view.fill(result["entry"])
                 self.forward_expect = (walk, result)
@@ -336,20 +382,23 @@ class Harness:
             if slot is not None and ready >> channel & 1:
                 slot.state = "sent"
                 slot.accept_cycle = self.cycle
+                slot.grant_channel = channel
                 self.channel_slot[channel] = None
 
         # Clears take effect at the end of the cycle
         if bump is not None:
             self.counts["bump"] += 1
+            self.bump_cycles.append((self.cycle, bump))
             self.view.bump(bump)
         if inval_taken:
             self.counts["inval"] += 1
             inval = self.inval_pending
+            self.inval_cycles.append((self.cycle, inval))
             self.view.invalidate(inval)
             self.inval_pending = None
             self.inval_taken_cycle = self.cycle
 
-    def check_answer(self, resp, stale):
+    def check_answer(self, resp, stale, lane=0):
         slot = self.slot(resp["dtlb"], resp["slot"])
         if slot.state != "sent":
             self.fail(f"answer for slot {slot.key} in state {slot.state}")
@@ -357,6 +406,11 @@ class Harness:
         if slot.accept_cycle != self.cycle - 1:
             self.fail(f"slot {slot.key} answered {self.cycle - slot.accept_cycle} cycles after it was taken")
         latency = self.cycle - slot.first_valid
+        kind = {L2Status.HIT: "hit", L2Status.QUEUED: "queued", L2Status.QUEUE_FULL: "full"}.get(
+            resp["status"], "bad")
+        self.trace.append(Lookup(slot.accept_cycle, slot.grant_channel, lane, slot.key, slot.vpn,
+                                 slot.ctx, "dropped" if stale else kind,
+                                 resp["entry"] if kind == "hit" else None))
         if stale:
             slot.state = "send"
             slot.first_valid = None
@@ -788,4 +842,707 @@ async def fill_beside_lone_lookups(dut):
     late = [(cycle, latency) for cycle, _, latency, _ in hits if latency != 1]
     assert not late, f"lookups held beside the fill, (cycle, latency): {late[:4]}"
     await h.settle()
+    h.summary()
+
+
+# Cycle-exact superpage hazards
+class Streams:
+    """Keeps chosen channels asking every cycle, each cycling through its own list of pages."""
+
+    def __init__(self, h):
+        self.h = h
+        self.plans = {}
+        self.turns = {}
+
+    def add(self, channel, pages, start, stop):
+        self.plans[channel] = (pages, start, stop)
+        self.turns[channel] = 0
+
+    def feed(self):
+        upcoming = self.h.cycle + 1
+        for channel, (pages, start, stop) in self.plans.items():
+            if not start <= upcoming < stop:
+                continue
+            pool = self.h.itlb if channel == 0 else self.h.dtlb
+            if any(slot.state == "send" and slot.channel == channel for slot in pool):
+                continue
+            idle = [slot for slot in pool if slot.state == "idle"]
+            if not idle:
+                continue
+            vpn, ctx = pages[self.turns[channel] % len(pages)]
+            self.turns[channel] += 1
+            self.h.request(idle[0].dtlb, idle[0].index, vpn, ctx, channel=channel)
+
+    async def run_until(self, cycle, before_step=None):
+        while self.h.cycle < cycle:
+            self.feed()
+            if before_step is not None:
+                before_step(self.h.cycle + 1)
+            await self.h.step()
+
+
+async def walk_due_at(h, vpn, ctx, cycle):
+    """Wait until the walk of (vpn, ctx) is taken, then make it complete in the given cycle."""
+    for _ in range(50):
+        for item in h.walk_pending:
+            walk = next((queued for queued in h.mq.walks
+                         if queued.index == item[1] and queued.state == "walking"), None)
+            if walk is not None and walk.key == (vpn, ctx):
+                item[0] = cycle
+                h.walk_pending.sort(key=lambda pending: pending[0])
+                return
+        await h.step()
+    raise AssertionError(f"the walk of vpn {vpn:#x} was not taken")
+
+
+SUPER_SIZES = (PageSize.SIZE_2M, PageSize.SIZE_1G, PageSize.SIZE_512G)
+
+
+def super_vpn(rng, size, taken=()):
+    """A page number in a superpage of the given size that no page of taken shares."""
+    while True:
+        vpn = rng.randrange(1 << 38)
+        if all(vpn // SIZE_PAGES[other_size] != other // SIZE_PAGES[other_size]
+               and vpn // SIZE_PAGES[size] != other // SIZE_PAGES[size]
+               for other, other_size in taken):
+            return vpn
+
+
+def same_page(item, vpn, ctx, size):
+    return item.ctx == ctx and item.vpn // SIZE_PAGES[size] == vpn // SIZE_PAGES[size]
+
+
+def page_lookups(h, vpn, ctx, size, start=0, stop=None, kinds=("hit", "queued", "full")):
+    """Answered lookups of one page, in grant order, granted in [start, stop)."""
+    return sorted((item for item in h.trace
+                   if same_page(item, vpn, ctx, size) and item.kind in kinds and item.grant >= start
+                   and (stop is None or item.grant < stop)), key=lambda item: (item.grant, item.lane))
+
+
+def entry_key(entry):
+    return pack(TLB_ENTRY, entry)
+
+
+async def fill_batch(h, pages):
+    """Miss on up to twelve pages at once from every slot and wait for the walks."""
+    slots = [(0, index) for index in range(ITLB_SLOTS)] + [(1, index) for index in range(DTLB_SLOTS)]
+    for start in range(0, len(pages), len(slots)):
+        for (dtlb, index), (vpn, ctx) in zip(slots, pages[start:start + len(slots)]):
+            h.request(dtlb, index, vpn, ctx)
+        await h.settle()
+
+
+async def probe(h, pages):
+    """Look every page up once, two channels at a time, and return the pages that missed. A miss
+    walks and refills its page unless the tables answer every walk with a fault."""
+    missed = []
+    for start in range(0, len(pages), 2):
+        batch = pages[start:start + 2]
+        mark = len(h.trace)
+        for lane_index, (vpn, ctx) in enumerate(batch):
+            h.request(1, lane_index, vpn, ctx, channel=1 + lane_index)
+        await h.settle()
+        for vpn, ctx in batch:
+            answers = [item for item in h.trace[mark:] if item.vpn == vpn and item.ctx == ctx
+                       and item.kind != "dropped"]
+            if not answers or answers[-1].kind != "hit":
+                missed.append((vpn, ctx))
+    return missed
+
+
+def watched_switch(items, old, new):
+    """Grant cycles of the last answer of kind old and the first of kind new after it."""
+    first_new = next((index for index, item in enumerate(items) if new(item)), None)
+    if first_new is None:
+        return None, None
+    earlier = [item.grant for item in items[:first_new] if old(item)]
+    return (max(earlier) if earlier else None), items[first_new].grant
+
+
+def lanes_at(items, cycle):
+    return {(item.channel, item.lane) for item in items if item.grant == cycle}
+
+
+# Watched page on these channels, and a resident filler page on the others, so that the
+# watched lookups take each channel and each lane in turn. Channel 2 takes lane 1 only
+# when all three channels ask at once.
+RACE_CONFIGS = (((0,), ()), ((1,), ()), ((2,), ()), ((0,), (2,)), ((1,), (0,)), ((1,), (2,)),
+                ((0, 2), ()), ((0, 1), ()), ((1, 2), ()), ((0, 1, 2), ()))
+ALL_SIDES = {(channel, lane) for channel in range(3) for lane in range(2)}
+
+
+async def resident_fillers(h, rng, contexts, taken):
+    fillers = []
+    for ctx in contexts:
+        vpn = super_vpn(rng, PageSize.SIZE_2M, taken)
+        taken.append((vpn, PageSize.SIZE_2M))
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_2M, PageSize.SIZE_2M)
+        fillers.append((vpn, ctx))
+    await fill_batch(h, fillers)
+    return fillers
+
+
+async def complete_at(h, vpn, ctx, lead, force=False):
+    """Send a miss of (vpn, ctx) and make its walk complete in the returned cycle, late enough for
+    streams that start lead cycles before it."""
+    h.walk_delay = (1000, 1000)
+    h.request(1, 7, vpn, ctx, force=force)
+    await h.run(2)
+    completion = h.cycle + lead + 6
+    await walk_due_at(h, vpn, ctx, completion)
+    h.walk_delay = (20, 20)
+    return completion
+
+
+@cocotb.test()
+async def superpage_fill_meets_lookup(dut):
+    """A superpage fill lands while its page is looked up every cycle, on each channel and lane."""
+    h = Harness(dut, 111)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(111)
+    contexts = (CONTEXTS[0], CONTEXTS[1], CONTEXTS[3])
+    taken = []
+    fillers = await resident_fillers(h, rng, contexts, taken)
+
+    sides = set()
+    offsets = []
+    late_misses = []
+    splits = []
+    for round_index, ((watched, others), size) in enumerate(
+            (config, size) for config in RACE_CONFIGS for size in SUPER_SIZES):
+        ctx = contexts[round_index % len(contexts)]
+        lead = 1 + round_index % 2
+        vpn = super_vpn(rng, size, taken)
+        taken.append((vpn, size))
+        h.tables.force_size(ctx, vpn, size, size)
+        completion = await complete_at(h, vpn, ctx, lead)
+
+        # Stream from lead cycles before the completion to 8 after it
+        streams = Streams(h)
+        start, stop = completion - lead, completion + 8
+        for channel in watched:
+            streams.add(channel, [(vpn, ctx), (vpn ^ 0x5, ctx)], start, stop)
+        for channel in others:
+            streams.add(channel, [fillers[round_index % len(fillers)]], start, stop)
+        await streams.run_until(stop + 2)
+        await h.settle()
+
+        # The miss-to-hit switch must fall between two consecutive grant cycles
+        items = page_lookups(h, vpn, ctx, size, start, stop)
+        last_miss, first_hit = watched_switch(items, lambda item: item.kind != "hit",
+                                              lambda item: item.kind == "hit")
+        label = f"round {round_index} size {size} channels {watched}+{others}"
+        assert first_hit is not None, f"{label}: the fill never became visible in the stream"
+        assert last_miss is not None, f"{label}: no lookup was granted before the fill landed"
+        if last_miss == first_hit:
+            splits.append(label)
+        assert first_hit - last_miss <= 1, (
+            f"{label}: lookups missing at {last_miss - completion:+d} and hitting at "
+            f"{first_hit - completion:+d} leave the switch between them unwatched")
+        sides |= lanes_at(items, last_miss) | lanes_at(items, first_hit)
+        offsets.append(first_hit - completion)
+        late_misses += [f"{label} grant {item.grant - completion:+d}" for item in items
+                        if item.grant > first_hit and item.kind != "hit"]
+
+    dut._log.info("first hit, cycles after the completion: %s", sorted(set(offsets)))
+    dut._log.info("(channel, lane) on either side of the switch: %s", sorted(sides))
+    if splits:
+        dut._log.warning("lanes of one cycle disagreed on the switch: %s", splits)
+    if late_misses:
+        dut._log.warning("misses after the fill was visible: %s", late_misses)
+    assert sides == ALL_SIDES, f"(channel, lane) never at the switch: {sorted(ALL_SIDES - sides)}"
+    h.summary()
+
+
+@cocotb.test()
+async def superpage_overwrite_in_flight(dut):
+    """A fill that overwrites an entry of the same page and context lands while the page is looked up every cycle."""
+    h = Harness(dut, 131)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(131)
+    contexts = (CONTEXTS[1], CONTEXTS[0], CONTEXTS[4])
+    taken = []
+    fillers = await resident_fillers(h, rng, contexts, taken)
+
+    sides = set()
+    for round_index, ((watched, others), size) in enumerate(
+            (config, size) for config in RACE_CONFIGS for size in SUPER_SIZES):
+        ctx = contexts[round_index % len(contexts)]
+        lead = 1 + round_index % 2
+        vpn = super_vpn(rng, size, taken)
+        taken.append((vpn, size))
+        h.tables.force_size(ctx, vpn, size, size)
+        await fill_batch(h, [(vpn, ctx)])
+        old = entry_key(h.tables.walk(vpn, ctx)["entry"])
+
+        # The page is remapped and a force-walk request fetches the new translation
+        h.tables.remap(ctx, vpn)
+        new = entry_key(h.tables.walk(vpn, ctx)["entry"])
+        assert old != new
+        completion = await complete_at(h, vpn, ctx, lead, force=True)
+
+        streams = Streams(h)
+        start, stop = completion - lead, completion + 8
+        for channel in watched:
+            streams.add(channel, [(vpn, ctx)], start, stop)
+        for channel in others:
+            streams.add(channel, [fillers[round_index % len(fillers)]], start, stop)
+        await streams.run_until(stop + 2)
+        await h.settle()
+
+        label = f"round {round_index} size {size} channels {watched}+{others}"
+        items = page_lookups(h, vpn, ctx, size, start, stop, kinds=("hit",))
+        keys = [entry_key(item.entry) for item in items]
+        assert set(keys) <= {old, new}, f"{label}: a hit returned neither translation"
+        last_old, first_new = watched_switch(items, lambda item: entry_key(item.entry) == old,
+                                             lambda item: entry_key(item.entry) == new)
+        assert first_new is not None, f"{label}: the new translation never appeared in the stream"
+        assert last_old is not None, f"{label}: no lookup hit the old translation before the fill"
+        stale = [item.grant - completion for item in items
+                 if item.grant >= first_new and entry_key(item.entry) == old]
+        assert not stale, (f"{label}: the overwritten translation hit at {stale} after the new one "
+                           f"at {first_new - completion:+d}")
+        assert first_new - last_old <= 1, (
+            f"{label}: old at {last_old - completion:+d} and new at {first_new - completion:+d} "
+            f"leave the switch unwatched")
+        sides |= lanes_at(items, last_old) | lanes_at(items, first_new)
+
+        # Once settled the page answers with the new translation only
+        h.request(0, 3, vpn, ctx)
+        await h.settle()
+        answer = h.slot(0, 3).answers[-1]
+        assert answer[1] == "hit" and entry_key(answer[3]) == new, f"{label}: settled answer {answer[1]}"
+
+    dut._log.info("(channel, lane) on either side of the overwrite: %s", sorted(sides))
+    assert sides == ALL_SIDES, f"(channel, lane) never at the overwrite: {sorted(ALL_SIDES - sides)}"
+    h.summary()
+
+
+@cocotb.test()
+async def refetch_global_change(dut):
+    """A remapped page whose global bit changed replaces the entry that the lookup hit, in either array, and leaves no second match."""
+    h = Harness(dut, 141)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(141)
+    taken = []
+    wrong = []
+    sizes = (PageSize.SIZE_4K, PageSize.SIZE_64K) + SUPER_SIZES
+    for size, ctx, cached_global in ((size, ctx, cached_global) for size in sizes
+                                     for ctx in (CONTEXTS[0], CONTEXTS[1]) for cached_global in (0, 1)):
+        vpn = super_vpn(rng, size, taken)
+        taken.append((vpn, size))
+        h.tables.force_size(ctx, vpn, size, size)
+        if h.tables.walk(vpn, ctx)["entry"]["is_global"] != cached_global:
+            h.tables.invert_global(ctx, vpn)
+        await fill_batch(h, [(vpn, ctx)])
+        before = h.tables.walk(vpn, ctx)["entry"]
+        h.tables.remap(ctx, vpn)
+        h.tables.invert_global(ctx, vpn)
+        after = h.tables.walk(vpn, ctx)["entry"]
+        assert before["is_global"] == cached_global and after["is_global"] != cached_global
+
+        # A force-walk request fetches the new translation, which must take the old one's place
+        h.request(1, 0, vpn, ctx, force=True)
+        await h.settle()
+        # An SRAM fill is written a few cycles after its walk, and a lookup that reads
+        # the set before that may still see the old entry, which the model accepts
+        await h.run(16)
+        h.request(1, 1, vpn, ctx)
+        await h.settle()
+        answer = h.slot(1, 1).answers[-1]
+        seen = "old" if answer[3] is not None and entry_key(answer[3]) == entry_key(before) else answer[1]
+        if answer[1] != "hit" or entry_key(answer[3]) != entry_key(after):
+            wrong.append(f"size {size} enclave {ctx.enclave} global {before['is_global']} to "
+                         f"{after['is_global']}: {seen}")
+    h.summary()
+    assert not wrong, f"{len(wrong)} of 20 lookups after the refetch did not return it: {wrong}"
+
+
+VICTIM_SEED = 201
+# (channels looking up the victim, channel looking up the new page)
+VICTIM_CONFIGS = (((0, 2), None), ((2,), 0), ((0,), 2), ((1,), 0), ((1,), None), ((0, 1, 2), None))
+
+
+async def full_array(h, first_run):
+    """Reset, fill the superpage array with 64 live pages and hold one more walk that completes
+    in a known cycle. Every miss after that walk is taken ends in a fault, which installs
+    nothing, so that fill is the only one and evicts exactly one page."""
+    await h.reset(start_clock=first_run)
+    h.tables.fault_share = 0.0
+    h.walk_delay = (4, 8)
+    rng = random.Random(VICTIM_SEED)
+    contexts = (CONTEXTS[0], CONTEXTS[1], CONTEXTS[2], CONTEXTS[4])
+    taken = []
+    pages = []
+    for index in range(65):
+        size = SUPER_SIZES[index % 3]
+        ctx = contexts[index % len(contexts)]
+        vpn = super_vpn(rng, size, taken)
+        taken.append((vpn, size))
+        h.tables.force_size(ctx, vpn, size, size)
+        pages.append((vpn, ctx))
+    resident, new = pages[:64], pages[64]
+    await fill_batch(h, resident)
+    h.tables.fault_all = True
+    missed = await probe(h, resident)
+    assert not missed, f"{len(missed)} of 64 superpages missed after filling, so the array is not full"
+
+    h.tables.fault_all = False
+    h.walk_delay = (1000, 1000)
+    h.request(0, 0, *new)
+    await h.run(2)
+    completion = h.cycle + 8
+    await walk_due_at(h, *new, completion)
+    h.tables.fault_all = True
+    h.walk_delay = (6, 6)
+    return resident, new, completion
+
+
+@cocotb.test()
+async def superpage_victim_race(dut):
+    """With 64 live superpages, a fill replaces a victim while the victim is looked up every cycle on either lane."""
+    sizes = {}
+
+    def size_of(vpn, ctx):
+        return sizes[(vpn, ctx)]
+
+    # Find the victim once, then replay the same stimulus and look it up around the fill
+    h = Harness(dut, VICTIM_SEED)
+    resident, new, completion = await full_array(h, True)
+    for vpn, ctx in resident + [new]:
+        sizes[(vpn, ctx)] = h.tables.layout(ctx, vpn)[0]
+    await h.run(completion + 10 - h.cycle)
+    victims = await probe(h, resident)
+    assert len(victims) == 1, f"the fill evicted {len(victims)} pages"
+    assert not await probe(h, [new]), "the new page missed after its fill"
+    victim = victims[0]
+    h.summary()
+
+    replacing = []
+    bracketed = set()
+    for (victim_channels, new_channel), lead in ((config, lead) for config in VICTIM_CONFIGS
+                                                 for lead in (3, 2, 1, 0, -1)):
+        label = f"victim on {victim_channels}, new page on {new_channel}, from {-lead:+d}"
+        h = Harness(dut, VICTIM_SEED)
+        resident, new, again = await full_array(h, False)
+        assert again == completion, "the replay did not repeat the first run"
+        streams = Streams(h)
+        start, stop = completion - lead, completion + 8
+        for channel in victim_channels:
+            streams.add(channel, [victim], start, stop)
+        if new_channel is not None:
+            streams.add(new_channel, [new], start, stop)
+        await streams.run_until(stop + 2)
+        await h.settle()
+        evicted = await probe(h, resident)
+        h.summary()
+
+        # Lookups before the fill can steer the replacement to another page
+        olds = page_lookups(h, *victim, size_of(*victim), start, stop)
+        news = page_lookups(h, *new, size_of(*new), start, stop)
+        first_new = next((item.grant for item in news if item.kind == "hit"), None)
+        if evicted != [victim]:
+            assert len(evicted) == 1, f"{label}: the fill evicted {len(evicted)} pages"
+            dut._log.info("%s: evicted %#x instead of the watched page", label, evicted[0][0])
+            continue
+
+        # The victim's old entry never answers once the new page, which took its place, has hit
+        if first_new is not None:
+            late = [item.grant - completion for item in olds if item.kind == "hit" and item.grant >= first_new]
+            assert not late, f"{label}: the victim hit at {late} after the new page hit at {first_new - completion:+d}"
+
+        # Once the victim has missed it never hits again, because nothing refills it
+        first_miss = next((item.grant for item in olds if item.kind != "hit"), None)
+        if first_miss is not None:
+            again_hit = [item.grant - completion for item in olds if item.kind == "hit" and item.grant > first_miss]
+            assert not again_hit, f"{label}: the victim hit at {again_hit} after missing at {first_miss - completion:+d}"
+        last_hit, first_miss = watched_switch(olds, lambda item: item.kind == "hit", lambda item: item.kind != "hit")
+        if last_hit is not None and first_miss - last_hit == 1:
+            bracketed |= lanes_at(olds, last_hit) | lanes_at(olds, first_miss)
+        if first_new is not None:
+            lanes = {lane for _, lane in lanes_at(olds, first_new)}
+            replacing += [(lane, label) for lane in lanes]
+        dut._log.info("%s: victim %s, new page first hit at %s", label,
+                      " ".join(f"{item.grant - completion:+d}{item.kind[0]}{item.lane}" for item in olds),
+                      None if first_new is None else f"{first_new - completion:+d}")
+
+    dut._log.info("victim lookups in the cycle the new page first hit: %s", replacing)
+    dut._log.info("(channel, lane) on either side of the victim's last hit: %s", sorted(bracketed))
+    assert bracketed == ALL_SIDES, (f"(channel, lane) never on either side of the victim's last hit: "
+                                    f"{sorted(ALL_SIDES - bracketed)}")
+    assert {lane for lane, _ in replacing} == {0, 1}, (
+        f"victim lookups granted in the replacing cycle only on lanes {sorted({lane for lane, _ in replacing})}")
+
+
+def clear_events(entry, ctx, vpn, other_vpn):
+    """Bumps and invalidations aimed at one cached page, each with whether the model says it covers it."""
+    vmid = {"vmid_valid": int(ctx.virt), "vmid": ctx.vmid}
+    base = {"virt": int(ctx.virt), "g_stage": 0, "addr_valid": 0, "vpn": 0, "asid_valid": 0, "asid": 0,
+            "vmid_valid": 0, "vmid": 0}
+    events = [("bump", enclave) for enclave in sorted({ctx.enclave, entry["owner"], 5})]
+    events += [("inval", {**base, **vmid, "addr_valid": 1, "vpn": vpn}),
+               ("inval", {**base, **vmid, "asid_valid": 1, "asid": ctx.asid}),
+               ("inval", {**base, **vmid, "addr_valid": 1, "vpn": other_vpn}),
+               ("inval", {**base, "virt": 0, "g_stage": 1, "vmid_valid": 1, "vmid": ctx.vmid})]
+    return [(kind, value, bump_covers_entry(entry, value) if kind == "bump" else inval_covers_entry(entry, value))
+            for kind, value in events]
+
+
+def offer_event(h, kind, value):
+    if kind == "bump":
+        h.bump_next = value
+    else:
+        h.inval_pending = dict(value)
+
+
+def event_cycle(h, kind, offered):
+    """Cycle in which an offered bump or invalidation took effect."""
+    cycles = h.bump_cycles if kind == "bump" else h.inval_cycles
+    taken = [cycle for cycle, _ in cycles if cycle >= offered]
+    assert taken, f"the {kind} offered in cycle {offered} was never taken"
+    return taken[0]
+
+
+async def quiet_fences(h):
+    """Wait until no invalidation sweep runs, so that the next one is taken in the cycle it is offered."""
+    await h.run(400, until=lambda: not int(h.dut.l2_sdn_inval_busy_o.value))
+
+
+async def resident(h, vpn, ctx):
+    """Make sure the page is cached: a lookup either hits or walks and refills it."""
+    await quiet_fences(h)
+    h.request(1, 0, vpn, ctx)
+    await h.settle()
+
+
+# Watched page on these channels and the filler on the others: lane 0 alone, lane 1 beside a
+# filler, and both lanes on the watched page.
+CLEAR_CONFIGS = (((2,), ()), ((1,), ()), ((0,), (2,)), ((1,), (0,)), ((0, 2), ()), ((0, 1), ()))
+ALL_CHANNELS = ((0, 1, 2), ())
+
+
+@cocotb.test()
+async def superpage_clear_beside_hit(dut):
+    """Bumps and invalidations in the grant cycle and in the cycle after a superpage hit, on every channel and lane."""
+    h = Harness(dut, 151)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    h.walk_delay = (6, 12)
+    rng = random.Random(151)
+    contexts = (CONTEXTS[0], CONTEXTS[1], CONTEXTS[4], CONTEXTS[3])
+    taken = []
+    pages = []
+    for ctx in contexts:
+        for size in SUPER_SIZES:
+            vpn = super_vpn(rng, size, taken)
+            taken.append((vpn, size))
+            h.tables.force_size(ctx, vpn, size, size)
+            pages.append((vpn, ctx, size))
+    fillers = await resident_fillers(h, rng, (CONTEXTS[2],), taken)
+    await fill_batch(h, [(vpn, ctx) for vpn, ctx, _ in pages])
+
+    seen = set()
+    rounds = 0
+    for page_index, (vpn, ctx, size) in enumerate(pages):
+        entry = h.tables.walk(vpn, ctx)["entry"]
+        other = pages[(page_index + 1) % len(pages)][0]
+        for event_index, (kind, value, covers) in enumerate(clear_events(entry, ctx, vpn, other)):
+            turn = page_index + event_index
+            for (watched, others), delay in ((CLEAR_CONFIGS[turn % len(CLEAR_CONFIGS)], 3),
+                                             (ALL_CHANNELS, 3 + turn % 3)):
+                await resident(h, vpn, ctx)
+                rounds += 1
+
+                # Lookups every cycle, and the event offered a few cycles in. The arbiter rotates
+                # when all three channels ask, so the delay moves channel 2 across both lanes.
+                streams = Streams(h)
+                start = h.cycle + 2
+                offered = start + delay
+                for channel in watched:
+                    streams.add(channel, [(vpn, ctx), (vpn ^ 0x9, ctx)], start, start + 8)
+                for channel in others:
+                    streams.add(channel, fillers, start, start + 8)
+                await streams.run_until(start + 10, lambda cycle: cycle == offered and offer_event(h, kind, value))
+                await h.settle()
+
+                taken_at = event_cycle(h, kind, offered)
+                assert taken_at == offered, f"the {kind} offered in cycle {offered} was taken in {taken_at}"
+                items = page_lookups(h, vpn, ctx, size, start, start + 8, kinds=("hit", "queued", "full", "dropped"))
+                for relation, grant in (("grant", taken_at), ("after", taken_at - 1)):
+                    seen |= {(kind, covers, relation, side) for side in lanes_at(items, grant)}
+
+    dut._log.info("%d rounds, %d of %d (event, covers, cycle, channel and lane) seen", rounds, len(seen), 8 * len(ALL_SIDES))
+    missing = [(kind, covers, relation, side) for kind in ("bump", "inval") for covers in (True, False)
+               for relation in ("grant", "after") for side in sorted(ALL_SIDES)
+               if (kind, covers, relation, side) not in seen]
+    assert not missing, f"never reached: {missing}"
+    h.summary()
+
+
+@cocotb.test()
+async def superpage_clear_after_fill(dut):
+    """A bump or invalidation covering a superpage lands one to four cycles after its walk completes, with lookups every cycle."""
+    h = Harness(dut, 161)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(161)
+    contexts = (CONTEXTS[0], CONTEXTS[1], CONTEXTS[4])
+    taken = []
+    fillers = await resident_fillers(h, rng, (CONTEXTS[2],), taken)
+    seen = set()
+    round_index = 0
+    for delay in (1, 2, 3, 4):
+        for size in SUPER_SIZES:
+            for kind in ("bump", "inval"):
+                ctx = contexts[round_index % len(contexts)]
+                watched, others = CLEAR_CONFIGS[round_index % len(CLEAR_CONFIGS)]
+                round_index += 1
+                vpn = super_vpn(rng, size, taken)
+                taken.append((vpn, size))
+                h.tables.force_size(ctx, vpn, size, size)
+                entry = h.tables.walk(vpn, ctx)["entry"]
+                events = [(k, value) for k, value, covers in clear_events(entry, ctx, vpn, vpn) if k == kind and covers]
+                event_kind, value = events[round_index % len(events)]
+                await quiet_fences(h)
+                completion = await complete_at(h, vpn, ctx, 1)
+
+                streams = Streams(h)
+                start, stop = completion - 1, completion + 10
+                for channel in watched:
+                    streams.add(channel, [(vpn, ctx)], start, stop)
+                for channel in others:
+                    streams.add(channel, fillers, start, stop)
+                offered = completion + delay
+                await streams.run_until(stop + 2, lambda cycle: cycle == offered and offer_event(h, event_kind, value))
+                await h.settle()
+                taken_at = event_cycle(h, event_kind, offered)
+                seen.add((event_kind, taken_at - completion))
+
+    dut._log.info("(event, cycles after the completion) seen: %s", sorted(seen))
+    assert seen == {(kind, delay) for kind in ("bump", "inval") for delay in (1, 2, 3, 4)}, sorted(seen)
+    h.summary()
+
+
+@cocotb.test()
+async def superpage_channels_together(dut):
+    """All three channels hit different superpage entries in one cycle, and two lanes hit one entry."""
+    h = Harness(dut, 171)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(171)
+    contexts = (CONTEXTS[0], CONTEXTS[1], CONTEXTS[3], CONTEXTS[4])
+    taken = []
+    pages = []
+    for index in range(24):
+        size = SUPER_SIZES[index % 3]
+        ctx = contexts[index % len(contexts)]
+        vpn = super_vpn(rng, size, taken)
+        taken.append((vpn, size))
+        h.tables.force_size(ctx, vpn, size, size)
+        pages.append((vpn, ctx))
+    await fill_batch(h, pages)
+
+    # Directed: three different entries, then one entry on two or three channels
+    picks = []
+    for index in range(0, 24, 3):
+        picks.append((pages[index], pages[index + 1], pages[index + 2]))
+        picks.append((pages[index], pages[index], pages[index + 1]))
+        picks.append((pages[index + 1], pages[index + 2], pages[index + 2]))
+        picks.append((pages[index + 2], pages[index + 1], pages[index + 2]))
+        picks.append((pages[index], pages[index], pages[index]))
+    same_lane_pairs = 0
+    for pick in picks:
+        mark = len(h.trace)
+        h.request(0, 0, *pick[0])
+        h.request(1, 0, *pick[1], channel=1)
+        h.request(1, 1, *pick[2], channel=2)
+        await h.settle()
+        answers = [h.slot(0, 0).answers[-1], h.slot(1, 0).answers[-1], h.slot(1, 1).answers[-1]]
+        for channel, answer in enumerate(answers):
+            assert answer[1] == "hit", f"channel {channel}: {answer[1]} for a resident superpage"
+            assert answer[2] <= HIT_LATENCY, f"channel {channel}: hit after {answer[2]} cycles"
+        for grant in {item.grant for item in h.trace[mark:]}:
+            both = [item for item in h.trace[mark:] if item.grant == grant]
+            if len(both) == 2 and (both[0].vpn, both[0].ctx) == (both[1].vpn, both[1].ctx):
+                same_lane_pairs += 1
+                assert entry_key(both[0].entry) == entry_key(both[1].entry), "two lanes hit one page with different entries"
+
+    # Constrained random: each channel asks with its own rate, often for another channel's page
+    lanes = [0, 0]
+    mark = len(h.trace)
+    for _ in range(1500):
+        chosen = {}
+        for channel, share in enumerate((0.7, 0.6, 0.8)):
+            pool = h.itlb if channel == 0 else h.dtlb
+            if rng.random() >= share or any(slot.state == "send" and slot.channel == channel for slot in pool):
+                continue
+            idle = [slot for slot in pool if slot.state == "idle"]
+            if not idle:
+                continue
+            if chosen and rng.random() < 0.4:
+                page = rng.choice(list(chosen.values()))
+            else:
+                page = rng.choice(pages)
+            chosen[channel] = page
+            h.request(idle[0].dtlb, idle[0].index, *page, channel=channel)
+        await h.step()
+    await h.settle()
+    for item in h.trace[mark:]:
+        if item.kind != "hit":
+            raise AssertionError(f"{item.kind} for resident page {item.vpn:#x} granted in cycle {item.grant}")
+        lanes[item.lane] += 1
+    dut._log.info("%d directed cycles with one page on both lanes, hits per lane %s, max latency %d",
+                  same_lane_pairs, lanes, h.max_latency)
+    assert same_lane_pairs >= 16 and min(lanes) > 300
+    h.summary()
+
+
+@cocotb.test()
+async def superpage_random_overflow(dut):
+    """Random lookups over 96 superpages on all channels, with refetches, bumps and invalidations, checked against the model."""
+    h = Harness(dut, 181)
+    await h.reset()
+    h.tables.fault_share = 0.02
+    h.walk_delay = (2, 14)
+    h.walk_ready_share = 0.8
+    rng = random.Random(181)
+    contexts = (CONTEXTS[0], CONTEXTS[1], CONTEXTS[2], CONTEXTS[3], CONTEXTS[4])
+    taken = []
+    pages = []
+    for index in range(96):
+        size = SUPER_SIZES[index % 3]
+        ctx = contexts[index % len(contexts)]
+        vpn = super_vpn(rng, size, taken)
+        taken.append((vpn, size))
+        h.tables.force_size(ctx, vpn, size, size)
+        pages.append((vpn, ctx))
+    hot = pages[:24]
+    for _ in range(8000):
+        for channel in range(3):
+            pool = h.itlb if channel == 0 else h.dtlb
+            if rng.random() >= 0.6 or any(slot.state == "send" and slot.channel == channel for slot in pool):
+                continue
+            idle = [slot for slot in pool if slot.state == "idle"]
+            if not idle:
+                continue
+            vpn, ctx = rng.choice(hot) if rng.random() < 0.5 else rng.choice(pages)
+            if rng.random() < 0.3:
+                vpn ^= rng.randrange(1 << 9)
+            force = rng.random() < 0.02
+            if force and rng.random() < 0.5:
+                h.tables.remap(ctx, vpn)
+            h.request(idle[0].dtlb, idle[0].index, vpn, ctx, force=force, channel=channel)
+        if rng.random() < 0.003:
+            h.bump_next = rng.choice([0, 1, 2, 3])
+        if h.inval_pending is None and rng.random() < 0.003:
+            vpn, ctx = rng.choice(pages)
+            h.inval_pending = random_inval(rng, ctx, vpn)
+        await h.step()
+    await h.settle()
+    dut._log.info("random superpage traffic counts %s", h.counts)
+    assert h.counts["hit"] > 3000, f"only {h.counts['hit']} hits"
+    assert h.counts["walks"] > 300 and h.counts["bump"] > 0 and h.counts["inval"] > 0 and h.counts["stale"] > 0
     h.summary()
