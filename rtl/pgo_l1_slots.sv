@@ -77,6 +77,13 @@ module pgo_l1_slots
     return request & (~request + SLOTS'(1'b1));
   endfunction
 
+  function automatic logic [SLOTS-1:0] first_from(logic [SLOTS-1:0] request,
+                                                  logic [SLOTS-1:0] upper);
+    logic [SLOTS-1:0] request_upper;
+    request_upper = request & upper;
+    return (request_upper != '0) ? lowest(request_upper) : lowest(request);
+  endfunction
+
   function automatic logic [SLOT_W-1:0] index_of(logic [SLOTS-1:0] onehot);
     logic [SLOT_W-1:0] index;
     index = '0;
@@ -352,9 +359,18 @@ module pgo_l1_slots
   logic [CHANNELS-1:0][ SLOTS-1:0] channel_pick;
   logic [   SLOTS-1:0]             sent;
 
+  // Picks go round-robin from the slot after the last new pick, so that a sending slot is
+  // shown before SLOTS + CHANNELS - 1 other requests have been sent. The order is kept as a
+  // mask of the slots above that pick, which adds one AND and one select to the search.
+  logic [   SLOTS-1:0]             upper_q;
+  logic [   SLOTS-1:0]             upper_d;
+  logic                            upper_load;
+
   always_comb begin
     logic [SLOTS-1:0] available;
-    available = slot_send;
+    available  = slot_send;
+    upper_d    = upper_q;
+    upper_load = 1'b0;
     for (int k = 0; k < CHANNELS; k++) begin
       if (hold_q[k]) begin
         available[hold_slot_q[k]] = 1'b0;
@@ -365,8 +381,12 @@ module pgo_l1_slots
         channel_pick[k] = '0;
         channel_pick[k][hold_slot_q[k]] = 1'b1;
       end else begin
-        channel_pick[k] = lowest(available);
+        channel_pick[k] = first_from(available, upper_q);
         available       = available & ~channel_pick[k];
+        if (channel_pick[k] != '0) begin
+          upper_d    = ~(channel_pick[k] | (channel_pick[k] - SLOTS'(1'b1)));
+          upper_load = 1'b1;
+        end
       end
       l2_req_valid_o[k] = |channel_pick[k];
 
@@ -390,6 +410,14 @@ module pgo_l1_slots
       if (l2_req_valid_o[k] && l2_req_ready_i[k]) begin
         sent = sent | channel_pick[k];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upper_q <= '0;
+    end else if (upper_load) begin
+      upper_q <= upper_d;
     end
   end
 

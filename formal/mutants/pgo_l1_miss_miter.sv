@@ -233,7 +233,8 @@ module pgo_l1_miss_miter
       && (u_gold.u_slots.ctx_q == u_mutant.u_slots.ctx_q)
       && (u_gold.u_slots.result_q == u_mutant.u_slots.result_q)
       && (u_gold.u_slots.hold_q == u_mutant.u_slots.hold_q)
-      && (u_gold.u_slots.hold_slot_q == u_mutant.u_slots.hold_slot_q);
+      && (u_gold.u_slots.hold_slot_q == u_mutant.u_slots.hold_slot_q)
+      && (u_gold.u_slots.upper_q == u_mutant.u_slots.upper_q);
 
   // m05 sets the sent flag of a refused request as well, which is exactly the hold flag
   assign sent_related = (MUTANT == 5)
