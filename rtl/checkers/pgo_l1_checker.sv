@@ -218,6 +218,46 @@ module pgo_l1_checker
                                && (tlb_l2_req_o[k].slot < L1_SLOT_W'(SLOTS)));
   end
 
+  // A sending slot is shown before the channels have sent SLOTS + CHANNELS - 1 requests of
+  // other slots. Sends are counted until the slot is shown, and a shown request is then held
+  // on its channel until taken, so the slot goes out with that channel's next send.
+  localparam int unsigned PASS_LIMIT = SLOTS + CHANNELS - 1;
+  localparam int unsigned PASS_W = $clog2(PASS_LIMIT + CHANNELS + 1);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_send_bound
+    logic              shown;
+    logic [PASS_W-1:0] passes;
+    logic [PASS_W-1:0] passed_q;
+
+    always_comb begin
+      shown  = 1'b0;
+      passes = '0;
+      for (int k = 0; k < CHANNELS; k++) begin
+        if (tlb_l2_req_valid_o[k] && (tlb_l2_req_o[k].slot == L1_SLOT_W'(s))) begin
+          shown = 1'b1;
+        end
+        if (tlb_l2_req_valid_o[k] && l2_tlb_req_ready_i[k]
+            && (tlb_l2_req_o[k].slot != L1_SLOT_W'(s))) begin
+          passes = passes + PASS_W'(1);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        passed_q <= '0;
+      end else if (slot_state[s] != STATE_SEND) begin
+        passed_q <= '0;
+      end else if (!shown && (passed_q <= PASS_W'(PASS_LIMIT))) begin
+        passed_q <= passed_q + passes;
+      end
+    end
+
+    a_send_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (slot_state[s] == STATE_SEND) |-> (passed_q <= PASS_W'(PASS_LIMIT)));
+  end
+
   // A bump waits until every walk result has been answered, so none meets one in the slots
   a_no_walk_result_at_bump :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
