@@ -1056,3 +1056,101 @@ async def log_record_addresses(dut):
             problems.append(f"{name}: word 3 {words[3]:#x}, expected the page {pa & ~0xFFF:#x}")
     require(env, not problems, "; ".join(problems))
     await env.finish()
+
+
+# Miss slots while the miss queue stays full
+
+# The L1 TLBs hold 4 and 8 miss slots, the miss queue 8 entries and the walker pool 4 walkers.
+STARVE_ITLB_SLOTS = 4
+STARVE_DTLB_SLOTS = 8
+STARVE_WALKERS = 4
+STARVE_LATENCY = 100
+# Cycles of one warm walk of this test besides its memory read: L1 miss, L2 lookup, queue,
+# walk-cache lookup, cached ownership checks of the table and data pages, fill and answer.
+# The test measures a lone walk first and fails if it takes longer.
+STARVE_OVERHEAD = 32
+
+
+def starvation_bound():
+    """Worst wait of one access when the slots are served fairly.
+
+    The other eleven slots of the two L1 TLBs can each put a walk ahead of an access twice,
+    once with the request that they hold when it arrives and once with their next one. That
+    gives 22 walks ahead of it and its own. Every walk of the test holds a walker for one
+    memory read and the overhead, and the walkers run four at a time.
+    """
+    others = STARVE_ITLB_SLOTS + STARVE_DTLB_SLOTS - 1
+    walks = 2 * others + 1
+    rounds = -(-walks // STARVE_WALKERS)
+    return rounds * (STARVE_LATENCY + STARVE_OVERHEAD)
+
+
+@cocotb.test()
+async def miss_slots_full_queue_latency(dut):
+    env = await begin(dut, 320, watchdog=200000)
+    node = 0
+    bench = env.bench
+    bench.reads[node].latency = STARVE_LATENCY
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=9)
+    await env.select(node, space)
+
+    # Distinct 4 KiB pages, one 2 MiB region of each stream, so that only leaf PTEs are read
+    streams = {Access.LOAD: 400, Access.STORE: 400, Access.EXEC: 160}
+    vas = {}
+    for index, (access, count) in enumerate(streams.items()):
+        block = env.data(PageSize.SIZE_2M)
+        env.own_page(block, MB2, 0, key=9)
+        base = 0x7000_0000 + index * MB2
+        vas[access] = []
+        for page in range(count + 2):
+            space.map(base + page * KB4, block + page * KB4, PageSize.SIZE_4K, "rwx")
+            vas[access].append(base + page * KB4 + 8 * int(access))
+    await env.flush_ownership()
+
+    # Cold walks load the upper levels into the walk cache, then one warm walk runs alone
+    for access in streams:
+        check_latest(env, await batch(env, node, [(access, vas[access][0], {})]), "cold walk")
+    lone = await batch(env, node, [(Access.LOAD, vas[Access.LOAD][1], {})])
+    check_latest(env, lone, "lone warm walk")
+    lone_latency = lone[0].latency
+    dut._log.info("lone warm walk answered after %d cycles", lone_latency)
+    require(env, lone_latency <= STARVE_LATENCY + STARVE_OVERHEAD,
+            f"a lone warm walk took {lone_latency} cycles, more than the {STARVE_LATENCY} + "
+            f"{STARVE_OVERHEAD} that the bound assumes")
+
+    # The queue counts as full in a cycle with no free entry
+    free = dut.g_node[node].u_mmu.u_l2tlb.u_missq.free
+    full_cycles = []
+
+    def watch(cycle):
+        if str(free.value).strip("0") == "":
+            full_cycles.append(cycle)
+
+    bench.sample_hooks.append(watch)
+    start = bench.cycle + 2
+    requests = [submit(env, node, access, va, at_cycle=start)
+                for access in streams for va in vas[access][2:]]
+    await settle(env, requests, limit=150000)
+    end = max(request.resp_cycle for request in requests)
+    bench.sample_hooks.remove(watch)
+    check_latest(env, requests, "stream under a full miss queue")
+
+    bound = starvation_bound()
+    worst = max(requests, key=lambda request: request.latency)
+    by_port = {}
+    for request in requests:
+        by_port[request.port] = max(by_port.get(request.port, 0), request.latency)
+    over = [request for request in requests if request.latency > bound]
+    last_accept = max(request.accept_cycle for request in requests if request.port == worst.port)
+    full_share = len([cycle for cycle in full_cycles if start <= cycle <= end]) / (end - start)
+    dut._log.info("%d accesses in %d cycles, miss queue full in %.0f%% of them, worst latency "
+                  "by port %s", len(requests), end - start, 100 * full_share, by_port)
+    env.measure("miss_slot_worst_latency_full_queue", worst.latency, bound)
+    require(env, full_share >= 0.5,
+            f"the miss queue was full in only {100 * full_share:.0f}% of the stream's cycles, "
+            f"so the stream did not load it")
+    require(env, not over,
+            f"{len(over)} of {len(requests)} accesses waited longer than {bound} cycles, the "
+            f"longest {worst.latency} cycles: {worst.describe()}; its port took its last request "
+            f"in cycle {last_accept}")
+    await env.finish()
