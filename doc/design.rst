@@ -194,12 +194,11 @@ judges the result on its own access type, privilege and HLVX flag, so a load
 and a store waiting on one page can get different answers.
 
 Slots waiting to be sent are picked for the L2 channels in round-robin order,
-starting after the slot that was picked last. A waiting slot is therefore
-shown before SLOTS + CHANNELS - 1 other requests have been sent (9 in the data
-TLB, 4 in the instruction TLB), and the L1 checker asserts that bound. It
-bounds sends and not miss-queue entries. A new miss that reaches the L2 in
-the cycle an entry frees still takes it ahead of the parked slots, which are
-only sent again after the freed pulse.
+starting after the slot picked last, so a waiting slot is shown before
+SLOTS + CHANNELS - 1 other requests have been sent (9 in the data TLB, 4 in
+the instruction TLB). This bounds sends but not miss-queue entries, because a
+new miss whose lookup falls in the cycle in which an entry frees still takes
+it ahead of the parked slots.
 
 A hit that fails the permission check takes a slot with the force-walk flag,
 and the L2 then ignores its hits. The cached entry holds no guest physical
