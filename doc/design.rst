@@ -306,3 +306,27 @@ pending acknowledgment per initiator, the node's own shootdown state, and a
 fence queue. Fences are carried out one at a time as invalidation commands to
 the arrays, and done is pulsed once the command is taken and the L2 sweep, if
 any, has finished.
+
+Clock
+-----
+
+Nine of the ten units meet 80 MHz at both corners in their own layouts
+(``make pnr``). The L2 TLB does not, and the cause is the interface between
+the L1s and the L2 rather than one unit's logic. Take the refill path of the
+pipeline table above. The SRAM macros give their read data 5.25 ns after the
+clock at the slow corner (their timing library), the L2 compares the tags and
+picks one hit, and the L1 writes its array and its miss slot from that answer
+in the same cycle. In the L2 TLB's layout the answer reaches the unit's ports
+about 12.5 ns after the clock, a whole period, and the routed data TLB
+(``make pnr-pgo_dtlb``, read with the static timing analyzer) needs another
+6 ns from its inputs to those registers. The request side has the same shape
+in the other direction: the worst path of ``make synth`` runs from a data-TLB
+miss slot through the L2's port grant to the address pins of all 18 macros.
+
+Both paths come from one case of the L2-hit target. When the fetch, load and
+store ports miss together and every lookup needs both probes, the third
+lookup is issued in t+3, so its compare and its L1 refill have to share t+4.
+Registering the L2's answer would cut the refill path in two, but that case
+would then answer in t+6 instead of t+5. We have kept the target and listed
+the clock as missed, with the figures, in the known-issues list, because the
+choice between the two belongs to the customer.
