@@ -48,7 +48,9 @@ The design as written provides:
 - Per-enclave 8-bit epochs with outstanding-access counters fed by retire
   tokens. A bump waits until the ownership checks in progress and the
   results already checked have reached the core, and a bump that must wait
-  for an epoch wrap is parked for its enclave while others pass it.
+  for an epoch wrap is parked for its enclave while others pass it. The
+  monitor's write of such a bump completes at once, and EPOCH_VALUE shows
+  the parked bump until it takes effect.
 - Walks that keep going under fences and bumps: a fence restarts only the
   walks whose context it covers, a bump of an enclave only that enclave's
   walks, and a host bump none.
@@ -72,6 +74,7 @@ make lint elab test formal coverage mutants
 ```
 
 `make lint` runs Verilator and slang on the design and the bound checkers,
+and on the builds with the SRAM macros and at the layout sizes,
 `make elab` runs the synthesis tool's lint against latches, loops, undriven
 and multiply driven nets, and `make test` runs the reference model's unit
 tests and every cocotb bench on the simulator and fails on any failed or
@@ -87,8 +90,8 @@ of the reference model, `make synth` synthesizes the full design, and
 `make mutant-equiv` and `make mutant-proofs` prove the equivalent mutants,
 `make pnr` lays out each unit at both corners and proves each routed netlist
 equal to its RTL, and `make gate` runs the synthesized netlist from unknown
-state through reset and one top-level test, all outside CI. QEMU stands in for Spike, which no package source here
-serves. Which tool runs each step, and its version, is listed in `tools/`.
+state through reset and one top-level test, all outside CI. QEMU stands in for Spike, for which the
+project's package sources have no package. Which tool runs each step, and its version, is listed in `tools/`.
 
 The covergroups are bound into every `pgo_top`, so they are compiled in each
 bench that contains the top level, on the simulator as well as on Verilator,
@@ -108,7 +111,7 @@ target that measured it. The tests print every target as a `TARGET` line.
 | L2 hit, fetch, load and store missing in one cycle | refill by the end of t+4, answer by t+5 | t+4 (4 KiB, 2 MiB), t+5 (64 KiB) | `make test` (top: l2_hit_target) |
 | L2 hit while the miss queue is full | refill by the end of t+4, answer by t+5 | t+3 | `make test` (top: l2_hit_target) |
 | Refill interval, 40-cycle memory, Sv39 and Sv48 | at most 16 cycles | 12.9 cycles | `make test` (top: walk_throughput) |
-| Refill interval, Sv39 over Sv39x4 and Sv48 over Sv48x4 | at most 16 cycles | 13.4 cycles | `make test` (top: walk_throughput) |
+| Refill interval, Sv39 over Sv39x4 and Sv48 over Sv48x4 | at most 16 cycles | 14.1 cycles | `make test` (top: walk_throughput) |
 | Idle four-instance shootdown, every initiator, epoch wrap included, no ownership check in progress | 48 cycles | 15 to 16 cycles, also with walks in flight held at a PTE read | `make test` (top: shootdown_idle_target, system: idle_shootdown_target, progress: shootdown_targets_with_walks) |
 | Idle shootdown with an ownership check in progress, 40-cycle memory | 48 cycles | 44 to 48 cycles, printed and not asserted (see known issues) | `make test` (progress: shootdown_targets_with_walks) |
 | Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles, also with walks running and with another enclave parked at its wrap | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target, progress: shootdown_targets_with_walks, parked_wrap_lets_others_pass) |
@@ -121,7 +124,7 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons | `make coverage` |
 | Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 30 rows: 23 killed, 6 proved equivalent, 1 waived | `make mutants`, `make mutant-equiv`, `make mutant-proofs` |
 | Protocol models | no error | no error (2,330,729 and 6,524 states) | `make model` |
-| Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, ring DONE bound at 34, ownership staleness at 14 | `make formal` |
+| Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness bounded at 14 | `make formal` |
 | Reference model against QEMU | agree | 729 of 733 accesses agree, 4 are QEMU departures from the privileged specification | `make iss` |
 
 `make pnr` lays out every unit with logic, each from the same flow
@@ -147,8 +150,11 @@ laid out at full size with its 18 dual-port SRAM macros placed.
 | pgo_fault | full | 2.920 | 0.398 | 5.947 | 0.185 | 7,546 | 110,238 | 0 |
 | pgo_l2tlb | full | -7.60 after placement | not routed | | | 282,808 before layout | | 18 |
 
-Every routed unit has no router DRC violation and no unrouted net, and its
-routed netlist was proved equal to its RTL.
+Every routed unit has no router DRC violation and no unrouted net, and the
+equivalence checker found its routed netlist equal to its RTL at the ports.
+That check pairs registers freely and lets the RTL's registers start in any
+state, so it says nothing about the state after reset, which `make gate`
+covers for the full netlist.
 
 `make synth` reports 619,151 cells, 74,049 registers and 10,729,434 um2 for
 the full design before layout, on commit 3f91082. Its worst slack is taken
