@@ -10,37 +10,37 @@ module pgo_l2_super
   import pgo_pkg::*;
   import pgo_l2_pkg::*;
 (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // Compares in the grant cycle
-    input  logic       [L2_CHANNELS-1:0][VPN_W-1:0] probe_vpn_i,
-    input  xlate_ctx_t [L2_CHANNELS-1:0]            probe_ctx_i,
+    input  logic       [L2_CHANNELS-1:0][       VPN_W-1:0] probe_vpn_i,
+    input  xlate_ctx_t [L2_CHANNELS-1:0]                   probe_ctx_i,
     // Searches in the next cycle
-    input  logic       [   L2_LANES-1:0]            search_valid_i,
-    input  logic       [   L2_LANES-1:0]            search_skip_i,
+    input  logic       [   L2_LANES-1:0]                   search_valid_i,
+    input  logic       [   L2_LANES-1:0]                   search_skip_i,
     input  logic       [   L2_LANES-1:0][L2_CHANNEL_W-1:0] search_channel_i,
-    output logic       [   L2_LANES-1:0]            search_hit_o,
-    output tlb_entry_t [   L2_LANES-1:0]            search_entry_o,
+    output logic       [   L2_LANES-1:0]                   search_hit_o,
+    output tlb_entry_t [   L2_LANES-1:0]                   search_entry_o,
     // Fill
-    input  logic                                    fill_valid_i,
-    input  tlb_entry_t                              fill_entry_i,
+    input  logic                                           fill_valid_i,
+    input  tlb_entry_t                                     fill_entry_i,
     // Clears
-    input  logic                                    bump_valid_i,
-    input  bump_t                                   bump_i,
-    input  logic                                    inval_valid_i,
-    input  inval_t                                  inval_i
+    input  logic                                           bump_valid_i,
+    input  bump_t                                          bump_i,
+    input  logic                                           inval_valid_i,
+    input  inval_t                                         inval_i
 );
 
-  logic       [L2_SUPER_ENTRIES-1:0]                          valid_q;
-  logic       [L2_SUPER_ENTRIES-1:0]                          used_q;
-  tlb_entry_t [L2_SUPER_ENTRIES-1:0]                          entry_q;
+  logic       [L2_SUPER_ENTRIES-1:0]                       valid_q;
+  logic       [L2_SUPER_ENTRIES-1:0]                       used_q;
+  tlb_entry_t [L2_SUPER_ENTRIES-1:0]                       entry_q;
 
   // Compare against the entries as they stand and against the fill
-  logic       [     L2_CHANNELS-1:0][L2_SUPER_ENTRIES-1:0]    probe_match;
-  logic       [     L2_CHANNELS-1:0]                          probe_fill_match;
-  logic       [     L2_CHANNELS-1:0][L2_SUPER_ENTRIES-1:0]    probe_match_q;
-  logic       [     L2_CHANNELS-1:0]                          probe_fill_match_q;
-  logic       [L2_SUPER_ENTRIES-1:0]                          filled_q;
+  logic       [     L2_CHANNELS-1:0][L2_SUPER_ENTRIES-1:0] probe_match;
+  logic       [     L2_CHANNELS-1:0]                       probe_fill_match;
+  logic       [     L2_CHANNELS-1:0][L2_SUPER_ENTRIES-1:0] probe_match_q;
+  logic       [     L2_CHANNELS-1:0]                       probe_fill_match_q;
+  logic       [L2_SUPER_ENTRIES-1:0]                       filled_q;
 
   always_comb begin
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
@@ -82,8 +82,8 @@ module pgo_l2_super
       search_hit_o[lane] = search_valid_i[lane] && !search_skip_i[lane] && (lane_match[lane] != '0);
       search_entry_o[lane] = '0;
       for (int index = 0; index < L2_SUPER_ENTRIES; index++) begin
-        search_entry_o[lane] = search_entry_o[lane]
-            | (entry_q[index] & {$bits(tlb_entry_t){lane_first[lane][index]}});
+        search_entry_o[lane] = search_entry_o[lane] |
+            (entry_q[index] & {$bits(tlb_entry_t) {lane_first[lane][index]}});
       end
       if (!search_hit_o[lane]) begin
         search_entry_o[lane] = '0;

@@ -1,8 +1,9 @@
 // Second-level TLB. Up to two lookups are issued a cycle from the three L1
 // channels: each takes a lane and one RAM port for the 4 KiB probe, plus a second
-// port when its 64 KiB probe set may hold a 64 KiB entry. The next cycle searches
-// the superpage array while the RAM reads, compares the read ways, picks one entry
-// by fixed priority and answers; a miss joins or takes a miss-queue entry.
+// port when its 64 KiB probe set may hold a 64 KiB entry, and every channel's
+// request is compared with the superpage array. The next cycle picks the granted
+// channel's superpage match while the RAM reads, compares the read ways, picks one
+// entry by fixed priority and answers; a miss joins or takes a miss-queue entry.
 // Invalidation sweeps and fills use only the ports that the lookups of a cycle leave free.
 
 module pgo_l2tlb
@@ -232,16 +233,16 @@ module pgo_l2tlb
   end
 
   // Compare stage registers
-  logic       [L2_LANES-1:0]             lane_valid_q;
-  l2_req_t    [L2_LANES-1:0]             lane_req_q;
-  logic       [L2_LANES-1:0]             lane_stale_q;
-  logic       [L2_LANES-1:0]             lane_large_q;
+  logic       [L2_LANES-1:0]                lane_valid_q;
+  l2_req_t    [L2_LANES-1:0]                lane_req_q;
+  logic       [L2_LANES-1:0]                lane_stale_q;
+  logic       [L2_LANES-1:0]                lane_large_q;
   logic       [L2_LANES-1:0][CHANNEL_W-1:0] lane_channel_q;
-  logic       [L2_LANES-1:0][PORT_W-1:0] lane_port_small_q;
-  logic       [L2_LANES-1:0][PORT_W-1:0] lane_port_large_q;
-  logic       [L2_PORTS-1:0]             port_lookup_q;
-  logic       [L2_PORTS-1:0][ VPN_W-1:0] port_vpn_q;
-  xlate_ctx_t [L2_PORTS-1:0]             port_ctx_q;
+  logic       [L2_LANES-1:0][   PORT_W-1:0] lane_port_small_q;
+  logic       [L2_LANES-1:0][   PORT_W-1:0] lane_port_large_q;
+  logic       [L2_PORTS-1:0]                port_lookup_q;
+  logic       [L2_PORTS-1:0][    VPN_W-1:0] port_vpn_q;
+  xlate_ctx_t [L2_PORTS-1:0]                port_ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

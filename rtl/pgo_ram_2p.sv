@@ -42,14 +42,14 @@ module pgo_ram_2p #(
 
   // Padding bits beyond WIDTH are written as zero and never masked in
   always_comb begin
-    a_wdata_padded              = '0;
-    a_wmask_padded              = '0;
-    b_wdata_padded              = '0;
-    b_wmask_padded              = '0;
-    a_wdata_padded[WIDTH-1:0]   = a_wdata_i;
-    a_wmask_padded[WIDTH-1:0]   = a_wmask_i;
-    b_wdata_padded[WIDTH-1:0]   = b_wdata_i;
-    b_wmask_padded[WIDTH-1:0]   = b_wmask_i;
+    a_wdata_padded            = '0;
+    a_wmask_padded            = '0;
+    b_wdata_padded            = '0;
+    b_wmask_padded            = '0;
+    a_wdata_padded[WIDTH-1:0] = a_wdata_i;
+    a_wmask_padded[WIDTH-1:0] = a_wmask_i;
+    b_wdata_padded[WIDTH-1:0] = b_wdata_i;
+    b_wmask_padded[WIDTH-1:0] = b_wmask_i;
   end
   assign a_rdata_o = a_rdata_padded[WIDTH-1:0];
   assign b_rdata_o = b_rdata_padded[WIDTH-1:0];

@@ -1546,3 +1546,75 @@ async def superpage_random_overflow(dut):
     assert h.counts["hit"] > 3000, f"only {h.counts['hit']} hits"
     assert h.counts["walks"] > 300 and h.counts["bump"] > 0 and h.counts["inval"] > 0 and h.counts["stale"] > 0
     h.summary()
+
+
+# Superpage requests granted in the cycle of a superpage fill
+async def step_until_completion(h, limit=400):
+    start = h.counts["completion"]
+    for _ in range(limit):
+        await h.step()
+        if h.counts["completion"] > start:
+            return
+    raise AssertionError("no walk completion")
+
+
+async def grant_in_fill_cycle(h, slots):
+    """Step once and check that the superpage fill and the grant of every given slot fell in it."""
+    await h.step()
+    fill = int(h.dut.super_fill_valid.value)
+    ready = int(h.dut.l2_tlb_req_ready_o.value)
+    taken = [h.slot(*key).accept_cycle == h.cycle for key in slots]
+    assert fill == 1, "no superpage fill in the probe cycle"
+    assert all(taken), f"requests not granted in the fill cycle: ready {ready:03b}"
+
+
+@cocotb.test()
+async def same_page_in_fill_cycle(dut):
+    """A 2 MiB miss, then the same page from two other slots granted in the cycle of its fill: both hit."""
+    h = Harness(dut, 81)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    ctx = CONTEXTS[0]
+    page = 0x3400 << 9
+    h.tables.force_size(ctx, page, PageSize.SIZE_2M, PageSize.SIZE_2M)
+    h.walk_delay = (12, 12)
+    h.request(1, 0, page | 0x17, ctx)
+    await step_until_completion(h)
+    h.request(1, 1, page | 0x21, ctx)
+    h.request(0, 1, page | 0x1F3, ctx)
+    await grant_in_fill_cycle(h, [(1, 1), (0, 1)])
+    await h.settle()
+    await h.run(3)
+    for key in ((1, 1), (0, 1)):
+        answer = h.slot(*key).answers[0]
+        assert answer[1] == "hit", f"slot {key}: {answer[1]} instead of a hit on the entry filled at its grant"
+    h.summary()
+
+
+@cocotb.test()
+async def victim_page_in_fill_cycle(dut):
+    """With the superpage array full, the page that a fill evicts is asked for in the fill cycle: it misses."""
+    h = Harness(dut, 82)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    ctx = CONTEXTS[0]
+    pages = [(0x100 + index) << 9 for index in range(64)]
+    for page in pages:
+        h.tables.force_size(ctx, page, PageSize.SIZE_2M, PageSize.SIZE_2M)
+    await fill_pages(h, [(page, ctx) for page in pages])
+    assert int(dut.u_super.valid_q.value) == (1 << 64) - 1, "superpage array not full"
+
+    newcomer = 0x900 << 9
+    h.tables.force_size(ctx, newcomer, PageSize.SIZE_2M, PageSize.SIZE_2M)
+    h.walk_delay = (12, 12)
+    h.request(1, 0, newcomer, ctx)
+    await step_until_completion(h)
+    victim = int(dut.u_super.unused_index.value)
+    h.request(1, 1, pages[victim] | 0x5, ctx)
+    first = len(h.slot(1, 1).answers)
+    await grant_in_fill_cycle(h, [(1, 1)])
+    await h.settle()
+    await h.run(3)
+    answer = h.slot(1, 1).answers[first]
+    assert answer[1] == "queued", f"evicted page {pages[victim]:#x} (index {victim}) answered {answer[1]}"
+    h.summary()

@@ -237,7 +237,9 @@ module pgo_l2tlb_checker
       super_expect_hit[lane]   = 1'b0;
       super_expect_entry[lane] = '0;
       for (int index = L2_SUPER_ENTRIES - 1; index >= 0; index--) begin
-        if (super_valid[index] && entry_match(super_entry[index], lane_req[lane].vpn, lane_req[lane].ctx)) begin
+        if (super_valid[index] && entry_match(
+                super_entry[index], lane_req[lane].vpn, lane_req[lane].ctx
+            )) begin
           super_expect_hit[lane]   = lane_valid[lane] && !lane_req[lane].force_walk;
           super_expect_entry[lane] = super_entry[index];
         end
