@@ -139,14 +139,16 @@ the L2.
      -
    * - t+1
      - slot request valid on the load-side channel
-     - arbitrate up to two lookups, search the superpage array, SRAM address
-       registered at the end of the cycle
+     - arbitrate up to two lookups, compare every channel's request with the
+       superpage array, SRAM address and match vectors registered at the end
+       of the cycle
    * - t+2
      - array and slot written from the L2 answer at the end of the cycle,
        ready dropped for the next cycle
      - SRAM data out (about 5.3 ns after the clock at the slow corner, from
-       the macro's timing library), tag and context compare, fixed-priority
-       select, answer driven to the L1
+       the macro's timing library), tag and context compare, superpage match
+       of the granted channel picked, fixed-priority select, answer driven to
+       the L1
    * - t+3
      - response to the core, epoch tag read and counted
      -
@@ -170,13 +172,31 @@ not search for overlapping sizes. Every lookup then picks one entry by fixed
 priority. An L1 takes the lowest index, and the L2 takes the superpage array
 first, then the 4 KiB probe's ways in order, then the 64 KiB probe's.
 
-The superpage array is searched in the compare cycle from the registered
-request, beside the SRAM read, and the answer is one one-hot select across
-the superpage hit and the eight SRAM ways. Pseudo-LRU updates and the flop
-fields of a fill (valid, owner, requester, the 64 KiB flag) are applied one
-cycle after the SRAM write. A bypass makes the 64 KiB flag read 1 in that
-cycle, which can only cost a second probe, and a bump checks the owner that
-the entry is about to get.
+The superpage array is compared in the grant cycle, one cycle ahead of the
+SRAM compare. Choosing the granted request first would put the arbiter in
+front of the compare, so we compare the request of every L1 channel with all
+64 entries, granted or not, and register the three match vectors. In the
+compare cycle a lane takes its own channel's vector, masks it with the valid
+bits, picks the lowest matching index and reads that entry out. That keeps the
+64-entry compare off the path from the lane registers to the answer, which is
+one one-hot select across the superpage hit and the eight SRAM ways.
+
+The vectors describe the array as it stood in the grant cycle, and only a fill
+can change an entry's contents between the two cycles. A one-hot register
+marks the entry written by the grant cycle's fill, and for that entry the lane
+uses the request's compare with the fill entry, which is registered beside the
+vectors. For example, a 2 MiB fill of page P in cycle t that evicts page Q
+makes a request for P granted in t hit in t+1 and a request for Q miss. A bump
+or invalidation in the grant cycle takes no fill, clears its entries' valid
+bits by the compare cycle and makes the lookup miss anyway. The match
+registers are not reset, because they are read only under the valid bits and
+the fill marker, which are. The L2 checker asserts that every lane's superpage
+answer equals a search of the array as it stands in the compare cycle.
+
+Pseudo-LRU updates and the flop fields of an SRAM fill (valid, owner,
+requester, the 64 KiB flag) are applied one cycle after the SRAM write. A
+bypass makes the 64 KiB flag read 1 in that cycle, which can only cost a
+second probe, and a bump checks the owner that the entry is about to get.
 
 In the L1s every entry keeps registered context-match bits for V clear and V
 set. A CSR write is seen one cycle later, so a lookup in the cycle after a
