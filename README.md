@@ -117,12 +117,12 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles, also with walks running and with another enclave parked at its wrap | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target, progress: shootdown_targets_with_walks, parked_wrap_lets_others_pass) |
 | Walks while two monitors hand host pages out, nine mode pairs on four nodes | every walk finishes, none restarted | all finish, none restarted; worst walk 2,418 and 10,418 cycles, worst bump wait 95 and 421, worst DONE 114 and 438, at 40 and 200 cycles of memory latency | `make test` (progress: handout_storm_latency40, handout_storm_latency200) |
 | Walks under fences of other contexts every 50 cycles | none restarted | none restarted, worst walk 1,354 cycles, worst fence 132 cycles | `make test` (progress: other_context_fences) |
-| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | 9 of 10 units met (table below); the L2 TLB misses by 6.4 to 7.6 ns and is not routed | `make pnr` |
+| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | 9 of 10 units met (table below); the L2 TLB misses by 4.1 to 4.5 ns, and its detailed routing reached the 3-hour limit with 158 violations left (see known issues) | `make pnr` |
 | Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.001 ns to spare, worst slack before repair -8.5487 ns, on commit 3f91082 | `make synth` |
 | Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 3f91082 | `make gate` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 96.1% of lines and 97.3% of branches, no exclusions, 21 of 21 cover points | `make coverage` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 96.9% of lines and 97.9% of branches, no exclusions, 23 of 23 cover points | `make coverage` |
 | Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons | `make coverage` |
-| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 30 rows: 23 killed, 6 proved equivalent, 1 waived | `make mutants`, `make mutant-equiv`, `make mutant-proofs` |
+| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 30 rows: 23 killed, 5 proved equivalent, 2 waived | `make mutants`, `make mutant-equiv`, `make mutant-proofs` |
 | Protocol models | no error | no error (2,330,729 and 6,524 states) | `make model` |
 | Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness bounded at 14 | `make formal` |
 | Reference model against QEMU | agree | 729 of 733 accesses agree, 4 are QEMU departures from the privileged specification | `make iss` |
@@ -139,22 +139,25 @@ laid out at full size with its 18 dual-port SRAM macros placed.
 
 | unit | size | setup slow (ns) | hold slow (ns) | setup fast (ns) | hold fast (ns) | cells | area (um2) | macros |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| pgo_itlb | layout size | 2.189 | 0.442 | 2.773 | 0.188 | 44,442 | 590,116 | 0 |
-| pgo_dtlb | layout size | 2.337 | 0.513 | 2.768 | 0.188 | 46,829 | 586,490 | 0 |
+| pgo_itlb | layout size | 2.353 | 0.451 | 2.772 | 0.191 | 44,339 | 587,980 | 0 |
+| pgo_dtlb | layout size | 1.993 | 0.469 | 2.732 | 0.191 | 45,989 | 575,506 | 0 |
 | pgo_ptw (with walk caches) | layout size | 2.186 | 0.375 | 3.204 | 0.175 | 54,057 | 810,952 | 0 |
 | pgo_own | layout size | 2.439 | 0.368 | 3.664 | 0.180 | 33,319 | 498,702 | 0 |
-| pgo_epoch | full | 0.570 | 0.499 | 2.550 | 0.186 | 29,769 | 354,908 | 0 |
-| pgo_sdn | full | 1.467 | 0.422 | 1.900 | 0.192 | 3,689 | 53,271 | 0 |
+| pgo_epoch | full | 0.497 | 0.458 | 2.517 | 0.183 | 29,846 | 354,815 | 0 |
+| pgo_sdn | full | 1.384 | 0.366 | 1.864 | 0.193 | 3,833 | 54,290 | 0 |
 | pgo_axi | full | 4.388 | 0.408 | 4.791 | 0.186 | 3,609 | 51,923 | 0 |
-| pgo_regs | full | 2.905 | 0.384 | 3.509 | 0.179 | 3,167 | 46,423 | 0 |
+| pgo_regs | full | 2.982 | 0.357 | 3.539 | 0.184 | 3,367 | 48,067 | 0 |
 | pgo_fault | full | 2.920 | 0.398 | 5.947 | 0.185 | 7,546 | 110,238 | 0 |
-| pgo_l2tlb | full | -7.60 after placement | not routed | | | 282,808 before layout | | 18 |
+| pgo_l2tlb | full | -4.11 after clock-tree repair, -4.53 after global routing | not routed: detailed routing stopped at the 3-hour limit with 158 violations left | | | 285,749 after synthesis | | 18 |
 
 Every routed unit has no router DRC violation and no unrouted net, and the
 equivalence checker found its routed netlist equal to its RTL at the ports.
 That check pairs registers freely and lets the RTL's registers start in any
 state, so it says nothing about the state after reset, which `make gate`
-covers for the full netlist.
+covers for the full netlist. The instruction TLB, data TLB, epoch unit,
+ring node and register block were laid out again on the current RTL; the
+walkers, ownership checker, AXI manager and fault log have not changed since
+their layouts.
 
 `make synth` reports 619,151 cells, 74,049 registers and 10,729,434 um2 for
 the full design before layout, on commit 3f91082. Its worst slack is taken
@@ -167,7 +170,12 @@ miss queue (`u_l2tlb.u_missq.fill_q[4]`) to the superpage array
 (`u_l2tlb.u_super.entry_q[8065]`). Before repair, the worst register inputs
 inside the units are in the L2 TLB (-5.5643 ns), the epoch unit (-1.6517 ns),
 the data TLB (-1.0830 ns) and the instruction TLB (-0.5197 ns), and those of
-every other unit have positive slack.
+every other unit have positive slack. The layout estimate meets the clock by
+0.001 ns, while the L2 TLB's own layout misses it by 4.1 ns, so we do not take
+the estimate as evidence that the clock is met. Commit 3f91082 predates the
+parked-bump change in the epoch unit, ring node and register block and the
+round-robin pick of the L1 miss slots; `make synth` and `make gate` were not
+run again after them.
 
 ## Known issues
 
