@@ -190,9 +190,6 @@ endmodule
 
 // A walker restarts when it returns to WALK_START (1) from any state but idle, which it does
 // only on a stale walk.
-
-// A walker restarts when it returns to WALK_START (1) from any state but idle, which it does
-// only on a stale walk.
 bind pgo_top pgo_cover u_cover (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
