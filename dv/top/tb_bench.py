@@ -24,6 +24,11 @@ ACCESS_LOAD, ACCESS_STORE, ACCESS_AMO, ACCESS_EXEC = range(4)
 PORT_ACCESS = {0: (ACCESS_EXEC,), 1: (ACCESS_LOAD,), 2: (ACCESS_STORE, ACCESS_AMO)}
 AXI_OKAY, AXI_SLVERR, AXI_DECERR = 0, 2, 3
 AXI_READS = 8
+# Address-channel attributes of both directions, by the interface specification's
+# Memory interface (None: checked elsewhere)
+LOG_WRITE_ATTRIBUTES = {"awaddr": None, "awlen": 3, "awsize": 3, "awburst": 1, "awlock": 0,
+                        "awcache": 0b0010, "awprot": 0b001, "awqos": 0, "awuser": 0}
+READ_ATTRIBUTES = {"arlock": 0, "arcache": 0b0010, "arprot": 0b001, "arqos": 0}
 
 
 class BenchError(AssertionError):
@@ -352,7 +357,41 @@ class RecordingRamWrite(AxiRamWrite):
         super().__init__(*args, **kwargs)
         self.bench = bench
         self.node = node
+        self.bursts = 0
         self.log.setLevel(logging.WARNING)
+        address_recv = self.aw_channel.recv
+        data_recv = self.w_channel.recv
+
+        async def checked_address():
+            beat = await address_recv()
+            self._check_address(beat)
+            return beat
+
+        async def checked_data():
+            beat = await data_recv()
+            strobes = as_int(beat.wstrb)
+            if strobes != 0xFF:
+                self.bench.fail(f"node {self.node} log write beat with WSTRB {strobes}, "
+                                f"expected every strobe set")
+            return beat
+
+        self.aw_channel.recv = checked_address
+        self.w_channel.recv = checked_data
+
+    def _check_address(self, beat):
+        """A log record is one 32-byte INCR burst of four 64-bit beats with AWUSER 0."""
+        fields = {name: as_int(getattr(beat, name)) for name in LOG_WRITE_ATTRIBUTES}
+        where = f"node {self.node} log write burst at cycle {self.bench.cycle}"
+        if None in fields.values():
+            self.bench.fail(f"{where}: unknown bits on the AW channel {fields}")
+            return
+        wrong = {name: value for name, value in fields.items()
+                 if LOG_WRITE_ATTRIBUTES[name] is not None and value != LOG_WRITE_ATTRIBUTES[name]}
+        if wrong or fields["awaddr"] & 31:
+            self.bench.fail(f"{where}: {wrong or ''} AWADDR {fields['awaddr']:#x}, expected "
+                            f"{ {name: value for name, value in LOG_WRITE_ATTRIBUTES.items() if value is not None} } "
+                            f"on a 32-byte aligned address")
+        self.bursts += 1
 
     def assert_reset(self, val=None):
         super().assert_reset(val)
@@ -382,6 +421,7 @@ class ReadPort:
         self.arsize = getattr(dut, prefix + "arsize")
         self.arburst = getattr(dut, prefix + "arburst")
         self.aruser = getattr(dut, prefix + "aruser")
+        self.attributes = {name: getattr(dut, prefix + name) for name in READ_ATTRIBUTES}
         self.arready = getattr(dut, prefix + "arready")
         self.rvalid = getattr(dut, prefix + "rvalid")
         self.rid = getattr(dut, prefix + "rid")
@@ -475,6 +515,9 @@ class ReadPort:
         if length != 0 or size != 3 or burst != 1 or addr & 7:
             self.bench.fail(f"{where}: ARLEN {length} ARSIZE {size} ARBURST {burst} "
                             f"ARADDR {addr:#x}, expected one aligned 64-bit INCR beat")
+        attributes = {name: as_int(handle.value) for name, handle in self.attributes.items()}
+        if attributes != READ_ATTRIBUTES:
+            self.bench.fail(f"{where}: {attributes}, expected {READ_ATTRIBUTES}")
         if arid in self.ids:
             self.bench.fail(f"{where}: ID {arid} reused while its read is outstanding")
         if len(self.ids) >= AXI_READS:

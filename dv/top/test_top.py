@@ -1528,6 +1528,7 @@ async def violation_log(dut):
         space.map(va, pa, PageSize.SIZE_4K, "rwx")
         denied.append(va)
     writes_before = len(env.bench.memory.writes)
+    bursts_before = bench.writes[node].bursts
     for index, va in enumerate(denied):
         await faulted(env, node, (LOAD, STORE, FETCH)[index % 3], va)
     def records():
@@ -1543,6 +1544,9 @@ async def violation_log(dut):
     head = await monitor.read(regs.LOG_HEAD)
     require(env, head == len(denied), f"LOG_HEAD {head} after {len(denied)} denials")
     grouped = records()
+    # Every burst's AW attributes, AWUSER among them, were checked as it arrived
+    bursts = bench.writes[node].bursts - bursts_before
+    require(env, bursts == len(denied), f"{bursts} log write bursts checked for {len(denied)} records")
     require(env, sorted(grouped) == [log_base + 32 * index for index in range(len(denied))],
             f"log records written at {[hex(address) for address in sorted(grouped)]}")
     for address, beats in grouped.items():
