@@ -450,26 +450,41 @@ class Env:
         return False
 
     def _page_keys(self, node, address, floor):
-        """Keys of the page holding address over the versions from floor to now.
+        """Keys of the page holding address that a read at this node may still carry.
 
         Only answers that let a table page be read count: owned, in any state but reserved.
+        The monitor follows every change of an entry with a bump of the owner that it named,
+        and once that bump has taken effect here no cache or walk of this node holds the old
+        answer, so an answer naming an enclave counts only if it still stood when the last
+        finished bump of that enclave began. Host bumps clear no walk cache and restart no
+        walk, so an answer naming the host counts back to the floor.
         """
         cache_key = (node, address & ~0xFFF)
         cached = self.read_keys.get(cache_key)
         now = self.memory.version
         if cached is not None and cached[0] == floor:
-            keys, seen = cached[1], cached[2]
+            stretches, seen = cached[1], cached[2]
             start = seen + 1
         else:
-            keys, start = set(), floor
+            stretches, start = [], floor
         if start <= now:
-            for _, _, answer in self.model.own_entries(node, address, floor=start,
-                                                       time=float("inf")):
+            for _, newest, answer in self.model.own_entries(node, address, floor=start,
+                                                            time=float("inf")):
                 entry = answer.entry
                 if entry.owned and entry.state != OwnState.RSVD and not answer.error:
-                    keys.add(entry.key)
-        self.read_keys[cache_key] = (floor, keys, now)
-        return keys
+                    stretches.append((newest, entry.owner, entry.key))
+        self.read_keys[cache_key] = (floor, stretches, now)
+        cuts = self._bump_cuts(node)
+        return {key for newest, owner, key in stretches
+                if owner == 0 or newest >= cuts.get(owner, 0)}
+
+    def _bump_cuts(self, node):
+        """Memory version at the start of the last finished bump of each enclave at the node."""
+        cuts = {}
+        for record in self.model.instances[node].bumps:
+            if record.end is not None and record.end < self.bench.cycle:
+                cuts[record.enclave] = max(cuts.get(record.enclave, 0), record.version)
+        return cuts
 
     def _on_read(self, item):
         """A PTE read carries its table page's key index and an ownership-table read key 0."""
