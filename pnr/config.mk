@@ -39,7 +39,7 @@ export POST_FINAL_REPORT_TCL = $(pnr_here)/signoff.tcl
 # Unit sizes
 # Small units keep the default utilization. The TLBs and walkers are mostly
 # flops in wide compare trees and get more room to route.
-ifneq ($(filter pgo_itlb pgo_dtlb pgo_ptw pgo_own,$(PNR_UNIT)),)
+ifneq ($(filter pgo_itlb pgo_dtlb pgo_ptw pgo_ptw_walker pgo_own,$(PNR_UNIT)),)
 export CORE_UTILIZATION = 40
 endif
 

@@ -1,6 +1,8 @@
 # Units that make pnr lays out, and those laid out at the reduced sizes of the package
 
-PNR_UNITS ?= pgo_regs pgo_epoch pgo_fault pgo_axi pgo_sdn pgo_own pgo_itlb pgo_dtlb pgo_ptw pgo_l2tlb
+# The walkers' unit stays past 40,000 cells after layout even at the reduced
+# sizes, so one walker (pgo_ptw_walker) is also laid out alone at full size.
+PNR_UNITS ?= pgo_regs pgo_epoch pgo_fault pgo_axi pgo_sdn pgo_own pgo_itlb pgo_dtlb pgo_ptw pgo_ptw_walker pgo_l2tlb
 
 # Past 40,000 cells at full size. The L2 TLB is not among them, because its
 # 256 sets are fixed by the depth of the SRAM macros and no smaller size set
