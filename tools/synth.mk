@@ -30,6 +30,11 @@ define synth_run
 		printf "%-10s worst setup slack %s ns before repair, %s cells (%s registers), area %s um2\n", top, s, c, r, a; \
 		printf "%-10s layout estimate: %s\n", top, e}' \
 		$(SYNTH_DIR)/$(1)/synth.log > $(SYNTH_DIR)/$(1)/summary.txt; status=$$?; \
+	if [ $$status -eq 0 ]; then awk -v top=$(1) 'FNR == NR {if (/\[FLOW-050\]/) {sub(/.*\[FLOW-050\] /, ""); noted = $$1}; next} \
+		FNR > 2 {split($$0, field, "\t"); if (field[6] ~ /^constant/) record++} \
+		END {if (FNR < 2) {print "synth " top ": the register record is empty"; exit 1} \
+		printf "%-10s register bits made constant: %d in the note FLOW-050, %d in the register record\n", top, noted, record}' \
+		$(SYNTH_DIR)/$(1)/synth.log $(SYNTH_DIR)/$(1)/registers.tsv >> $(SYNTH_DIR)/$(1)/summary.txt; status=$$?; fi; \
 		cat $(SYNTH_DIR)/$(1)/summary.txt; exit $$status
 endef
 

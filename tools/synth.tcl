@@ -52,6 +52,7 @@ read_sdc $sdc_file
 synthesize -effort high
 
 write_verilog $out_dir/$top.v
+write_register_record -declared $out_dir/registers.tsv
 
 # Reports
 report_results
