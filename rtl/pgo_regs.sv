@@ -198,7 +198,7 @@ module pgo_regs
   logic          [     PA_HIGH_W-1:0] log_base_hi_q;
   logic          [   LOG_INDEX_W-1:0] log_size_q;
   logic          [   LOG_INDEX_W-1:0] log_tail_q;
-  logic          [         IRQ_W-1:0] irq_status_q;
+  logic          [         IRQ_W-1:1] irq_status_q;
   logic          [         IRQ_W-1:0] irq_enable_q;
   logic          [       ERROR_W-1:0] error_q;
 
@@ -214,7 +214,7 @@ module pgo_regs
   assign setup = apb_psel_i && !apb_penable_i;
 
   always_comb begin
-    irq_status_read                    = irq_status_q;
+    irq_status_read                    = {irq_status_q, 1'b0};
     irq_status_read[IRQ_LOG_NOT_EMPTY] = (fault_regs_status_i.head != log_tail_q);
   end
 
@@ -408,7 +408,7 @@ module pgo_regs
   logic               sd_done_seen_q;
   logic               sd_timeout_seen_q;
   logic [  IRQ_W-1:0] irq_set;
-  logic [  IRQ_W-1:0] irq_clear;
+  logic [  IRQ_W-1:1] irq_clear;
   logic [ERROR_W-1:0] error_set;
   logic [ERROR_W-1:0] error_clear;
 
@@ -437,17 +437,18 @@ module pgo_regs
     error_set[ERROR_UNDERFLOW]   = irq_set[IRQ_UNDERFLOW];
     error_set[ERROR_LOG_WRITE]   = irq_set[IRQ_LOG_WRITE_ERROR];
 
-    irq_clear                    = write_commit.irq_status ? apb_pwdata_i[IRQ_W-1:0] : '0;
+    irq_clear                    = write_commit.irq_status ? apb_pwdata_i[IRQ_W-1:1] : '0;
     error_clear                  = write_commit.error ? apb_pwdata_i[ERROR_W-1:0] : '0;
   end
 
-  // A source that rises in the cycle of a clearing write stays set.
+  // A source that rises in the cycle of a clearing write stays set. Only the sticky
+  // sources are held, because bit 0 (log not empty) is read live from the head and tail.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_status_q <= '0;
       error_q      <= '0;
     end else begin
-      irq_status_q <= ((irq_status_q & ~irq_clear) | irq_set) & ~IRQ_W'(1 << IRQ_LOG_NOT_EMPTY);
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set[IRQ_W-1:1];
       error_q      <= (error_q & ~error_clear) | error_set;
     end
   end
