@@ -34,7 +34,7 @@ module pgo_sdn_ring
   localparam int unsigned ANNOUNCE_INTERVAL = 64;
   localparam int unsigned RESEND_W = $clog2(ANNOUNCE_INTERVAL);
   localparam logic [RESEND_W-1:0] RESEND_LAST = RESEND_W'(ANNOUNCE_INTERVAL - 2);
-  localparam int unsigned TRIP_W = $clog2(RING_NODES + 1);
+  localparam int unsigned TRIP_W = (RING_NODES > 1) ? $clog2(RING_NODES) : 1;
   localparam logic [TRIP_W-1:0] TRIP_LAST = TRIP_W'(RING_NODES - 1);
   localparam int unsigned TIMER_W = 32;
   localparam logic [TIMER_W-1:0] TIMER_ONE = 1;
