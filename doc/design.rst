@@ -330,18 +330,19 @@ any, has finished.
 Clock
 -----
 
-Nine of the ten units meet 80 MHz at both corners in their own layouts
-(``make pnr``). The L2 TLB does not, and the cause is the interface between
-the L1s and the L2 rather than one unit's logic. Take the refill path of the
-pipeline table above. The SRAM macros give their read data 5.25 ns after the
-clock at the slow corner (their timing library), the L2 compares the tags and
-picks one hit, and the L1 writes its array and its miss slot from that answer
-in the same cycle. In the L2 TLB's layout the answer reaches the unit's ports
-about 12.5 ns after the clock, a whole period, and the routed data TLB
-(``make pnr-pgo_dtlb``, read with the static timing analyzer) needs another
-6 ns from its inputs to those registers. The request side has the same shape
-in the other direction: the worst path of ``make synth`` runs from a data-TLB
-miss slot through the L2's port grant to the address pins of all 18 macros.
+Every layout of ``make pnr`` but that of the L2 TLB meets 80 MHz at both
+corners, the lone walker included. The L2 TLB does not, and the cause is the
+interface between the L1s and the L2 rather than one unit's logic. Take the
+refill path of the pipeline table above. The SRAM macros give their read data
+5.25 ns after the clock at the slow corner (their timing library), the L2
+compares the tags and picks one hit, and the L1 writes its array and its miss
+slot from that answer in the same cycle. In the L2 TLB's layout the answer
+reaches the unit's ports about 12.5 ns after the clock, a whole period, and
+the routed data TLB (``make pnr-pgo_dtlb``, read with the static timing
+analyzer) needs another 6 ns from its inputs to those registers. The request
+side has the same shape in the other direction: the worst path of ``make
+synth`` runs from a data-TLB miss slot through the L2's port grant to the
+address pins of all 18 macros.
 
 Both paths come from one case of the L2-hit target. When the fetch, load and
 store ports miss together and every lookup needs both probes, the third

@@ -117,7 +117,7 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles, also with walks running and with another enclave parked at its wrap | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target, progress: shootdown_targets_with_walks, parked_wrap_lets_others_pass) |
 | Walks while two monitors hand host pages out, nine mode pairs on four nodes | every walk finishes, none restarted | all finish, none restarted; worst walk 2,418 and 10,418 cycles, worst bump wait 95 and 421, worst DONE 114 and 438, at 40 and 200 cycles of memory latency | `make test` (progress: handout_storm_latency40, handout_storm_latency200) |
 | Walks under fences of other contexts every 50 cycles | none restarted | none restarted, worst walk 1,354 cycles, worst fence 132 cycles | `make test` (progress: other_context_fences) |
-| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | 9 of 10 units met (table below); the L2 TLB misses by 4.1 to 4.5 ns, and its detailed routing reached the 3-hour limit with 158 violations left (see known issues) | `make pnr` |
+| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | 10 of 11 layouts met (table below); the L2 TLB misses by 4.1 to 4.5 ns, and its detailed routing reached the 3-hour limit with 158 violations left (see known issues) | `make pnr` |
 | Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.001 ns to spare, worst slack before repair -8.5487 ns, on commit 3f91082 | `make synth` |
 | Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 3f91082 | `make gate` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 96.9% of lines and 97.9% of branches, no exclusions, 23 of 23 cover points | `make coverage` |
@@ -130,21 +130,29 @@ target that measured it. The tests print every target as a `TARGET` line.
 `make pnr` lays out every unit with logic, each from the same flow
 configuration (`pnr/config.mk`) and SDC (`syn/pgo.sdc`), at IHP SG13G2's slow
 and fast corners, and proves each routed netlist equal to its RTL. The
-instruction TLB, data TLB, ownership checker and walkers are past 40,000
-cells at full size, so they are laid out at the package's layout sizes
-(`PGO_LAYOUT_SIZES`: 16 instruction-TLB entries, 8 data-TLB entries and 4
-miss slots, an ownership cache of 32, 2 walkers with walk caches of 8 and
-16), and their full-size timing is shown only by `make synth`. The L2 TLB is
-laid out at full size with its 18 dual-port SRAM macros placed.
+register block, epoch unit, fault log, AXI manager, ring node and L2 TLB are
+laid out whole at full size, the L2 TLB with its 18 dual-port SRAM macros
+placed. The instruction TLB, data TLB, ownership checker and walkers' unit
+(`pgo_ptw`, with the walk caches) are past 40,000 cells at full size, so
+they are laid out at the package's layout sizes (`PGO_LAYOUT_SIZES`: 16
+instruction-TLB entries, 8 data-TLB entries and 4 miss slots, an ownership
+cache of 32, 2 walkers with walk caches of 8 and 16), and their full-size
+timing is shown only by `make synth`. The walkers' unit is still past 40,000
+cells after layout at those sizes, so the walkers are also laid out unit by
+unit. One walker with its G-stage translator (`pgo_ptw_walker`) is laid out
+alone at full size by `make pnr-pgo_ptw_walker`, built as each of the four
+walkers of the full design is, but for its index. The rest of the walkers'
+unit (walk caches, completion slots and arbiters) has no layout of its own.
 
 | unit | size | setup slow (ns) | hold slow (ns) | setup fast (ns) | hold fast (ns) | cells | area (um2) | macros |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | pgo_itlb | layout size | 2.353 | 0.451 | 2.772 | 0.191 | 44,339 | 587,980 | 0 |
 | pgo_dtlb | layout size | 1.993 | 0.469 | 2.732 | 0.191 | 45,989 | 575,506 | 0 |
 | pgo_ptw (with walk caches) | layout size | 2.186 | 0.375 | 3.204 | 0.175 | 54,057 | 810,952 | 0 |
+| pgo_ptw_walker | full, alone | 2.281 | 0.394 | 3.262 | 0.177 | 6,537 | 89,617 | 0 |
 | pgo_own | layout size | 2.439 | 0.368 | 3.664 | 0.180 | 33,319 | 498,702 | 0 |
 | pgo_epoch | full | 0.497 | 0.458 | 2.517 | 0.183 | 29,846 | 354,815 | 0 |
-| pgo_sdn | full | 1.384 | 0.366 | 1.864 | 0.193 | 3,833 | 54,290 | 0 |
+| pgo_sdn | full | 1.437 | 0.389 | 1.885 | 0.189 | 3,832 | 54,332 | 0 |
 | pgo_axi | full | 4.388 | 0.408 | 4.791 | 0.186 | 3,609 | 51,923 | 0 |
 | pgo_regs | full | 2.982 | 0.357 | 3.539 | 0.184 | 3,367 | 48,067 | 0 |
 | pgo_fault | full | 2.920 | 0.398 | 5.947 | 0.185 | 7,546 | 110,238 | 0 |
@@ -155,9 +163,11 @@ equivalence checker found its routed netlist equal to its RTL at the ports.
 That check pairs registers freely and lets the RTL's registers start in any
 state, so it says nothing about the state after reset, which `make gate`
 covers for the full netlist. The instruction TLB, data TLB, epoch unit,
-ring node and register block were laid out again on the current RTL; the
-walkers, ownership checker, AXI manager and fault log have not changed since
-their layouts.
+ring node and register block were laid out again on the current RTL, the
+last two on commit 4aa3e7a with 2 cores, and the walkers, ownership checker,
+AXI manager and fault log have not changed since their layouts. The lone
+walker was laid out with 2 cores on the walker RTL of commit df8bfef, and its
+figures hold for that RTL only.
 
 `make synth` reports 619,151 cells, 74,049 registers and 10,729,434 um2 for
 the full design before layout, on commit 3f91082. Its worst slack is taken
