@@ -1069,6 +1069,7 @@ STARVE_LATENCY = 100
 # walk-cache lookup, cached ownership checks of the table and data pages, fill and answer.
 # The test measures a lone walk first and fails if it takes longer.
 STARVE_OVERHEAD = 32
+PORT_NAMES = ("fetch", "load", "store")
 
 
 def starvation_bound():
@@ -1118,12 +1119,14 @@ async def miss_slots_full_queue_latency(dut):
             f"a lone warm walk took {lone_latency} cycles, more than the {STARVE_LATENCY} + "
             f"{STARVE_OVERHEAD} that the bound assumes")
 
-    # The queue counts as full in a cycle with no free entry
-    free = dut.g_node[node].u_mmu.u_l2tlb.u_missq.free
+    # The miss queue holds eight walks, so more than eight distinct pages waiting means
+    # that it is full and the other misses are refused or wait to be sent
     full_cycles = []
 
     def watch(cycle):
-        if str(free.value).strip("0") == "":
+        waiting = {request.vaddr >> 12 for port in bench.cores[node].ports
+                   for request in port.outstanding.values()}
+        if len(waiting) > 8:
             full_cycles.append(cycle)
 
     bench.sample_hooks.append(watch)
@@ -1146,11 +1149,15 @@ async def miss_slots_full_queue_latency(dut):
     dut._log.info("%d accesses in %d cycles, miss queue full in %.0f%% of them, worst latency "
                   "by port %s", len(requests), end - start, 100 * full_share, by_port)
     env.measure("miss_slot_worst_latency_full_queue", worst.latency, bound)
+    for port, latency in sorted(by_port.items()):
+        env.measure(f"miss_slot_worst_latency_full_queue_{PORT_NAMES[port]}", latency, bound)
     require(env, full_share >= 0.5,
             f"the miss queue was full in only {100 * full_share:.0f}% of the stream's cycles, "
             f"so the stream did not load it")
+    slow = {PORT_NAMES[port]: latency for port, latency in sorted(by_port.items())
+            if latency > bound}
     require(env, not over,
             f"{len(over)} of {len(requests)} accesses waited longer than {bound} cycles, the "
             f"longest {worst.latency} cycles: {worst.describe()}; its port took its last request "
-            f"in cycle {last_accept}")
+            f"in cycle {last_accept}; worst latency over the bound by port {slow}")
     await env.finish()

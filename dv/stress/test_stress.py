@@ -643,3 +643,276 @@ async def superpage_mixed_sizes_seed_a(dut):
 async def superpage_mixed_sizes_seed_b(dut):
     await superpage_mixed_sizes(dut, 416, [{"latency": 30, "jitter": 20}, {"latency": 6},
                                            {"latency": 18, "stall": 0.3}, {"latency": 40}])
+
+
+# Three-cycle L2 lookups against ports, walk results and a full miss queue
+
+def leaf_reads(bench, node, space, va, since=0):
+    leaf = space.stage1.host_pte_address(va, 0) & ~7
+    return sum(1 for item in bench.reads[node].log[since:] if item["addr"] & ~7 == leaf)
+
+
+def by_cycle(requests):
+    """Requests of one port in the order in which the bench must present them."""
+    return sorted(requests, key=lambda item: item[0])
+
+
+@cocotb.test()
+async def l2_1_same_page_misses_in_hit_stream(dut):
+    env = await begin(dut, 410, 60000, "l2_1_same_page_misses_in_hit_stream")
+    bench = env.bench
+    rounds = 24
+    memory_settings(env, [{"latency": 40}, {"latency": 40, "jitter": 12},
+                          {"latency": 40, "stall": 0.3}, {"latency": 200}])
+    plans = []
+    for node in range(NODES):
+        space = env.space(0, S1Mode.SV39, GMode.BARE, asid=40 + node)
+        hot, _ = env.enclave_pages(space, 0, 2, 0x34_0000_0000, key=node + 1)
+        cold, _ = env.enclave_pages(space, 0, rounds + 2, 0x35_0000_0000, key=node + 1)
+        second, _ = env.enclave_pages(space, 0, 2 * rounds, 0x36_0000_0000, key=node + 1)
+        plans.append((space, [va for va, _ in hot], [va for va, _ in cold],
+                      [va for va, _ in second]))
+    await env.flush_ownership()
+    walk_latency = []
+    for node, (space, hot, cold, second) in enumerate(plans):
+        await env.select(node, space)
+        await env.warm(node, hot, ports=(LOAD, STORE))
+        await env.warm(node, cold[-1:], ports=(LOAD,))
+        await env.warm(node, second, ports=(FETCH,))
+        lone = await env.access(node, LOAD, cold[-2] + 0x10, priv=1)
+        walk_latency.append(lone.latency)
+    await bench.drain()
+    bench.log.info("lone warm walks answered after %s cycles", walk_latency)
+
+    # Every cycle a load and a store hit. A load and a store miss on one page, in one
+    # cycle or a few apart, and the store waits on the load's slot. L2 hits of both data
+    # ports are placed so that their answer cycles fall around the walk's answer.
+    start = bench.cycle + 4
+    span = 200
+    pairs = []
+    hits = []
+    for node, (space, hot, cold, second) in enumerate(plans):
+        core = bench.cores[node]
+        items = {LOAD: [], STORE: []}
+        for index in range(rounds):
+            begin_cycle = start + index * span
+            for step in range(span):
+                items[LOAD].append((begin_cycle + step, hot[0] + 8 * (step % 64), "hit"))
+                items[STORE].append((begin_cycle + step, hot[1] + 8 * (step % 64), "hit"))
+            items[LOAD].append((begin_cycle + 2, cold[index] + 0x10, "pair"))
+            items[STORE].append((begin_cycle + 2 + index % 4, cold[index] + 0x18, "pair"))
+            reach = begin_cycle + 2 + walk_latency[node] - 3 + index % 9 - 4
+            items[LOAD].append((reach, second[2 * index] + 0x20, "second"))
+            items[STORE].append((reach + index % 2, second[2 * index + 1] + 0x28, "second"))
+        for port, queued in items.items():
+            for cycle, va, kind in by_cycle(queued):
+                request = core.request(port, va, priv=1, at_cycle=cycle, note=kind)
+                if kind == "pair":
+                    pairs.append((node, cold.index(va & ~(KB4 - 1)), request))
+                elif kind == "second":
+                    hits.append(request)
+    everything = [request for core in bench.cores for port in core.ports
+                  for request in port.queue]
+    await answered(env, everything, 20000)
+
+    # One walk answers each pair, and L2 answers meet walk answers on one port
+    problems = []
+    for node, index, request in pairs:
+        space, _, cold, _ = plans[node]
+        walks = leaf_reads(bench, node, space, cold[index])
+        if walks != 1:
+            problems.append(f"node {node} round {index}: the pair's page was walked {walks} "
+                            f"times: {request.describe()}")
+    walk_answers = {(request.node, request.port, request.resp_cycle) for _, _, request in pairs}
+    meetings = sum(1 for request in hits
+                   if any((request.node, request.port, request.resp_cycle + delta) in walk_answers
+                          for delta in (-2, -1, 1, 2)))
+    bench.log.info("%d L2 answers within two cycles of a walk answer on their port", meetings)
+    env.require(not problems, "; ".join(problems[:4]))
+    env.require(meetings > 0, "no L2 answer came within two cycles of a walk answer on its "
+                              "port, so the scenario was not reached")
+    memory_settings(env, [{"latency": 40}] * NODES)
+    await env.finish(meetings=meetings)
+
+
+def distinct_pages_waiting(bench, node):
+    """Pages of the instance's accepted and unanswered requests."""
+    return len({request.vaddr >> 12 for port in bench.cores[node].ports
+                for request in port.outstanding.values()})
+
+
+QUEUE_ENTRIES = 8
+FULL_BASE = 0x28_0000_0000
+
+
+@cocotb.test()
+async def l2_2_full_queue_napot_sets(dut):
+    env = await begin(dut, 411, 150000, "l2_2_full_queue_napot_sets")
+    bench = env.bench
+    settings = [{"latency": 40}, {"latency": 200}, {"latency": 40, "stall": 0.3, "jitter": 20},
+                {"latency": 200, "jitter": 40}]
+
+    # A 64 KiB page in every set the misses use, as in retried_misses_napot_sets. Every
+    # miss has VPN[11:4] = n * 0x11, so its lookup needs both probes.
+    spaces = []
+    misses = []
+    per_port = 36
+    for node in range(NODES):
+        space = env.space(0, S1Mode.SV39, GMode.BARE, asid=50 + node)
+        for n in SETS:
+            va = NAPOT_BASE + ((n * 0x110) << 12)
+            pa = env.data(PageSize.SIZE_64K)
+            env.own_page(pa & ~(MB2 - 1), MB2, 0, key=node + 1)
+            space.map(va, pa, PageSize.SIZE_64K, "rwx")
+        block = env.data(PageSize.SIZE_2M)
+        env.own_page(block, MB2, 0, key=node + 1)
+        pages = []
+        for index in range(3 * per_port):
+            n = SETS[index % len(SETS)]
+            high = 1 + index // len(SETS)
+            va = FULL_BASE + (high << 24) + ((n * 0x110 + high % 16) << 12)
+            space.map(va, block + index * KB4, PageSize.SIZE_4K, "rwx")
+            pages.append(va)
+        spaces.append(space)
+        misses.append(pages)
+    await env.flush_ownership()
+    for node in range(NODES):
+        await env.select(node, spaces[node])
+        for n in SETS:
+            request = await env.access(node, LOAD, NAPOT_BASE + ((n * 0x110) << 12) + 0x18,
+                                       priv=1)
+            env.require(not request.fault, f"64 KiB page did not translate: {request.describe()}")
+    await bench.drain()
+
+    # All three ports of every instance miss at once and keep missing. More than eight
+    # pages waiting means that the miss queue is full and the rest are refused or wait.
+    memory_settings(env, settings)
+    full = [0] * NODES
+    cycles = [0] * NODES
+
+    def watch(cycle):
+        for node in range(NODES):
+            if any(port.outstanding or port.queue for port in bench.cores[node].ports):
+                cycles[node] += 1
+                full[node] += distinct_pages_waiting(bench, node) > QUEUE_ENTRIES
+
+    bench.sample_hooks.append(watch)
+    start = bench.cycle + 4
+    requests = []
+    for node in range(NODES):
+        core = bench.cores[node]
+        for index, va in enumerate(misses[node]):
+            port = (FETCH, LOAD, STORE)[index % 3]
+            requests.append(core.request(port, va + 0x40 + 8 * port, priv=1, at_cycle=start))
+    await answered(env, requests, 60000)
+    bench.sample_hooks.remove(watch)
+    memory_settings(env, [{"latency": 40}] * NODES)
+
+    problems = []
+    shares = []
+    for node in range(NODES):
+        mine = [request for request in requests if request.node == node]
+        worst = max(request.latency for request in mine)
+        share = full[node] / max(cycles[node], 1)
+        shares.append(f"{100 * share:.0f}%")
+        bench.log.info("node %d (%s): %d misses, queue full in %.0f%% of %d cycles, worst "
+                       "latency %d", node, settings[node], len(mine), 100 * share, cycles[node],
+                       worst)
+        faults = [request.describe() for request in mine if request.fault]
+        if faults:
+            problems.append(f"node {node}: misses faulted: {faults[:2]}")
+        if share < 0.5:
+            problems.append(f"node {node}: the miss queue was full in only {100 * share:.0f}% "
+                            f"of the cycles, so the stream did not load it")
+    env.require(not problems, "; ".join(problems))
+    await env.finish(full_shares="/".join(shares))
+
+
+@cocotb.test()
+async def l2_4_kept_entry_passed_on_join(dut):
+    env = await begin(dut, 412, 60000, "l2_4_kept_entry_passed_on_join")
+    bench = env.bench
+    node = 1
+    core = bench.cores[node]
+    read = bench.reads[node]
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=60)
+    pages, _ = env.enclave_pages(space, 0, 8 + 2 + 24 + 2, 0x2C_0000_0000, key=3)
+    vas = [va for va, _ in pages]
+    fillers, page_p, page_q = vas[:8], vas[8], vas[9]
+    bursts = [vas[10:22], vas[22:34]]
+    await env.select(node, space)
+    await env.warm(node, vas[-1:], ports=(LOAD,))
+    lone = await env.access(node, LOAD, vas[-2] + 0x10, priv=1)
+    await bench.drain()
+
+    def leaf(va):
+        return space.stage1.host_pte_address(va, 0) & ~7
+
+    # Eight walks with their leaf reads held fill the miss queue. A fetch on P, a load on
+    # P and a store on Q are then refused in that order.
+    filler_leaves = {leaf(va) for va in fillers}
+    held_leaves = filler_leaves | {leaf(page_p), leaf(page_q)}
+    read.hold = lambda item: item["addr"] & ~7 in held_leaves
+    filled = [core.request(FETCH if index < 3 else STORE, va + 0x10, priv=1)
+              for index, va in enumerate(fillers)]
+    await bench.wait_for(lambda: len(read.held) == 4 and all(
+        request.accept_cycle is not None for request in filled), 1000,
+        "eight walks accepted and four leaf reads held")
+    await bench.cycles(20)
+    start = bench.cycle + 2
+    refused = [core.fetch(page_p + 0x20, priv=1, at_cycle=start),
+               core.load(page_p + 0x28, priv=1, at_cycle=start + 1),
+               core.store(page_q + 0x30, priv=1, at_cycle=start + 2)]
+    await bench.cycles(40)
+    env.require([request.accept_cycle for request in refused] == [start, start + 1, start + 2]
+                and all(request.resp is None for request in refused),
+                "the fetch, load and store were not accepted in consecutive cycles and left "
+                "waiting: " + "; ".join(request.describe() for request in refused))
+
+    # Free one entry at a time. The first goes to the fetch, which walks P. The second
+    # goes to the load, which joins that walk and passes the entry on to the store.
+    for step in range(3):
+        waiting = [item for item in read.held if item["addr"] & ~7 in filler_leaves]
+        env.require(waiting, f"step {step}: no filler walk's leaf read is held")
+        target = waiting[0]
+        read.release(lambda item, target=target: item is target)
+        await bench.cycles(lone.latency + 40)
+    read.hold = None
+    read.release()
+    await answered(env, filled + refused, 4000)
+    walks = {name: sum(1 for item in read.log if item["addr"] & ~7 == leaf(va))
+             for name, va in (("P", page_p), ("Q", page_q))}
+    env.require(walks == {"P": 1, "Q": 1}, f"leaf reads of P and Q: {walks}, expected one each, "
+                                           f"the load joining the fetch's walk")
+    faults = [request.describe() for request in filled + refused if request.fault]
+    env.require(not faults, f"faults: {faults[:2]}")
+
+    # Back to an empty queue: a burst of twelve distinct misses is taken, eight walks and
+    # four refused, and all are walked. With an entry still kept for the load, every miss
+    # after it would be refused for good. The first burst holds its leaf reads, so that
+    # four walkers are seen busy, and the second runs free and is timed.
+    burst_leaves = {leaf(va) for va in bursts[0]}
+    read.hold = lambda item: item["addr"] & ~7 in burst_leaves
+    mark = len(read.log)
+    first = [core.request((FETCH, LOAD, STORE)[index % 3], va + 0x40, priv=1)
+             for index, va in enumerate(bursts[0])]
+    await bench.cycles(lone.latency + 60)
+    busy = len(read.held)
+    read.hold = None
+    read.release()
+    await answered(env, first, 4000)
+    env.require(busy == 4, f"{busy} leaf reads held with the first burst waiting, expected the "
+                           f"four walkers busy")
+    start = bench.cycle + 2
+    second = [core.request((FETCH, LOAD, STORE)[index % 3], va + 0x40, priv=1, at_cycle=start)
+              for index, va in enumerate(bursts[1])]
+    await answered(env, second, 4000)
+    span = max(request.resp_cycle for request in second) - start
+    bound = 4 * lone.latency + 48
+    walked = [sum(1 for item in read.log[mark:] if item["addr"] & ~7 == leaf(va))
+              for va in bursts[0] + bursts[1]]
+    env.require(all(count == 1 for count in walked),
+                f"leaf reads of the burst pages {walked}, expected one each")
+    env.require(span <= bound, f"the second burst of twelve misses took {span} cycles, more "
+                               f"than {bound} for three rounds of four walks and the wake-ups")
+    await env.finish(burst_cycles=span, lone_walk=lone.latency)

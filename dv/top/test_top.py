@@ -2,14 +2,14 @@
 
 import cocotb
 
-from model import (FREE, Access, FaultKind, FenceKind, GMode, OwnState, PageSize, Priv, S1Mode,
-                   make_pte, owned_by, translate)
+from model import (FREE, Access, CsrSelect, FaultKind, FenceKind, GMode, OwnState, PageSize, Priv,
+                   S1Mode, make_pte, owned_by, translate)
 from model import Request as ModelRequest
 
 import tb_regs as regs
 from tb_bench import AXI_DECERR, AXI_SLVERR
 from tb_env import SIZE_BYTES, Env
-from tb_types import NODES, RING_EMPTY, RING_MSG
+from tb_types import NODES, PORTS, RING_EMPTY, RING_MSG
 
 FETCH, LOAD, STORE = 0, 1, 2
 KB4 = 1 << 12
@@ -2117,4 +2117,429 @@ async def outcomes_by_access(dut):
             dut._log.info("%s, %s: %s", name, kind.name,
                           request.describe())
             va += 0x10_0000
+    await env.finish()
+
+
+# L2 lookup pipeline: address, compare and answer cycles
+
+def leaf_address(space, va):
+    return space.stage1.host_pte_address(va, 0)
+
+
+def leaf_reads_since(env, node, space, va, mark):
+    leaf = leaf_address(space, va)
+    return [item for item in env.bench.reads[node].log[mark:] if item["addr"] & ~7 == leaf & ~7]
+
+
+async def in_l2_only(env, node, port, va, space=None):
+    """Walk a page through the other first-level TLB, so that the port misses it and the L2 hits."""
+    other = LOAD if port == FETCH else FETCH
+    await translated(env, node, other, va, space)
+    await env.bench.drain()
+
+
+@cocotb.test()
+async def l2_answer_cycle_hits(dut):
+    env = await begin(dut, 141)
+    node = 1
+    bench = env.bench
+    core = bench.cores[node]
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=11)
+    await env.select(node, space)
+    pages = enclave_pages(env, space, 0, 6, 0xE100_0000, key=6)
+    problems = []
+
+    # One miss in t hits the L2 and is answered in t+3. Requests for the page accepted in
+    # t+3 and t+4 find the refilled entry and answer in the next cycle.
+    cases = [(LOAD, LOAD), (LOAD, STORE), (STORE, STORE), (STORE, LOAD), (FETCH, FETCH)]
+    for index, (port, follower) in enumerate(cases):
+        va = pages[index]
+        await in_l2_only(env, node, port, va)
+        mark = len(bench.reads[node].log)
+        start = bench.cycle + 2
+        answer = start + 3
+        miss = core.request(port, va + 0x10, at_cycle=start)
+        first = core.request(follower, va + 0x20, at_cycle=answer)
+        second = core.request(follower, va + 0x28, at_cycle=answer + 1)
+        await answered_all(env, [miss, first, second])
+        name = f"{PORTS[port]} miss, {PORTS[follower]} lookups"
+        if leaf_reads_since(env, node, space, va, mark):
+            problems.append(f"{name}: the page was walked again, so the miss did not hit the L2")
+        if (miss.accept_cycle, miss.resp_cycle) != (start, start + 3):
+            problems.append(f"{name}: miss accepted in {miss.accept_cycle} and answered in "
+                            f"{miss.resp_cycle}, expected {start} and {start + 3}")
+        for request, cycle in ((first, answer), (second, answer + 1)):
+            if (request.accept_cycle, request.resp_cycle) != (cycle, cycle + 1):
+                problems.append(f"{name}: request presented in {cycle} accepted in "
+                                f"{request.accept_cycle} and answered in {request.resp_cycle}, "
+                                f"expected {cycle} and {cycle + 1}")
+        dut._log.info("%s: miss %d-%d, lookups %d-%d and %d-%d", name, miss.accept_cycle,
+                      miss.resp_cycle, first.accept_cycle, first.resp_cycle,
+                      second.accept_cycle, second.resp_cycle)
+
+    # Fetch, load and store miss in t on 64 KiB pages, so that every lookup needs both
+    # probes. Their address cycles are t+1 to t+3, they answer in t+3 to t+5, and lookups
+    # of all three pages accepted in t+5 hit.
+    va = 0xE200_0000
+    napot = []
+    for _ in range(3):
+        pa = env.data(PageSize.SIZE_64K)
+        own_for(env, pa & ~(MB2 - 1), MB2, 0, key=6)
+        space.map(va, pa, PageSize.SIZE_64K, "rwx")
+        napot.append(va)
+        va += 1 << 16
+    await env.flush_ownership()
+    await translated(env, node, LOAD, napot[0])
+    await translated(env, node, FETCH, napot[1])
+    await translated(env, node, FETCH, napot[2])
+    await bench.drain()
+    mark = len(bench.reads[node].log)
+    start = bench.cycle + 2
+    triple = [core.fetch(napot[0] + 0x100, at_cycle=start),
+              core.load(napot[1] + 0x100, at_cycle=start),
+              core.store(napot[2] + 0x100, at_cycle=start)]
+    later = [core.fetch(napot[0] + 0x200, at_cycle=start + 5),
+             core.load(napot[1] + 0x200, at_cycle=start + 5),
+             core.store(napot[2] + 0x200, at_cycle=start + 5)]
+    await answered_all(env, triple + later)
+    if len(bench.reads[node].log) != mark:
+        problems.append("three 64 KiB misses: memory was read, so they did not all hit the L2")
+    cycles = sorted(request.resp_cycle for request in triple)
+    if [request.accept_cycle for request in triple] != [start] * 3 or cycles != [
+            start + 3, start + 4, start + 5]:
+        problems.append(f"three 64 KiB misses accepted in "
+                        f"{[request.accept_cycle for request in triple]} and answered in "
+                        f"{cycles}, expected {start} and {start + 3} to {start + 5}")
+    for request in later:
+        if (request.accept_cycle, request.resp_cycle) != (start + 5, start + 6):
+            problems.append(f"lookup after the three misses: {request.describe()}, expected "
+                            f"accepted in {start + 5} and answered in {start + 6}")
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+async def timed_bump(env, node, enclave, at_cycle):
+    """EPOCH_BUMP written from a given cycle. It completes in the bump's broadcast cycle."""
+    await env.bench.until(at_cycle)
+    return await env.epoch_bump(node, enclave)
+
+
+@cocotb.test()
+async def l2_lookup_across_bump(dut):
+    env = await begin(dut, 142, watchdog=80000)
+    node = 0
+    enclave = 5
+    other = 9
+    bench = env.bench
+    core = bench.cores[node]
+    space = enclave_space(env, enclave, asid=21)
+    await env.select(node, space)
+    pages = enclave_pages(env, space, enclave, 20, 0xE300_0000)
+    await env.flush_ownership()
+
+    # With nothing in progress a bump takes effect a fixed time after its write
+    await in_l2_only(env, node, LOAD, pages[0])
+    issue = bench.cycle + 2
+    calibration = await timed_bump(env, node, enclave, issue)
+    delay = calibration["cycle"] - issue
+    dut._log.info("EPOCH_BUMP written in cycle %d takes effect in cycle %d", issue,
+                  calibration["cycle"])
+
+    # A bump in the address, compare or answer cycle makes the lookup stale, and it is
+    # made again at least four cycles after its answer cycle. A bump of the page's owner
+    # has also cleared the entry, so the page is walked and answered with the new epoch.
+    # A bump of another enclave leaves the entry, so the lookup hits again. A bump in
+    # the miss cycle or after the answer cycle leaves the lookup alone.
+    problems = []
+    seen = set()
+    plan = [(bumped, offset) for bumped in (enclave, other) for offset in (0, 1, 2, 3, 4)]
+    plan += [(enclave, 1), (enclave, 2), (enclave, 3), (other, 2)]
+    for index, (bumped, offset) in enumerate(plan):
+        va = pages[1 + index]
+        await in_l2_only(env, node, LOAD, va)
+        old_epoch = env.model.epoch(node, enclave)
+        mark = len(bench.reads[node].log)
+        issue = bench.cycle + 8
+        miss = core.load(va + 0x30, at_cycle=issue + delay - offset)
+        write = await timed_bump(env, node, bumped, issue)
+        await env.bench.wait_request(miss)
+        bump = write["cycle"]
+        accepted = miss.accept_cycle
+        where = bump - accepted
+        seen.add((bumped, where))
+        walked = leaf_reads_since(env, node, space, va, mark)
+        epoch = miss.resp["tag_epoch"]
+        name = f"bump of enclave {bumped} in t+{where} (cycle {bump})"
+        dut._log.info("%s: %s, %d leaf reads", name, miss.describe(), len(walked))
+        stale = 1 <= where <= 3
+        if bumped == enclave and where <= 3:
+            wanted = (old_epoch + 1) % 256
+            if not walked or miss.resp_cycle <= bump or epoch != wanted:
+                problems.append(f"{name}: expected a walk after it and the new epoch {wanted}, "
+                                f"got {miss.describe()} with {len(walked)} leaf reads")
+        elif walked:
+            problems.append(f"{name}: the page was walked again: {miss.describe()}")
+        elif not stale and miss.latency != 3:
+            problems.append(f"{name}: expected the L2 hit answered in t+3, got {miss.describe()}")
+        elif bumped != enclave and epoch != old_epoch:
+            problems.append(f"{name}: expected epoch {old_epoch}, got {miss.describe()}")
+        if stale and miss.latency < 7:
+            problems.append(f"{name}: the stale lookup was answered after {miss.latency} "
+                            f"cycles, before a lookup made again could answer (t+7)")
+    wanted = {(bumped, where) for bumped in (enclave, other) for where in (0, 1, 2, 3, 4)}
+    require(env, wanted <= seen, f"the bumps fell only in {sorted(seen)}")
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def l2_lookup_across_fence(dut):
+    env = await begin(dut, 143, watchdog=80000)
+    node = 3
+    bench = env.bench
+    core = bench.cores[node]
+    host = env.space(0, S1Mode.SV39, GMode.BARE, asid=22)
+    guest = env.space(0, S1Mode.SV39, GMode.SV39X4, asid=23, vmid=5)
+    host_pages = enclave_pages(env, host, 0, 10, 0xE500_0000, key=7)
+    guest_pages = enclave_pages(env, guest, 0, 10, 0xE600_0000, key=7)
+    await env.flush_ownership()
+    offsets = range(-1, 7)
+
+    # sfence.vma of every address space with V clear clears the SRAM array in one step, so
+    # its done pulse comes a fixed time after it is presented and is taken a fixed time
+    # before that pulse.
+    await env.select(node, host)
+    await in_l2_only(env, node, LOAD, host_pages[0])
+    issue = bench.cycle + 2
+    await bench.until(issue - 1)
+    fence = await env.fence_wait(node, FenceKind.SFENCE_VMA)
+    delay = fence["done_cycle"] - issue
+    dut._log.info("fence presented in cycle %d, accepted in %d, done in %d", issue,
+                  fence["accept_cycle"], fence["done_cycle"])
+
+    async def fenced_miss(space, va, offset, moved):
+        issue = bench.cycle + 8
+        start = issue + delay - offset
+        mark = len(bench.reads[node].log)
+        miss = core.request(LOAD, va + 0x40, at_cycle=start, virt=int(space.virt))
+        followers = [core.request(STORE, va + 0x48 + 8 * step, at_cycle=start + step,
+                                  virt=int(space.virt)) for step in range(10)]
+        await bench.until(issue - 1)
+        fence = await env.fence_wait(node, FenceKind.SFENCE_VMA)
+        await answered_all(env, [miss] + followers)
+        done = fence["done_cycle"]
+        late = [request for request in followers if request.accept_cycle > done
+                and request.resp["paddr"] >> 12 != moved >> 12] if moved else []
+        walked = leaf_reads_since(env, node, space, va, mark) if not space.virt else []
+        return miss, done - miss.accept_cycle, late, walked
+
+    # The done pulse comes some cycles after the fence is taken, so the placements are
+    # judged against each other. A guest lookup is not covered by the fence, but any
+    # invalidation taken in its address, compare or answer cycle makes it stale, and it
+    # is then answered in t+7 or later. The block may clear more than the fence covers,
+    # so a lookup that the fence meets before its address cycle may hit or walk. So the
+    # placements that are not answered in t+3 must be the earliest ones, and the last
+    # three of them must answer from t+7 on.
+    problems = []
+    await env.select(node, guest)
+    latencies = {}
+    for offset, va in zip(offsets, guest_pages):
+        await in_l2_only(env, node, LOAD, va, guest)
+        miss, where, _, _ = await fenced_miss(guest, va, offset, None)
+        latencies[where] = miss.latency
+        dut._log.info("uncovered, fence done in t+%d: %s", where, miss.describe())
+    stale = sorted(where for where, latency in latencies.items() if latency != 3)
+    window = stale[-3:]
+    if len(window) < 3 or any(where < window[-1] for where in latencies if where not in stale):
+        problems.append(f"uncovered lookups answered in t+3 for done pulses in "
+                        f"{sorted(set(latencies) - set(stale))}, and later for {stale}, "
+                        f"expected every placement up to three consecutive stale ones to "
+                        f"answer later")
+        window = None
+    elif stale != list(range(stale[0], window[-1] + 1)) or any(latencies[where] < 7
+                                                               for where in window):
+        problems.append(f"uncovered lookups: latencies by done pulse {latencies}, expected "
+                        f"the three placements before the first t+3 answer to take at "
+                        f"least seven cycles")
+        window = None
+
+    # The host page moves before the fence. A lookup that the fence meets in flight or
+    # before it starts walks, and every request accepted after the done pulse gets the
+    # new page, so the refill in flight installs nothing old.
+    await env.select(node, host)
+    for offset, va in zip(offsets, host_pages[1:]):
+        await in_l2_only(env, node, LOAD, va)
+        new_pa = env.data()
+        env.own_page(new_pa, KB4, 0, key=7, uniform=False)
+        await env.flush_ownership()
+        host.map(va, new_pa, PageSize.SIZE_4K, "rwx")
+        miss, where, late, walked = await fenced_miss(host, va, offset, new_pa)
+        dut._log.info("covered, fence done in t+%d: %s", where, miss.describe())
+        name = f"covered lookup, fence done in t+{where}"
+        if late:
+            problems.append(f"{name}: the old page after the fence: "
+                            + "; ".join(request.describe() for request in late[:2]))
+        if window is not None and where <= window[-1] and (
+                not walked or miss.resp["paddr"] >> 12 != new_pa >> 12):
+            problems.append(f"{name}: expected a walk to the new page {new_pa:#x}, got "
+                            f"{miss.describe()} with {len(walked)} leaf reads")
+        if window is not None and window[0] <= where <= window[-1] and miss.latency < 7:
+            problems.append(f"{name}: stale lookup answered after {miss.latency} cycles")
+        if window is not None and where > window[-1] and (walked or miss.latency != 3):
+            problems.append(f"{name}: expected the L2 hit in t+3: {miss.describe()}")
+        after = await translated(env, node, LOAD, va + 0x100)
+        if after.resp["paddr"] >> 12 != new_pa >> 12:
+            problems.append(f"{name}: the old page installed after the fence: "
+                            f"{after.describe()}")
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def l2_lookup_across_csr_write(dut):
+    env = await begin(dut, 144, watchdog=60000)
+    node = 2
+    bench = env.bench
+    core = bench.cores[node]
+    first_space = env.space(0, S1Mode.SV39, GMode.BARE, asid=23)
+    second_space = env.space(0, S1Mode.SV39, GMode.BARE, asid=24)
+    vas = [0xE700_0000 + index * KB4 for index in range(3)]
+    pages = {}
+    for va in vas:
+        first_pa, second_pa = env.data(), env.data()
+        env.own_page(first_pa, KB4, 0, key=8, uniform=False)
+        env.own_page(second_pa, KB4, 0, key=9, uniform=False)
+        first_space.map(va, first_pa, PageSize.SIZE_4K, "rwx")
+        second_space.map(va, second_pa, PageSize.SIZE_4K, "rwx")
+        pages[va] = (first_pa, second_pa)
+    await env.flush_ownership()
+    second_satp = dict(second_space.csr_writes())[CsrSelect.SATP]
+
+    # satp changes in the address, compare or answer cycle of an L2 hit. The miss keeps
+    # its own context and is answered in t+3 with the first page. Requests accepted
+    # after the write get the second page, also in the answer cycle, when the refilled
+    # entry is compared as if it were already in the array.
+    problems = []
+    for offset, va in zip((1, 2, 3), vas):
+        await env.select(node, first_space)
+        await in_l2_only(env, node, LOAD, va)
+        start = bench.cycle + 3
+        miss = core.load(va + 0x10, at_cycle=start)
+        followers = [core.store(va + 0x18 + 8 * step, at_cycle=start + step)
+                     for step in range(1, 7)]
+        await bench.until(start + offset - 1)
+        event = core.write_csr(CsrSelect.SATP, second_satp)
+        written = await bench.wait_event(event, 20, "the satp write")
+        await answered_all(env, [miss] + followers)
+        name = f"satp written in t+{written - miss.accept_cycle}"
+        if written != miss.accept_cycle + offset:
+            problems.append(f"{name}, expected t+{offset}")
+        first_pa, second_pa = pages[va]
+        if miss.latency != 3 or miss.resp["paddr"] >> 12 != first_pa >> 12:
+            problems.append(f"{name}: expected the first page in t+3, got {miss.describe()}")
+        for request in followers:
+            wanted = first_pa if request.accept_cycle <= written else second_pa
+            if request.resp["paddr"] >> 12 != wanted >> 12:
+                problems.append(f"{name}: expected {wanted:#x}, got {request.describe()}")
+        dut._log.info("%s: %s", name, miss.describe())
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def l2_lookup_across_reset(dut):
+    env = await begin(dut, 145, watchdog=60000)
+    node = 1
+    bench = env.bench
+    core = bench.cores[node]
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=25)
+    pages = enclave_pages(env, space, 0, 3, 0xE900_0000, key=10)
+
+    # Reset in the address, compare or answer cycle of an L2 hit. The request goes with
+    # the core, the instance answers nothing more for it, and after the reset the page is
+    # walked again and a request in the first cycle is taken.
+    for offset, va in zip((1, 2, 3), pages):
+        await env.enable_ownership(nodes=[node])
+        await env.select(node, space)
+        await in_l2_only(env, node, LOAD, va)
+        bench.quiesce[node] = 1
+        start = bench.cycle + 3
+        miss = core.load(va + 0x10, at_cycle=start)
+        await bench.until(start + offset - 1)
+        bench.assert_reset(node)
+        await bench.cycles(4)
+        require(env, miss.accept_cycle == start and miss.resp is None,
+                f"reset in t+{offset}: the miss was answered or not taken: {miss.describe()}")
+        bench.release_reset(node)
+        first = core.load(va + 0x18, at_cycle=bench.cycle + 1)
+        await bench.wait_request(first)
+        require(env, first.present_cycle == first.queued_cycle and not first.fault
+                and first.resp["paddr"] == va + 0x18,
+                f"reset in t+{offset}: request in the first cycle after it: {first.describe()}")
+        await env.enable_ownership(nodes=[node])
+        await env.select(node, space)
+        mark = len(bench.reads[node].log)
+        again = await translated(env, node, LOAD, va + 0x20)
+        require(env, leaf_reads_since(env, node, space, va, mark),
+                f"reset in t+{offset}: the page was not walked again after the reset, so an "
+                f"entry survived it: {again.describe()}")
+        dut._log.info("reset in t+%d: after it %s", offset, again.describe())
+    await env.finish()
+
+
+@cocotb.test()
+async def l2_3_two_lanes_one_free_entry(dut):
+    env = await begin(dut, 146, watchdog=80000)
+    node = 2
+    bench = env.bench
+    core = bench.cores[node]
+    read = bench.reads[node]
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=26)
+    await env.select(node, space)
+    cases = [("one page, one cycle", True, 0), ("one page, consecutive cycles", True, 1),
+             ("two pages, one cycle", False, 0), ("two pages, consecutive cycles", False, 1)]
+    fillers = enclave_pages(env, space, 0, 7 * len(cases) + 1, 0xEA00_0000, key=11)
+    targets = enclave_pages(env, space, 0, 2 * len(cases) + 1, 0xEA80_0000, key=11)
+    await env.flush_ownership()
+
+    # Upper levels into the walk cache, so that each miss reads only its leaf PTE
+    await translated(env, node, LOAD, fillers[-1] + 0x800)
+    await translated(env, node, LOAD, targets[-1] + 0x800)
+    await bench.drain()
+
+    # Seven stores walk distinct pages with their leaf reads held, so the miss queue has
+    # one free entry. Then fetch and load miss, on one page or on two, in one cycle or in
+    # consecutive cycles. On one page both must be answered from one walk.
+    problems = []
+    for index, (name, same_page, gap) in enumerate(cases):
+        held = fillers[7 * index:7 * index + 7]
+        first_va = targets[2 * index]
+        second_va = first_va if same_page else targets[2 * index + 1]
+        leaves = {leaf_address(space, va) for va in held}
+        read.hold = lambda item, leaves=leaves: item["addr"] & ~7 in leaves
+        mark = len(read.log)
+        stores = [core.store(va + 0x10) for va in held]
+        await bench.wait_for(lambda: len(read.held) == 4 and all(
+            request.accept_cycle is not None for request in stores), 1000,
+            f"{name}: four held leaf reads and seven stores accepted")
+        await bench.cycles(20)
+        start = bench.cycle + 2
+        pair = [core.fetch(first_va + 0x20, at_cycle=start),
+                core.load(second_va + 0x28, at_cycle=start + gap)]
+        await bench.cycles(40 + gap)
+        read.hold = None
+        read.release()
+        await answered_all(env, stores + pair, 4000)
+        accepted = [request.accept_cycle for request in pair]
+        if accepted != [start, start + gap]:
+            problems.append(f"{name}: fetch and load accepted in {accepted}, expected "
+                            f"{[start, start + gap]}")
+        for va in {first_va, second_va}:
+            walks = len(leaf_reads_since(env, node, space, va, mark))
+            if walks != 1:
+                problems.append(f"{name}: the leaf PTE of {va:#x} was read {walks} times, "
+                                f"expected once")
+        dut._log.info("%s: %s; %s", name, pair[0].describe(), pair[1].describe())
+        await bench.drain()
+    require(env, not problems, "; ".join(problems))
     await env.finish()
