@@ -1119,14 +1119,14 @@ async def miss_slots_full_queue_latency(dut):
             f"a lone warm walk took {lone_latency} cycles, more than the {STARVE_LATENCY} + "
             f"{STARVE_OVERHEAD} that the bound assumes")
 
-    # The miss queue holds eight walks, so more than eight distinct pages waiting means
-    # that it is full and the other misses are refused or wait to be sent
+    # The miss queue holds eight walks. Eight distinct pages waiting for walks fill it,
+    # unless one of them is still on its way to it, which takes a few cycles
     full_cycles = []
 
     def watch(cycle):
         waiting = {request.vaddr >> 12 for port in bench.cores[node].ports
                    for request in port.outstanding.values()}
-        if len(waiting) > 8:
+        if len(waiting) >= 8:
             full_cycles.append(cycle)
 
     bench.sample_hooks.append(watch)

@@ -2543,3 +2543,99 @@ async def l2_3_two_lanes_one_free_entry(dut):
         await bench.drain()
     require(env, not problems, "; ".join(problems))
     await env.finish()
+
+
+@cocotb.test()
+async def l2_held_answers_across_bump(dut):
+    env = await begin(dut, 147, watchdog=80000)
+    node = 1
+    enclave = 5
+    bench = env.bench
+    core = bench.cores[node]
+    space = enclave_space(env, enclave, asid=27)
+    await env.select(node, space)
+    base = 0xEC00_0000
+    napot = []
+    for index in range(3 * 8):
+        pa = env.data(PageSize.SIZE_64K)
+        own_for(env, pa & ~(MB2 - 1), MB2, enclave)
+        va = base + index * (1 << 16)
+        space.map(va, pa, PageSize.SIZE_64K, "rwx")
+        napot.append(va)
+    await env.flush_ownership()
+    await in_l2_only(env, node, LOAD, napot[-1])
+    issue = bench.cycle + 2
+    calibration = await timed_bump(env, node, enclave, issue)
+    delay = calibration["cycle"] - issue
+
+    # Fetch, store and load miss in t on 64 KiB pages that hit in the L2, and three more
+    # loads of the load's page wait on it. The load is answered in t+5 and the three
+    # waiting loads one a cycle after it. A bump of the owner lands on those cycles. An
+    # answer after the bump either carries the old epoch, or comes from a lookup or walk
+    # made after the bump, which here must walk because the bump cleared the entry.
+    problems = []
+    for index, offset in enumerate(range(3, 11)):
+        fetch_va, store_va, load_va = napot[3 * index:3 * index + 3]
+        for va in (fetch_va, store_va):
+            await translated(env, node, LOAD, va)
+        await translated(env, node, FETCH, load_va)
+        await bench.drain()
+        old_epoch = env.model.epoch(node, enclave)
+        mark = len(bench.reads[node].log)
+        issue = bench.cycle + 8
+        start = issue + delay - offset
+        misses = [core.fetch(fetch_va + 0x10, at_cycle=start),
+                  core.store(store_va + 0x10, at_cycle=start)]
+        loads = [core.load(load_va + 0x10 + 8 * step, at_cycle=start + step) for step in range(4)]
+        write = await timed_bump(env, node, enclave, issue)
+        await answered_all(env, misses + loads)
+        bump = write["cycle"]
+        walked = [item["cycle"] for item in leaf_reads_since(env, node, space, load_va, mark)]
+        dut._log.info("bump in t+%d: loads %s, leaf reads of the page %s", bump - start,
+                      [(request.accept_cycle, request.resp_cycle, request.resp["tag_epoch"])
+                       for request in loads], walked)
+        for request in loads:
+            if request.resp_cycle <= bump or request.resp["tag_epoch"] == old_epoch:
+                continue
+            if not any(bump <= cycle < request.resp_cycle for cycle in walked):
+                problems.append(f"bump in t+{bump - start} (cycle {bump}): answered with the new "
+                                f"epoch from an entry read before the bump: "
+                                f"{request.describe()}")
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def l2_hit_beside_walk_answers(dut):
+    env = await begin(dut, 148, watchdog=80000)
+    node = 0
+    bench = env.bench
+    core = bench.cores[node]
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=28)
+    await env.select(node, space)
+    cold = enclave_pages(env, space, 0, 14, 0xED00_0000, key=12)
+    second = enclave_pages(env, space, 0, 12, 0xED80_0000, key=12)
+    await env.flush_ownership()
+    await translated(env, node, LOAD, cold[-1])
+    lone = await translated(env, node, LOAD, cold[-2] + 0x10)
+    for va in second:
+        await translated(env, node, FETCH, va)
+    await bench.drain()
+
+    # Four stores wait on one walk, whose result answers them one a cycle. A store that
+    # misses and hits in the L2 is placed so that its answer cycle falls among them. The
+    # L2-hit target still answers it by t+5.
+    latencies = []
+    for index in range(12):
+        start = bench.cycle + 4
+        waiting = [core.store(cold[index] + 8 * step, at_cycle=start) for step in range(4)]
+        reach = start + lone.latency - 3 + index % 6 - 2
+        hit = core.store(second[index] + 0x40, at_cycle=reach)
+        await answered_all(env, waiting + [hit])
+        answers = sorted(request.resp_cycle for request in waiting)
+        latencies.append(hit.latency)
+        dut._log.info("walk answers %s, L2 hit accepted %d answered %d", answers,
+                      hit.accept_cycle, hit.resp_cycle)
+    ok = env.measure("l2_hit_answer_beside_walk_answers", max(latencies), 5)
+    require(env, ok, f"L2 hits among the answers of a walk took {latencies} cycles")
+    await env.finish()
