@@ -2294,20 +2294,22 @@ async def l2_lookup_across_bump(dut):
 
 @cocotb.test()
 async def l2_lookup_across_fence(dut):
-    env = await begin(dut, 143, watchdog=80000)
+    env = await begin(dut, 143, watchdog=120000)
     node = 3
     bench = env.bench
     core = bench.cores[node]
     host = env.space(0, S1Mode.SV39, GMode.BARE, asid=22)
     guest = env.space(0, S1Mode.SV39, GMode.SV39X4, asid=23, vmid=5)
-    host_pages = enclave_pages(env, host, 0, 10, 0xE500_0000, key=7)
-    guest_pages = enclave_pages(env, guest, 0, 10, 0xE600_0000, key=7)
+    offsets = list(range(-1, 7))
+    host_pages = enclave_pages(env, host, 0, len(offsets) + 1, 0xE500_0000, key=7)
+    guest_pages = enclave_pages(env, guest, 0, len(offsets) + 1, 0xE600_0000, key=7)
+    walk_pages = enclave_pages(env, host, 0, 2 * len(offsets) + 2, 0xE580_0000, key=7)
     await env.flush_ownership()
-    offsets = range(-1, 7)
 
     # sfence.vma of every address space with V clear clears the SRAM array in one step, so
-    # its done pulse comes a fixed time after it is presented and is taken a fixed time
-    # before that pulse.
+    # its done pulse comes a fixed time after it is presented and a fixed time after it
+    # is taken. The taken cycle is not seen at the ports, so the placements are judged
+    # against each other.
     await env.select(node, host)
     await in_l2_only(env, node, LOAD, host_pages[0])
     issue = bench.cycle + 2
@@ -2317,12 +2319,10 @@ async def l2_lookup_across_fence(dut):
     dut._log.info("fence presented in cycle %d, accepted in %d, done in %d", issue,
                   fence["accept_cycle"], fence["done_cycle"])
 
-    async def fenced_miss(space, va, offset, moved):
-        issue = bench.cycle + 8
-        start = issue + delay - offset
+    async def fenced(space, va, start, issue, moved, follow_from):
         mark = len(bench.reads[node].log)
         miss = core.request(LOAD, va + 0x40, at_cycle=start, virt=int(space.virt))
-        followers = [core.request(STORE, va + 0x48 + 8 * step, at_cycle=start + step,
+        followers = [core.request(STORE, va + 0x48 + 8 * step, at_cycle=follow_from + step,
                                   virt=int(space.virt)) for step in range(10)]
         await bench.until(issue - 1)
         fence = await env.fence_wait(node, FenceKind.SFENCE_VMA)
@@ -2330,67 +2330,119 @@ async def l2_lookup_across_fence(dut):
         done = fence["done_cycle"]
         late = [request for request in followers if request.accept_cycle > done
                 and request.resp["paddr"] >> 12 != moved >> 12] if moved else []
-        walked = leaf_reads_since(env, node, space, va, mark) if not space.virt else []
-        return miss, done - miss.accept_cycle, late, walked
+        walked = [item for item in leaf_reads_since(env, node, space, va, mark)
+                  if item["cycle"] < miss.resp_cycle]
+        return miss, done, late, walked
 
-    # The done pulse comes some cycles after the fence is taken, so the placements are
-    # judged against each other. A guest lookup is not covered by the fence, but any
-    # invalidation taken in its address, compare or answer cycle makes it stale, and it
-    # is then answered in t+7 or later. The block may clear more than the fence covers,
-    # so a lookup that the fence meets before its address cycle may hit or walk. So the
-    # placements that are not answered in t+3 must be the earliest ones, and the last
-    # three of them must answer from t+7 on.
+    async def moved_page(va):
+        pa = env.data()
+        env.own_page(pa, KB4, 0, key=7, uniform=False)
+        await env.flush_ownership()
+        host.map(va, pa, PageSize.SIZE_4K, "rwx")
+        return pa
+
+    # The host page moves before the fence, and the fence covers it. A lookup that the
+    # fence meets before its address cycle misses and walks. One that it meets in the
+    # address, compare or answer cycle is stale, is looked up again and walks. Later
+    # placements are answered from the L2 in t+3. Every request accepted after the done
+    # pulse gets the new page, so the refill in flight installs nothing old.
     problems = []
-    await env.select(node, guest)
-    latencies = {}
-    for offset, va in zip(offsets, guest_pages):
-        await in_l2_only(env, node, LOAD, va, guest)
-        miss, where, _, _ = await fenced_miss(guest, va, offset, None)
-        latencies[where] = miss.latency
-        dut._log.info("uncovered, fence done in t+%d: %s", where, miss.describe())
-    stale = sorted(where for where, latency in latencies.items() if latency != 3)
-    window = stale[-3:]
-    if len(window) < 3 or any(where < window[-1] for where in latencies if where not in stale):
-        problems.append(f"uncovered lookups answered in t+3 for done pulses in "
-                        f"{sorted(set(latencies) - set(stale))}, and later for {stale}, "
-                        f"expected every placement up to three consecutive stale ones to "
-                        f"answer later")
-        window = None
-    elif stale != list(range(stale[0], window[-1] + 1)) or any(latencies[where] < 7
-                                                               for where in window):
-        problems.append(f"uncovered lookups: latencies by done pulse {latencies}, expected "
-                        f"the three placements before the first t+3 answer to take at "
-                        f"least seven cycles")
-        window = None
-
-    # The host page moves before the fence. A lookup that the fence meets in flight or
-    # before it starts walks, and every request accepted after the done pulse gets the
-    # new page, so the refill in flight installs nothing old.
-    await env.select(node, host)
+    covered = {}
     for offset, va in zip(offsets, host_pages[1:]):
         await in_l2_only(env, node, LOAD, va)
-        new_pa = env.data()
-        env.own_page(new_pa, KB4, 0, key=7, uniform=False)
-        await env.flush_ownership()
-        host.map(va, new_pa, PageSize.SIZE_4K, "rwx")
-        miss, where, late, walked = await fenced_miss(host, va, offset, new_pa)
+        new_pa = await moved_page(va)
+        issue = bench.cycle + 8
+        start = issue + delay - offset
+        miss, done, late, walked = await fenced(host, va, start, issue, new_pa, start)
+        where = done - miss.accept_cycle
+        covered[where] = bool(walked)
         dut._log.info("covered, fence done in t+%d: %s", where, miss.describe())
         name = f"covered lookup, fence done in t+{where}"
         if late:
             problems.append(f"{name}: the old page after the fence: "
                             + "; ".join(request.describe() for request in late[:2]))
-        if window is not None and where <= window[-1] and (
-                not walked or miss.resp["paddr"] >> 12 != new_pa >> 12):
-            problems.append(f"{name}: expected a walk to the new page {new_pa:#x}, got "
-                            f"{miss.describe()} with {len(walked)} leaf reads")
-        if window is not None and window[0] <= where <= window[-1] and miss.latency < 7:
-            problems.append(f"{name}: stale lookup answered after {miss.latency} cycles")
-        if window is not None and where > window[-1] and (walked or miss.latency != 3):
-            problems.append(f"{name}: expected the L2 hit in t+3: {miss.describe()}")
+        if walked and miss.resp["paddr"] >> 12 != new_pa >> 12:
+            problems.append(f"{name}: walked, but answered with the old page: "
+                            f"{miss.describe()}")
+        if not walked and miss.latency != 3:
+            problems.append(f"{name}: expected the L2 hit in t+3 or a walk: {miss.describe()}")
         after = await translated(env, node, LOAD, va + 0x100)
         if after.resp["paddr"] >> 12 != new_pa >> 12:
             problems.append(f"{name}: the old page installed after the fence: "
                             f"{after.describe()}")
+    walked_at = sorted(where for where, walked in covered.items() if walked)
+    answered_at = sorted(where for where, walked in covered.items() if not walked)
+    if not walked_at or not answered_at or walked_at[-1] > answered_at[0]:
+        problems.append(f"covered lookups walked for done pulses in t+{walked_at} and answered "
+                        f"from the L2 for t+{answered_at}, expected the early placements to walk "
+                        f"and the late ones to hit")
+
+    # A guest lookup is not covered by the fence, which has no effect on it in any of its
+    # three cycles. It is answered from the L2 in t+3, or walks when the fence came before
+    # its address cycle, because the block may clear more than a fence covers. It is never
+    # made stale and looked up again, which would answer from t+7 on without a walk.
+    await env.select(node, guest)
+    await translated(env, node, LOAD, guest_pages[-1] + 0x800, guest)
+    guest_walks = []
+    for offset, va in zip(offsets, guest_pages):
+        await in_l2_only(env, node, LOAD, va, guest)
+        issue = bench.cycle + 8
+        start = issue + delay - offset
+        miss, done, _, walked = await fenced(guest, va, start, issue, None, start)
+        where = done - miss.accept_cycle
+        dut._log.info("uncovered, fence done in t+%d: %s", where, miss.describe())
+        if walked:
+            guest_walks.append(where)
+        elif miss.latency != 3:
+            problems.append(f"uncovered lookup, fence done in t+{where}: answered after "
+                            f"{miss.latency} cycles, as a lookup made again")
+    if guest_walks and any(where < guest_walks[-1] for where in set(offsets) - set(guest_walks)):
+        problems.append(f"uncovered lookups walked for done pulses in t+{guest_walks}, and some "
+                        f"earlier placements hit, so the fence reached a lookup in flight")
+
+    # A walk result is dropped by a covering fence taken in its announcement or delivery
+    # cycle. The page moves once the walk has read its leaf PTE, the fence is placed
+    # across the walk's answer, and the requests that follow every cycle must see the
+    # new page once the fence is done.
+    await env.select(node, host)
+    moved = {}
+    for va in walk_pages[:8]:
+        moved[va] = env.data()
+        env.own_page(moved[va], KB4, 0, key=7, uniform=False)
+    await env.flush_ownership()
+    await translated(env, node, LOAD, walk_pages[-1])
+    lone = await translated(env, node, LOAD, walk_pages[-2] + 0x10)
+    for index, (offset, va) in enumerate(zip(range(-2, 6), walk_pages)):
+        await translated(env, node, LOAD, walk_pages[8 + index] + 0x20)
+        await bench.drain()
+        leaf = leaf_address(host, va) & ~7
+        mark = len(bench.reads[node].log)
+        issue = bench.cycle + lone.latency + 8
+        start = issue + delay - lone.latency - offset
+        miss = core.load(va + 0x40, at_cycle=start)
+        followers = [core.store(va + 0x48 + 8 * step, at_cycle=issue + delay - 5 + step)
+                     for step in range(10)]
+        await bench.wait_for(lambda: any(item["addr"] & ~7 == leaf
+                                         for item in bench.reads[node].log[mark:]),
+                             lone.latency + 40, "the walk's leaf PTE read")
+        host.map(va, moved[va], PageSize.SIZE_4K, "rwx")
+        await bench.until(issue - 1)
+        fence = await env.fence_wait(node, FenceKind.SFENCE_VMA)
+        await answered_all(env, [miss] + followers)
+        done = fence["done_cycle"]
+        where = done - miss.resp_cycle
+        dut._log.info("walk answered in %d, fence done %d cycles later: %s", miss.resp_cycle,
+                      where, miss.describe())
+        late = [request for request in followers if request.accept_cycle > done
+                and request.resp["paddr"] >> 12 != moved[va] >> 12]
+        if late:
+            problems.append(f"walk result with the fence done {where} cycles after it: the old "
+                            f"page after the fence: "
+                            + "; ".join(request.describe() for request in late[:2]))
+        after = await translated(env, node, LOAD, va + 0x100)
+        if after.resp["paddr"] >> 12 != moved[va] >> 12:
+            problems.append(f"walk result with the fence done {where} cycles after it: the old "
+                            f"page installed: {after.describe()}")
     require(env, not problems, "; ".join(problems))
     await env.finish()
 
@@ -2570,9 +2622,10 @@ async def l2_held_answers_across_bump(dut):
 
     # Fetch, store and load miss in t on 64 KiB pages that hit in the L2, and three more
     # loads of the load's page wait on it. The load is answered in t+5 and the three
-    # waiting loads one a cycle after it. A bump of the owner lands on those cycles. An
-    # answer after the bump either carries the old epoch, or comes from a lookup or walk
-    # made after the bump, which here must walk because the bump cleared the entry.
+    # waiting loads are held and go out one a cycle after it. A bump of the owner lands
+    # on those cycles. It drops the held answers, so every load answered after the bump
+    # cycle comes from a walk made after it, since the bump cleared the entry, and
+    # carries the new epoch.
     problems = []
     for index, offset in enumerate(range(3, 11)):
         fetch_va, store_va, load_va = napot[3 * index:3 * index + 3]
@@ -2595,12 +2648,14 @@ async def l2_held_answers_across_bump(dut):
                       [(request.accept_cycle, request.resp_cycle, request.resp["tag_epoch"])
                        for request in loads], walked)
         for request in loads:
-            if request.resp_cycle <= bump or request.resp["tag_epoch"] == old_epoch:
+            # An L1 hit accepted up to the bump cycle keeps the old epoch
+            if request.resp_cycle <= bump or (request.latency == 1
+                                              and request.accept_cycle <= bump):
                 continue
-            if not any(bump <= cycle < request.resp_cycle for cycle in walked):
-                problems.append(f"bump in t+{bump - start} (cycle {bump}): answered with the new "
-                                f"epoch from an entry read before the bump: "
-                                f"{request.describe()}")
+            fresh = any(bump <= cycle < request.resp_cycle for cycle in walked)
+            if not fresh or request.resp["tag_epoch"] != (old_epoch + 1) % 256:
+                problems.append(f"bump in t+{bump - start} (cycle {bump}): expected a walk after "
+                                f"it and the new epoch, got {request.describe()}")
     require(env, not problems, "; ".join(problems))
     await env.finish()
 
@@ -2623,8 +2678,7 @@ async def l2_hit_beside_walk_answers(dut):
     await bench.drain()
 
     # Four stores wait on one walk, whose result answers them one a cycle. A store that
-    # misses and hits in the L2 is placed so that its answer cycle falls among them. The
-    # L2-hit target still answers it by t+5.
+    # misses and hits in the L2 is placed so that its answer cycle falls among them.
     latencies = []
     for index in range(12):
         start = bench.cycle + 4
@@ -2636,6 +2690,8 @@ async def l2_hit_beside_walk_answers(dut):
         latencies.append(hit.latency)
         dut._log.info("walk answers %s, L2 hit accepted %d answered %d", answers,
                       hit.accept_cycle, hit.resp_cycle)
-    ok = env.measure("l2_hit_answer_beside_walk_answers", max(latencies), 5)
-    require(env, ok, f"L2 hits among the answers of a walk took {latencies} cycles")
+    # An L2 hit goes out in its answer cycle ahead of the walk's answers
+    env.measure("l2_hit_answer_beside_walk_answers", max(latencies), 5)
+    require(env, all(latency == 3 for latency in latencies),
+            f"L2 hits among the answers of a walk took {latencies} cycles, expected 3")
     await env.finish()
