@@ -13,10 +13,10 @@ A request's life
 Take a load from a guest in VS mode. The data TLB compares it with all 48
 entries in the cycle it is accepted. On a hit it answers in the next cycle.
 On a miss the request takes one of the eight miss slots with its whole
-translation context, and the slot asks the L2 TLB in the following cycle. The
-L2 reads both SRAM ports, compares in the next cycle and hands the entry
-straight back to the data TLB, which writes it into its array at the end of
-that cycle and answers the load in the next free response cycle.
+translation context, and the slot's request enters the L2 TLB in that same
+cycle. The L2 addresses its SRAM in the next cycle, compares and registers the
+outcome in the cycle after, and hands the entry to the data TLB in the third,
+which answers the load and writes the entry into its array in that cycle.
 
 When the L2 misses, the request joins the miss queue, or merges onto a walk
 for the same page and context that is already queued or running. A walker
@@ -87,9 +87,10 @@ a bump touches only stage-1 entries.
 
 Stale work installs nothing. A stale walker finishes its outstanding read and
 ownership check, which it must still consume, and restarts from the root. An
-L1 that receives an L2 hit in a bump cycle, or in the cycle of an
-invalidation that covers the slot, drops it and sends the slot to the L2
-again.
+L2 lookup in flight in a bump cycle or in the cycle of an invalidation is
+answered as stale and sent again (see Lookups in flight), and an L1 that
+receives a walk result in the cycle of an invalidation that covers the slot
+drops it and sends the slot to the L2 again.
 
 We keep walks moving under a stream of bumps by making a bump wait for a
 quiet moment instead of cutting work short. ``pgo_epoch`` raises
@@ -124,6 +125,7 @@ enclaves go ahead of it.
 L1 and L2 lookup pipeline
 -------------------------
 
+The L2 TLB works on a lookup in three cycles: address, compare and answer.
 The table follows one load that misses in the data TLB in cycle t and hits in
 the L2.
 
@@ -135,63 +137,128 @@ the L2.
      - data TLB
      - L2 TLB
    * - t
-     - compare with 48 entries, miss, slot captured at the end of the cycle
+     - compare with 48 entries, miss, slot captured and the request offered
+       on a load-side channel
+     - request taken into the channel register, its 64 KiB flag read and
+       registered beside it
+   * - t+1 (address)
+     - ready may stay high
+     - grant from the channel registers, SRAM addresses driven, every
+       channel register compared with the superpage array, match vectors
+       and the granted lanes registered
+   * - t+2 (compare)
+     - lookup shown on ``l2_tlb_compare``, ready dropped for every port
+       with a slot that sent or waits on it
+     - SRAM data out (about 5.3 ns after the clock at the slow corner), tag
+       and context compare, one entry picked, hit with the entry or miss
+       registered. Nothing else follows the read data.
+   * - t+3 (answer)
+     - the waiting load answered to the core from the registered outcome,
+       with the permission check and fault coding of this cycle. The entry
+       is compared with this cycle's lookups as an entry and written into
+       the array at the end of the cycle.
+     - outcome driven from registers. A miss joins a walk, takes a
+       miss-queue entry or is refused, decided from registers with the
+       other lane's decision and this cycle's freed entries forwarded.
+   * - t+4
+     - lookups hit the new entry in the array
      -
-   * - t+1
-     - slot request valid on the load-side channel
-     - arbitrate up to two lookups, compare every channel's request with the
-       superpage array, SRAM address and match vectors registered at the end
-       of the cycle
-   * - t+2
-     - array and slot written from the L2 answer at the end of the cycle,
-       ready dropped for the next cycle
-     - SRAM data out (about 5.3 ns after the clock at the slow corner, from
-       the macro's timing library), tag and context compare, superpage match
-       of the granted channel picked, fixed-priority select, answer driven to
-       the L1
-   * - t+3
-     - response to the core, epoch tag read and counted
-     -
+
+So a single miss that hits in the L2 is answered in t+3. A load of the same
+page accepted in t+3 hits the arriving entry and is answered in t+4, and one
+accepted in t+4 hits the array and is answered in t+5.
 
 Each SRAM port serves one probe a cycle. The 4 KiB probe reads set VPN[7:0]
 and the 64 KiB probe reads set VPN[11:4]. A flop per set says whether that
 set may hold a 64 KiB entry, and only then does a lookup need both probes.
-In the worst case the fetch, load and store ports all miss in one cycle and
-all three lookups need both probes. They are then issued in t+1, t+2 and t+3,
-and the third is compared and written into its L1 in t+4, which is the L2-hit
-target. That is why the L1 writes its array from the L2 compare instead of
-from a registered copy of it.
+Entries keep their full page number, so either probe can hit an entry of
+either size. Up to two lookups are granted a cycle, round-robin over the
+three channel registers from the one after the last grant, stopping at the
+first request that does not fit, so that a request needing both ports is
+never passed over for ever. A force-walk request takes a lane and no port.
 
-Fills and sweep steps take only SRAM ports that no lookup needs. A miss that
-finds the miss queue full waits in its L1 slot until the L2 pulses
-``l2_tlb_queue_freed``, so retries cannot hold both ports forever and starve
-the fills that would free the queue.
+The grant and the SRAM addresses come from registers of the L2 alone. That
+is why a request enters a channel register of the L2 one cycle ahead of its
+address cycle, and why the 64 KiB flag is read then. The L1 offers a new miss
+in the cycle it misses, from the request and context it is capturing into
+the slot, so the channel register costs no cycle. A flag that goes from 0 to
+1 while a request waits in a channel register is ORed into that request's
+registered flag, so a 64 KiB entry written meanwhile is still probed. A flag
+that is cleared meanwhile only costs a second probe.
+
+In the worst case the fetch, load and store ports all miss in cycle t, and
+every lookup needs both probes. The example below has the three lookups hit
+in the L2, with the round-robin pointer at the fetch channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - cycle
+     - fetch
+     - load
+     - store
+   * - t
+     - miss, offered, taken
+     - miss, offered, taken
+     - miss, offered, taken
+   * - t+1
+     - address
+     - waits in its channel register
+     - waits in its channel register
+   * - t+2
+     - compare, fetch ready low
+     - address
+     - waits
+   * - t+3
+     - answer and response
+     - compare, load ready low
+     - address
+   * - t+4
+     - array hit for the page
+     - answer and response
+     - compare, store ready low
+   * - t+5
+     -
+     - array hit for the page
+     - answer and response
+
+The store is answered in t+5 and lookups from t+5 on hit its entry, which is
+the L2-hit target. Had the load and store needed one probe each, both would
+have been granted in t+2 and answered in t+4. A third miss of one port while
+its channel register is full waits in its slot and is offered once the
+register has been granted.
+
+Fills and sweep steps take only SRAM ports that no lookup needs. A fill or
+sweep step that has waited four cycles for a port is granted its ports in the
+next cycle, and no lookup is granted in that cycle. The hold is decided from
+a counter register, so it adds nothing to the grant path. A fill write must
+not meet a read of its set on the other port, so it waits while any channel
+register or the sweep could read that set.
 
 Several entries can match one address after a partial fence, because fills do
 not search for overlapping sizes. Every lookup then picks one entry by fixed
 priority. An L1 takes the lowest index, and the L2 takes the superpage array
 first, then the 4 KiB probe's ways in order, then the 64 KiB probe's.
 
-The superpage array is compared in the grant cycle, one cycle ahead of the
-SRAM compare. Choosing the granted request first would put the arbiter in
-front of the compare, so we compare the request of every L1 channel with all
-64 entries, granted or not, and register the three match vectors. In the
-compare cycle a lane takes its own channel's vector, masks it with the valid
-bits, picks the lowest matching index and reads that entry out. That keeps the
-64-entry compare off the path from the lane registers to the answer, which is
+The superpage array is compared in the address cycle, one cycle ahead of the
+SRAM compare. We compare every channel register with all 64 entries, granted
+or not, and register the three match vectors. In the compare cycle a lane
+takes its own channel's vector, masks it with the valid bits, picks the
+lowest matching index and reads that entry out. That keeps the 64-entry
+compare off the path from the SRAM data to the outcome registers, which is
 one one-hot select across the superpage hit and the eight SRAM ways.
 
-The vectors describe the array as it stood in the grant cycle, and only a fill
-can change an entry's contents between the two cycles. A one-hot register
-marks the entry written by the grant cycle's fill, and for that entry the lane
-uses the request's compare with the fill entry, which is registered beside the
-vectors. For example, a 2 MiB fill of page P in cycle t that evicts page Q
-makes a request for P granted in t hit in t+1 and a request for Q miss. A bump
-or invalidation in the grant cycle takes no fill, clears its entries' valid
-bits by the compare cycle and makes the lookup miss anyway. The match
-registers are not reset, because they are read only under the valid bits and
-the fill marker, which are. The L2 checker asserts that every lane's superpage
-answer equals a search of the array as it stands in the compare cycle.
+The vectors describe the array as it stood in the address cycle, and only a
+fill can change an entry's contents between the two cycles. A one-hot
+register marks the entry written by the address cycle's fill, and for that
+entry the lane uses the request's compare with the fill entry, which is
+registered beside the vectors. For example, a 2 MiB fill of page P in cycle
+t that evicts page Q makes a request for P addressed in t hit in t+1 and a
+request for Q miss. The match registers are not reset, because they are read
+only under the valid bits and the fill marker, which are. The L2 checker
+asserts that every lane's superpage answer equals a search of the array as
+it stands in the compare cycle.
 
 Pseudo-LRU updates and the flop fields of an SRAM fill (valid, owner,
 requester, the 64 KiB flag) are applied one cycle after the SRAM write. A
@@ -200,9 +267,179 @@ second probe, and a bump checks the owner that the entry is about to get.
 
 In the L1s every entry keeps registered context-match bits for V clear and V
 set. A CSR write is seen one cycle later, so a lookup in the cycle after a
-CSR write simply misses and takes a slot. The permission check runs on every
-entry beside the compare, and the fill victims are chosen a cycle ahead from
-registered state.
+CSR write simply misses, the arriving entry included, and takes a slot. The
+permission check runs on every entry beside the compare, and the fill
+victims are chosen a cycle ahead from registered state.
+
+L2 to L1 interface
+------------------
+
+Every signal between ``pgo_l2tlb`` and the two L1s is listed below, with the
+cycle in which it is driven. Channel 0 is the instruction TLB's, channels 1
+and 2 the data TLB's. Lanes 0 and 1 are the two lookups that the L2 can have
+in each stage, and a lookup keeps its lane from the address cycle to the
+answer cycle. Every output of the L2 in the table is driven from its
+registers, except the status in ``l2_tlb_lookup_resp``, which is decided in
+the answer cycle from registers, and ``l2_tlb_req_ready``, which follows the
+grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - signal
+     - type
+     - cycle and meaning
+   * - ``tlb_l2_req_valid[2:0]``, ``tlb_l2_req[2:0]``
+     - ``l2_req_t``
+     - an offer for channel register k (TLB, slot, page, captured context,
+       force-walk). It is taken at the end of a cycle in which valid and
+       ready are both high, and its address cycle is the next cycle at the
+       earliest. An offer that is not taken is simply not sent, and valid
+       never waits for ready.
+   * - ``l2_tlb_req_ready[2:0]``
+     - bit
+     - channel register k is empty, or its request is granted in this
+       cycle. Derived from L2 registers alone.
+   * - ``l2_tlb_compare_valid[1:0]``, ``l2_tlb_compare[1:0]``
+     - ``l2_slot_t``
+     - the TLB and slot of the lookup in its compare cycle on lane k. The
+       L1 drops ready for the next cycle on every port that has a slot
+       which sent this lookup or waits on it.
+   * - ``l2_tlb_lookup_valid[1:0]``, ``l2_tlb_lookup_resp[1:0]``
+     - ``l2_lookup_resp_t``
+     - the answer cycle of the lookup on lane k: TLB, slot, status and, for
+       a hit, the entry. The status is ``L2_HIT``, ``L2_QUEUED`` (joined a
+       walk or took a miss-queue entry), ``L2_REFUSED`` (queue full or
+       refused misses ahead, the slot waits for its wake-up) or ``L2_STALE``
+       (the slot offers the request again).
+   * - ``l2_tlb_announce_valid``, ``l2_tlb_announce``
+     - ``l2_slots_t``
+     - a walk result reaches the slots in the masks in the next cycle
+   * - ``l2_tlb_walk_valid``, ``l2_tlb_walk_resp``
+     - ``l2_walk_resp_t``
+     - the walk result, with the same masks as the announcement of the
+       cycle before
+   * - ``l2_tlb_wake_valid``, ``l2_tlb_wake``
+     - ``l2_slot_t``
+     - the refused slot for which an entry is now kept. At most one a cycle.
+       The slot offers its request again, ahead of every other slot of its
+       TLB.
+
+Bumps (``epoch_bump_valid``) and taken invalidations (``sdn_inval_valid``
+with ``l2_sdn_inval_ready``) reach both sides in the same cycle.
+
+Ready and answers in the L1
+---------------------------
+
+A port gives at most one response a cycle, and its ready is a function of
+registers alone, never of the request of the same cycle. It drops ready in
+every cycle that comes before one in which one of its slots can be answered,
+which is the case when
+
+* a lookup that one of its slots sent or waits on is in its compare cycle
+  (``l2_tlb_compare``),
+* a walk result for one of its slots or for a slot that one of them waits on
+  is announced (``l2_tlb_announce``),
+* one of its slots holds a finished answer that has not gone out, or will
+  hold one in the next cycle, for example the second of two answers that
+  one L2 outcome gives to one port,
+* an out-of-range request of the port is answered in the next cycle.
+
+Answers that meet in one cycle go out one a cycle, oldest first, each with
+ready dropped in the cycle before, so a waiting answer is never passed over
+by new hits. A dropped ready can be wasted, for example when the compared
+lookup misses in the L2.
+
+Refused misses
+--------------
+
+A miss that finds every miss-queue entry taken is refused in its answer
+cycle, and its L1 slot waits for a wake-up. Refused misses are served in the
+order of refusal across the three channels, and two refused in one cycle are
+ordered by lane. The L2 keeps that order in a list of up to twelve slots
+(the four of the instruction TLB and the eight of the data TLB), which only a
+reset clears.
+
+While the list is not empty, a miss-queue entry that is free is not given to
+a new miss. Instead it is kept for the slot at the head of the list, that slot
+is taken off the list and woken, and its request is offered again. One slot
+is woken a cycle, so two entries that free together are kept for the first
+two slots in consecutive cycles. A miss that is not a woken slot's is refused
+while the list is not empty, even when an entry is free, and otherwise takes
+a free entry.
+
+The answer to the woken slot's lookup decides what happens to the kept
+entry. A miss that joins no walk takes it. Any other answer (a hit, a join
+onto a walk, a stale lookup) passes it to the next slot on the list, which is
+woken in the next cycle, or frees it when the list is empty. A slot made
+stale offers its request again as a new miss, so it may be refused again and
+go to the end of the list.
+
+The queue after L2-4 of the design review shows why the pass matters. The
+queue is full, and a fetch on page P, a load on P and a store on Q are
+refused in that order. The first freed entry is kept for the fetch, which is
+woken, misses and takes it. The second is kept for the load, which is woken,
+misses and joins the fetch's walk on P, so the entry passes to the store,
+which is woken and takes it.
+
+A refused miss therefore waits for at most as many freed entries as there are
+refused misses ahead of it, plus one, and plus its own resend. A woken slot's
+lookup has its answer cycle at most 12 cycles after its wake-up: the L1
+offers it within two cycles, a channel register is granted within four
+cycles of being loaded (three channels and one cycle of background hold),
+and the lookup is answered two cycles after its address cycle. The L2
+checker asserts that refused slots are woken in the order of refusal, that
+each waits for no more freed entries than that bound, that every wake is
+followed by the slot's answer cycle within 12 cycles, and that every kept
+entry is kept for exactly one woken slot or is free.
+
+Lookups in flight
+-----------------
+
+A bump or a taken invalidation can clear an entry that a lookup has already
+read, and the L1 writes the arriving entry at the end of the answer cycle. So
+a lookup is made stale when a bump takes effect or any invalidation is taken
+in its address, compare or answer cycle, covering its context or not. A stale
+lookup is answered ``L2_STALE`` in its answer cycle. It gives no hit, joins no
+walk, takes no entry, does not go on the refused list, passes on an entry
+kept for its slot, and the L1 writes nothing and offers the request again. A
+context CSR write changes nothing in flight, because the slot and the L2 hold
+the context captured with the request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - event
+     - in the address cycle
+     - in the compare cycle
+     - in the answer cycle
+   * - bump
+     - stale
+     - stale
+     - stale. The L1 also clears its entries of the bumped enclave in this
+       cycle, and lookups of this cycle do not hit the arriving entry.
+   * - taken invalidation
+     - stale
+     - stale
+     - stale, as for a bump
+   * - context CSR write
+     - no effect
+     - no effect
+     - no effect on the answer and the array write. A lookup accepted in the
+       next cycle misses in the L1, the arriving entry included.
+   * - reset
+     - lookup lost
+     - lookup lost
+     - lookup lost
+
+A reset clears the channel registers, the lanes, the miss queue, the refused
+list and every L1 slot, so nothing accepted before it is answered. A stale
+request is answered from a lookup whose address cycle comes after the event,
+at the earliest four cycles after the stale answer. Bumps are at least two
+cycles apart and follow a wait of their own, so they cannot keep every
+lookup stale.
 
 Miss slots
 ----------
@@ -213,12 +450,14 @@ slot's does not ask the L2 and takes the older slot's result. Every slot
 judges the result on its own access type, privilege and HLVX flag, so a load
 and a store waiting on one page can get different answers.
 
-Slots waiting to be sent are picked for the L2 channels in round-robin order,
-starting after the slot picked last, so a waiting slot is shown before
-SLOTS + CHANNELS - 1 other requests have been sent (9 in the data TLB, 4 in
-the instruction TLB). This bounds sends but not miss-queue entries, because a
-new miss whose lookup falls in the cycle in which an entry frees still takes
-it ahead of the parked slots.
+Slots waiting to be sent are offered on the L2 channels in round-robin
+order, starting after the slot offered last. A woken slot goes ahead of every
+other and is offered from the cycle after its wake-up at the latest. A slot
+whose lookup was refused is not offered again until it is woken, so refused
+misses cannot hold the SRAM ports that the fills need. A new miss is offered
+in the cycle it misses when no slot of its TLB waits to be offered and a
+channel register can take it, and otherwise waits in its slot like any
+other.
 
 A hit that fails the permission check takes a slot with the force-walk flag,
 and the L2 then ignores its hits. The cached entry holds no guest physical

@@ -190,16 +190,21 @@ A port is ready when all of these hold:
 * a miss slot is free (four for the fetch port, eight shared by load and
   store),
 * fewer than 235 responses are counted as outstanding,
-* the port will not answer a missed request in the next cycle.
+* no answer to a missed request of the port can be due in the next cycle.
 
 Requests accepted before the count reached 235 are still answered, which
 can take the count up to 255 (twelve miss slots, three response registers,
 three requests accepted in the last cycle and one cycle in which a response
 is not yet counted) but never past it.
 
+``ready`` depends on the block's registers alone and never on ``valid`` or
+the request of the same cycle. A port gives at most one response a cycle.
 The last rule keeps a hit and a miss answer from meeting in one response
-cycle. The core must accept that ``ready`` drops for one cycle before each
-answer to a missed request.
+cycle, so ``ready`` is low in the cycle before every answer to a missed
+request. It can also be low in a cycle that no answer follows, for example
+when an L2 lookup of one of the port's misses finds no entry. Answers to
+missed requests that could go out in one cycle go out one a cycle, each with
+``ready`` low in the cycle before it.
 
 Responses
 ~~~~~~~~~
@@ -210,6 +215,20 @@ check is answered in cycle t+1. Any other request is answered later. Responses
 to missed requests come in any order relative to other responses of the same
 port, and requests waiting on one page are answered one a cycle in the order
 in which they arrived.
+
+A request that misses in its first-level TLB is looked up in the L2 TLB in
+three cycles, the address, compare and answer cycles. The miss is answered
+in its answer cycle. When its L2 lookup is granted at once, the address
+cycle is t+1 and the answer cycle t+3, so an L2 hit is answered in t+3. Up
+to two lookups start a cycle, and only one when a lookup must also probe for
+64 KiB pages, so with the fetch, load and store ports missing in one cycle
+the last answer can come in t+5 (see `Targets`_). A request of the same page
+and context accepted in the answer cycle, or in any later cycle, hits in the
+first-level TLB and is answered in the next cycle, unless a bump, an
+invalidation or a context CSR write comes between. A lookup in flight when a
+bump takes effect, or when an invalidation is taken, is made again, which
+costs at least four cycles. A context CSR write does not change a miss in
+flight.
 
 .. list-table::
    :header-rows: 1
@@ -255,6 +274,25 @@ The key index always comes from the data page's ownership entry, never from a
 PTE field. The physical address is the host physical page of the largest page
 that the block installed for the request, with the low bits from the virtual
 address.
+
+Full miss queue
+~~~~~~~~~~~~~~~
+
+The L2 TLB holds up to eight walks, and a miss of a page and context that no
+walk holds needs a free one. A miss that finds none is refused and waits in
+its miss slot. Refused misses are served in the order in which they were
+refused, across the three ports. While any refused miss waits, every new miss
+that needs a walk is refused too, and each walk that finishes and frees its
+place is kept for the oldest refused miss, which is then looked up again. A
+miss that no longer needs the kept place when it is looked up again (it now
+hits in the L2, or a walk for its page and context has started meanwhile)
+passes the place on to the next refused miss.
+
+A refused miss therefore waits for at most R + 1 walks to free their places,
+where R is the number of misses refused before it that still wait, and its
+new lookup is answered at most 12 cycles after the place is kept for it. A
+lookup made again after a bump or an invalidation counts as a new miss. The
+order is cleared only by a reset.
 
 Faults
 ~~~~~~
@@ -942,6 +980,23 @@ Requests that meet
      - refused with PSLVERR, the running one is unaffected
    * - a context CSR write with misses queued
      - the queued misses keep the context of their own requests
+   * - a context CSR write in the address, compare or answer cycle of an L2
+       lookup
+     - no effect on the lookup or its answer. A request accepted in the
+       cycle after the write misses in its first-level TLB, also for the
+       page that is being answered.
+   * - a bump or an invalidation in the address, compare or answer cycle of
+       an L2 lookup
+     - the lookup is made again after the event, whether the invalidation
+       covers its context or not, and its answer is valid after the event
+   * - a reset in the address, compare or answer cycle of an L2 lookup
+     - the request is lost with the core's own reset and never answered
+   * - the fetch, load and store ports missing in one cycle
+     - up to two L2 lookups start a cycle, and every miss that hits in the
+       L2 is answered by t+5
+   * - a miss while refused misses wait
+     - refused too, even when a place in the L2 is free, and served after
+       them
    * - two walks for one page and context
      - the second joins the first, and one walk answers both
    * - an ownership-register write during a walk
