@@ -459,7 +459,7 @@ module pgo_l1_slots
             state_d[s] = SLOT_SEND;
           end else if (lane_status[s] == L2_QUEUED) begin
             state_d[s] = SLOT_WALK;
-          end else if (lane_status[s] == L2_QUEUE_FULL) begin
+          end else if (lane_status[s] == L2_REFUSED) begin
             state_d[s] = l2_queue_freed_i ? SLOT_SEND : SLOT_PARKED;
           end else if (lane_status[s] != L2_HIT) begin
             state_d[s] = SLOT_SEND;

@@ -94,13 +94,13 @@ module pgo_l2_missq
           end
         end
       end else begin
-        miss_status_o[0] = L2_QUEUE_FULL;
+        miss_status_o[0] = L2_REFUSED;
       end
     end
 
     // Lane 1 joins lane 0's new entry when both ask for one page and context
     if (miss_valid_i[1] && (lane_merge[1] == '0) && !(lane_alloc[0] && lanes_same)) begin
-      miss_status_o[1] = L2_QUEUE_FULL;
+      miss_status_o[1] = L2_REFUSED;
       for (int index = MISS_QUEUE_DEPTH - 1; index >= 0; index--) begin
         if (free[index] && !(lane_alloc[0] && (lane_index[0] == MQ_INDEX_W'(index)))) begin
           lane_alloc[1]    = 1'b1;

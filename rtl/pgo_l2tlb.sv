@@ -395,7 +395,7 @@ module pgo_l2tlb
       if (lane_hit[lane]) begin
         l2_tlb_lookup_resp_o[lane].status = L2_HIT;
       end else if (stale) begin
-        l2_tlb_lookup_resp_o[lane].status = L2_QUEUE_FULL;
+        l2_tlb_lookup_resp_o[lane].status = L2_REFUSED;
       end else begin
         l2_tlb_lookup_resp_o[lane].status = miss_status[lane];
       end

@@ -385,18 +385,31 @@ package pgo_pkg;
   } l2_req_t;
 
   typedef enum logic [1:0] {
-    L2_HIT        = 2'd0,
-    L2_QUEUED     = 2'd1,
-    L2_QUEUE_FULL = 2'd2
+    L2_HIT     = 2'd0,
+    L2_QUEUED  = 2'd1,
+    L2_REFUSED = 2'd2,
+    L2_STALE   = 2'd3
   } l2_status_e;
 
-  // Answer to one lookup, one cycle after it was taken
+  // One L1 slot, for the compare cycle and the wake-up
+  typedef struct packed {
+    logic                 dtlb;
+    logic [L1_SLOT_W-1:0] slot;
+  } l2_slot_t;
+
+  // Answer to one lookup in its answer cycle
   typedef struct packed {
     logic                 dtlb;
     logic [L1_SLOT_W-1:0] slot;
     l2_status_e           status;
     tlb_entry_t           entry;
   } l2_lookup_resp_t;
+
+  // Slots that a walk result reaches
+  typedef struct packed {
+    logic [ITLB_SLOTS-1:0] itlb_slots;
+    logic [DTLB_SLOTS-1:0] dtlb_slots;
+  } l2_slots_t;
 
   // Walk completion, to every L1 slot in the masks
   typedef struct packed {

@@ -406,7 +406,7 @@ class Harness:
         if slot.accept_cycle != self.cycle - 1:
             self.fail(f"slot {slot.key} answered {self.cycle - slot.accept_cycle} cycles after it was taken")
         latency = self.cycle - slot.first_valid
-        kind = {L2Status.HIT: "hit", L2Status.QUEUED: "queued", L2Status.QUEUE_FULL: "full"}.get(
+        kind = {L2Status.HIT: "hit", L2Status.QUEUED: "queued", L2Status.REFUSED: "full"}.get(
             resp["status"], "bad")
         self.trace.append(Lookup(slot.accept_cycle, slot.grant_channel, lane, slot.key, slot.vpn,
                                  slot.ctx, "dropped" if stale else kind,
@@ -437,7 +437,7 @@ class Harness:
                 self.counts["merge"] += 1
             slot.answers.append((self.cycle, "queued", latency, None))
             slot.state = "waiting"
-        elif status == L2Status.QUEUE_FULL:
+        elif status == L2Status.REFUSED:
             self.counts["full"] += 1
             reason = self.mq.may_refuse(slot.vpn, slot.ctx)
             if reason is not None:

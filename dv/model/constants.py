@@ -114,7 +114,8 @@ class L2Status(IntEnum):
     """Answer of an L2 lookup to its L1 slot (l2_status_e)."""
     HIT = 0
     QUEUED = 1
-    QUEUE_FULL = 2
+    REFUSED = 2
+    STALE = 3
 
 
 MISS_QUEUE_DEPTH = 8

@@ -60,8 +60,8 @@ module pgo_cover
   logic       fill_refused_q;
 
   assign fence_taken = core_fence_valid_i && core_fence_ready_o;
-  assign missq_refused = (missq_miss_valid[0] && (missq_miss_status[0] == L2_QUEUE_FULL))
-                         || (missq_miss_valid[1] && (missq_miss_status[1] == L2_QUEUE_FULL));
+  assign missq_refused = (missq_miss_valid[0] && (missq_miss_status[0] == L2_REFUSED))
+                         || (missq_miss_valid[1] && (missq_miss_status[1] == L2_REFUSED));
 
   // SRAM fill waiting for a port
   assign sram_fill_arrives = l2_walk_valid && (l2_walk_status == WALK_LEAF)
