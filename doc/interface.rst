@@ -217,8 +217,9 @@ port, and requests waiting on one page are answered one a cycle in the order
 in which they arrived.
 
 A request that misses in its first-level TLB is looked up in the L2 TLB in
-three cycles, the address, compare and answer cycles. The miss is answered
-in its answer cycle. When its L2 lookup is granted at once, the address
+three cycles, the address, compare and answer cycles. A miss that hits in the
+L2 is answered in its answer cycle, or one cycle later for each answer of the
+same port that goes out ahead of it. When its L2 lookup is granted at once, the address
 cycle is t+1 and the answer cycle t+3, so an L2 hit is answered in t+3. Up
 to two lookups start a cycle, and only one when a lookup must also probe for
 64 KiB pages, so with the fetch, load and store ports missing in one cycle
