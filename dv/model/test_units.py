@@ -292,6 +292,39 @@ def test_miss_queue_merges_and_fills():
     assert queue.may_refuse(0x11, CTX) is not None
 
 
+def test_miss_queue_serves_refused_misses_in_order():
+    queue = MissQueueView(depth=2)
+    queue.miss(0x10, CTX, (1, 0))
+    queue.miss(0x20, CTX, (1, 1))
+    for slot, vpn in (((0, 0), 0x30), ((1, 2), 0x30), ((1, 3), 0x40)):
+        assert queue.may_refuse(vpn, CTX, slot) is None
+        queue.refuse(slot)
+    walk, _ = queue.start(0x10, CTX, 0)
+    queue.complete(0)
+    queue.forwarded(walk)
+
+    # A free place goes to the oldest refused miss, and no other miss may take it
+    assert "ahead of slot (0, 0)" in queue.wake((1, 2))
+    assert queue.wake((0, 0)) is None
+    assert queue.may_refuse(0x50, CTX, (1, 4)) is None
+    with pytest.raises(ValueError):
+        queue.miss(0x50, CTX, (1, 4))
+    assert queue.may_refuse(0x30, CTX, (0, 0)) == "a place is kept for it"
+    first, joined = queue.miss(0x30, CTX, (0, 0))
+    assert not joined and queue.kept == set()
+
+    # The next woken miss joins that walk and passes its place on
+    walk, _ = queue.start(0x20, CTX, 1)
+    queue.complete(1)
+    queue.forwarded(walk)
+    assert queue.wake((1, 2)) is None
+    _, joined = queue.miss(0x30, CTX, (1, 2))
+    assert joined and queue.kept == set()
+    assert queue.wake((1, 3)) is None
+    _, joined = queue.miss(0x40, CTX, (1, 3))
+    assert not joined and queue.refused == [] and queue.open_count() == 2
+
+
 def test_nested_packing_round_trip():
     value = {"index": 5, "result": {"status": 2, "gpa": 0x3_FFFF_FFFF_F000,
                                     "entry": entry(0x12345, rights={"read": 1, "write": 0,

@@ -355,12 +355,21 @@ class TlbView:
 
 class MissQueueView:
     """Walks that the L2's miss queue holds: a miss of the same page and whole context as a
-    walk queued or in flight joins it, and a new walk needs one of the free entries."""
+    walk queued or in flight joins it, and a new walk needs one of the free places.
+
+    Refused misses are served in the order of refusal. While one waits, a new miss that needs a
+    walk is refused, and each place that frees is kept for the oldest, which is woken. The
+    woken miss takes its place, or passes it on when it hits, joins a walk or is made stale.
+    A finished walk's place frees at a time that the ports decide, so done counts the finished
+    walks whose places may still be taken, and a place is taken as freed once the queue shows
+    that it must be."""
 
     def __init__(self, depth=8):
         self.depth = depth
         self.walks = []
         self.done = 0
+        self.refused = []
+        self.kept = set()
 
     def open_walk(self, vpn, ctx):
         return next((walk for walk in self.walks
@@ -369,25 +378,68 @@ class MissQueueView:
     def open_count(self):
         return sum(1 for walk in self.walks if walk.state in ("queued", "walking"))
 
+    def occupied(self):
+        return self.open_count() + len(self.kept) + self.done
+
+    def _claim(self):
+        """One more place is taken; a finished walk's place must have freed if none was left."""
+        if self.open_count() + len(self.kept) >= self.depth:
+            return f"{self.open_count()} walks open and {len(self.kept)} places kept"
+        if self.occupied() >= self.depth:
+            self.done -= 1
+        return None
+
     def miss(self, vpn, ctx, slot):
         """A miss is queued; returns its walk and whether it joined one already open."""
         walk = self.open_walk(vpn, ctx)
         if walk is not None:
             walk.slots.add(slot)
+            self.pass_on(slot)
             return walk, True
-        if self.open_count() >= self.depth:
-            raise ValueError(f"a new walk with {self.open_count()} walks open")
+        if slot in self.kept:
+            self.kept.remove(slot)
+        elif self.refused:
+            raise ValueError(f"a new walk for slot {slot} while {len(self.refused)} refused "
+                             "misses wait")
+        else:
+            problem = self._claim()
+            if problem is not None:
+                raise ValueError(f"a new walk with {problem}")
         walk = QueuedWalk((vpn, ctx), vpn, ctx, {slot})
         self.walks.append(walk)
         return walk, False
 
-    def may_refuse(self, vpn, ctx):
-        """None when a miss may be refused as queue full, else the reason it may not."""
+    def may_refuse(self, vpn, ctx, slot=None):
+        """None when a miss may be refused, else the reason it may not."""
         if self.open_walk(vpn, ctx) is not None:
             return "a walk of its page and context is open"
-        if self.open_count() + self.done < self.depth:
-            return f"only {self.open_count()} walks are open"
+        if slot in self.kept:
+            return "a place is kept for it"
+        if self.refused:
+            return None
+        if self.occupied() < self.depth:
+            return (f"only {self.open_count()} walks are open and {len(self.kept)} places "
+                    "kept")
         return None
+
+    def refuse(self, slot):
+        self.refused.append(slot)
+
+    def wake(self, slot):
+        """A place is kept for slot; returns what is wrong with that, or None."""
+        if not self.refused:
+            return f"slot {slot} woken with no refused miss waiting"
+        head = self.refused[0]
+        if head != slot:
+            return f"slot {slot} woken ahead of slot {head}, refused before it"
+        problem = self._claim()
+        self.refused.pop(0)
+        self.kept.add(slot)
+        return problem
+
+    def pass_on(self, slot):
+        """An answer to slot that takes no place passes on the place kept for it."""
+        self.kept.discard(slot)
 
     def start(self, vpn, ctx, index):
         """A walk request leaves for the walkers; returns its walk and what is wrong with it."""
@@ -416,6 +468,12 @@ class MissQueueView:
 
     def freed(self):
         self.done = max(0, self.done - 1)
+
+    def reset(self):
+        self.walks = []
+        self.done = 0
+        self.refused = []
+        self.kept = set()
 
 
 @dataclass(eq=False)
