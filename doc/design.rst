@@ -234,7 +234,11 @@ sweep step that has waited four cycles for a port is granted its ports in the
 next cycle, and no lookup is granted in that cycle. The hold is decided from
 a counter register, so it adds nothing to the grant path. A fill write must
 not meet a read of its set on the other port, so it waits while any channel
-register or the sweep could read that set.
+register or the sweep could read that set, except in a hold cycle, in which
+no channel register can be granted and so none blocks it. The sweep takes
+the free ports ahead of a fill, so a fill waits while a probe or sweep runs.
+That costs nothing, because a fill still pending when an invalidation is
+taken is dropped anyway.
 
 Several entries can match one address after a partial fence, because fills do
 not search for overlapping sizes. Every lookup then picks one entry by fixed
@@ -304,8 +308,8 @@ grant.
    * - ``l2_tlb_compare_valid[1:0]``, ``l2_tlb_compare[1:0]``
      - ``l2_slot_t``
      - the TLB and slot of the lookup in its compare cycle on lane k. The
-       L1 drops ready for the next cycle on every port that has a slot
-       which sent this lookup or waits on it.
+       L1 drops ready in this cycle on every port that has a slot which
+       sent this lookup or waits on it.
    * - ``l2_tlb_lookup_valid[1:0]``, ``l2_tlb_lookup_resp[1:0]``
      - ``l2_lookup_resp_t``
      - the answer cycle of the lookup on lane k: TLB, slot, status and, for
@@ -315,7 +319,9 @@ grant.
        (the slot offers the request again).
    * - ``l2_tlb_announce_valid``, ``l2_tlb_announce``
      - ``l2_slots_t``
-     - a walk result reaches the slots in the masks in the next cycle
+     - a walk result reaches the slots in the masks in the next cycle. The
+       L1 drops ready in this cycle on every port that the result can
+       answer.
    * - ``l2_tlb_walk_valid``, ``l2_tlb_walk_resp``
      - ``l2_walk_resp_t``
      - the walk result, with the same masks as the announcement of the
@@ -326,16 +332,27 @@ grant.
        The slot offers its request again, ahead of every other slot of its
        TLB.
 
+A walk result is announced in the cycle after its completion reaches the
+miss queue and delivered in the cycle after that. A walk takes joins up to
+and including its completion cycle, and the announcement carries them. From
+the announcement on it takes no more, so a miss of its page and context whose
+answer cycle comes later starts a walk of its own or is refused, even while
+the finished walk's fill still waits for a port. That costs a walk in a rare
+case and leaves no slot waiting for a result that has already gone.
+
 Bumps (``epoch_bump_valid``) and taken invalidations (``sdn_inval_valid``
 with ``l2_sdn_inval_ready``) reach both sides in the same cycle.
 
 Ready and answers in the L1
 ---------------------------
 
-A port gives at most one response a cycle, and its ready is a function of
-registers alone, never of the request of the same cycle. It drops ready in
-every cycle that comes before one in which one of its slots can be answered,
-which is the case when
+The L1 answers a missed request straight from the L2's outputs, in the
+answer cycle of an L2 hit and in the delivery cycle of a walk result, so
+these answers pass through no response register of the L1. A port gives at
+most one response a cycle, and its ready is a function of registers alone,
+never of the request of the same cycle. It drops ready in every cycle that
+comes before one in which one of its slots can be answered, which is the case
+when
 
 * a lookup that one of its slots sent or waits on is in its compare cycle
   (``l2_tlb_compare``),
@@ -346,10 +363,24 @@ which is the case when
   one L2 outcome gives to one port,
 * an out-of-range request of the port is answered in the next cycle.
 
-Answers that meet in one cycle go out one a cycle, oldest first, each with
-ready dropped in the cycle before, so a waiting answer is never passed over
-by new hits. A dropped ready can be wasted, for example when the compared
-lookup misses in the L2.
+Answers that meet in one cycle go out one a cycle, each with ready dropped
+in the cycle before, so a waiting answer is never passed over by new hits. An
+L2 hit goes out in its answer cycle ahead of held answers and walk results,
+which keeps the L2-hit target whatever else the port has to answer. When two
+L2 hits of one port have the same answer cycle, the older slot goes first and
+the other goes out in the next cycle, ahead of the other held answers. The
+rest go out oldest first. A dropped ready can be wasted, for example when the
+compared lookup misses in the L2.
+
+A held answer is still on its way into the L1, so the events that make a
+lookup stale also reach it. A bump drops every held answer that came from an
+L2 hit, and a taken invalidation drops every held answer, from an L2 hit or a
+walk, whose slot context it covers. The slot and the slots waiting on it are
+then looked up again. A held walk result never meets a bump, because the
+bump waits while the L1 holds one (``tlb_epoch_busy``). A walk result is also
+dropped, with the same effect, when an invalidation that covers the slot is
+taken in its announcement cycle or its delivery cycle, and the L2 keeps
+``l2_epoch_busy`` high in both cycles so that no bump falls there.
 
 Refused misses
 --------------
@@ -372,7 +403,8 @@ a free entry.
 The answer to the woken slot's lookup decides what happens to the kept
 entry. A miss that joins no walk takes it. Any other answer (a hit, a join
 onto a walk, a stale lookup) passes it to the next slot on the list, which is
-woken in the next cycle, or frees it when the list is empty. A slot made
+woken in the next cycle (or the one after, when another slot is woken then),
+or frees it when the list is empty. A slot made
 stale offers its request again as a new miss, so it may be refused again and
 go to the end of the list.
 
@@ -399,9 +431,12 @@ Lookups in flight
 
 A bump or a taken invalidation can clear an entry that a lookup has already
 read, and the L1 writes the arriving entry at the end of the answer cycle. So
-a lookup is made stale when a bump takes effect or any invalidation is taken
-in its address, compare or answer cycle, covering its context or not. A stale
-lookup is answered ``L2_STALE`` in its answer cycle. It gives no hit, joins no
+a lookup is made stale when a bump takes effect, or an invalidation that
+covers its captured context is taken (``inval_covers_ctx``, the address
+ignored), in its address, compare or answer cycle. An invalidation that does
+not cover the context cannot clear an entry that the lookup can hit, because
+a hit matches the lookup's own V, VMID and ASID, and ASID fences spare global
+entries. A stale lookup is answered ``L2_STALE`` in its answer cycle. It gives no hit, joins no
 walk, takes no entry, does not go on the refused list, passes on an entry
 kept for its slot, and the L1 writes nothing and offers the request again. A
 context CSR write changes nothing in flight, because the slot and the L2 hold
@@ -420,10 +455,18 @@ the context captured with the request.
      - stale
      - stale. The L1 also clears its entries of the bumped enclave in this
        cycle, and lookups of this cycle do not hit the arriving entry.
-   * - taken invalidation
+   * - taken invalidation that covers the lookup's context
      - stale
      - stale
      - stale, as for a bump
+   * - taken invalidation that does not cover it
+     - no effect
+     - no effect
+     - no effect
+   * - probe or sweep running
+     - no effect
+     - covered entries count as invalid
+     - no effect
    * - context CSR write
      - no effect
      - no effect
@@ -433,6 +476,14 @@ the context captured with the request.
      - lookup lost
      - lookup lost
      - lookup lost
+
+A probe or a sweep runs for a few to about 130 cycles after the cycle in
+which its command is taken. From the next cycle until the cycle that compares
+its last sets, every compare cycle treats the entries that the command covers
+as invalid (``inval_match``), and from the cycle after that the valid bits
+are clear. So no lookup hits a covered entry while the command runs, and the
+fence's done, which waits for the sweep, finds no lookup in flight that can
+still return one.
 
 A reset clears the channel registers, the lanes, the miss queue, the refused
 list and every L1 slot, so nothing accepted before it is answered. A stale
@@ -495,7 +546,7 @@ either MXR bit.
 
 A request whose virtual address is out of range never leaves its L1 slot.
 The slot codes the range fault from the registered request and context, so it
-takes no L2 lookup and no miss-queue entry, and answers three cycles after it
+takes no L2 lookup and no miss-queue entry, and answers two cycles after it
 was accepted.
 
 Each walk cache takes one lookup a cycle and answers two cycles later. The
@@ -534,19 +585,25 @@ Epoch counting
 
 ``pgo_epoch`` keeps an 8-bit epoch and two 8-bit counters for each of the 64
 enclaves in flops. Three capture channels (fetch, load, store) carry the
-enclave of each response in the response cycle, straight from the L1's
-response register, and ``pgo_epoch`` returns the epoch for the response and
-increments the counter that the tag names in that cycle. Three token channels
-decrement.
+enclave of each response in the response cycle, from whatever gives the
+response (the L1's response register for a hit, the L2's answer or walk
+result for a missed request, a slot for a held answer), and ``pgo_epoch``
+returns the epoch for the response and increments the counter that the tag
+names in that cycle. Three token channels decrement.
 
 Capturing in the response cycle keeps the epoch read off the long path from
-the L2's SRAM through the compare into the L1. The tag must still describe
-the epoch at the time the entry was read, one cycle earlier. ``pgo_epoch``
+the L2's SRAM through the compare into the L1. For an L1 hit the tag must
+still describe the epoch at the time the entry was read, one cycle
+earlier. ``pgo_epoch``
 remembers the enclave it bumped in the previous cycle and returns that
 enclave's epoch minus one, which then names the previous counter. The
 prev-zero vector tells ``pgo_sdn`` which enclaves have drained, and it reads
 as not drained for an enclave that has a capture of an old epoch in the same
-cycle, so an access is never missed between its bump and its count.
+cycle, so an access is never missed between its bump and its count. A missed
+request's answer needs no such correction, because no bump can have taken
+effect in the cycle before it. A bump in its lookup's three cycles makes the
+lookup stale, a bump drops the held L2-hit answers that have not gone out,
+and a bump waits while a walk result is on its way.
 
 A bump is taken in cycle c and broadcast from a register in c+1, when the
 epoch, the counters and every array change together. Bump ready is low during

@@ -5,8 +5,11 @@ Before any design work, the architecture was reviewed independently by
 working concrete cases through it. A second review of the architecture added
 the cases R2-1 to R2-6. The walk-progress change of the architecture (WP-1 to
 WP-4) was reviewed again against the specification, which added R3-1 to
-R3-6. Each row gives the failing case, its severity, the
-fix now in the design and the test or run that covers it.
+R3-6. The three-cycle L2 lookup and the order of refused misses (L2-1 to L2-4
+in the architecture's review) were reviewed once more against the
+specification by working cases by hand, which added L2R-1 to L2R-9. Each row
+gives the failing case, its severity, the fix now in the design and the test
+or run that covers it.
 
 A test named as bench: test runs in ``make test``, and alone with ``make bench
 BENCH_NAME=bench TESTCASE=test``. The protocol models run in ``make model``
@@ -274,3 +277,120 @@ bench whose file list binds them.
      - The interface specification states the bound for up to eight checks,
        and for one.
      - sdn: bump_waits_for_busy; the epoch checker's wait-bound assertion
+   * - L2-1
+     - A store waiting on a load's L2 lookup is answered with it, while the
+       store port, whose ready was high, also answers a new hit in that
+       cycle. A held answer can then be passed over by hits for ever.
+     - hang
+     - A port drops ready in every cycle before one in which any of its
+       slots can be answered, including slots that wait on another port's
+       lookup, and answers go out one a cycle.
+     - stress: l2_1_same_page_misses_in_hit_stream; the L1 checker's
+       one-response-per-port assertion
+   * - L2-2
+     - With the queue full, refused misses that need both probes resend in
+       turn, hold both SRAM ports every cycle, and starve the fills that
+       would free an entry.
+     - hang
+     - A refused slot sends nothing until it is woken for a kept entry, and
+       a fill or sweep step that has waited four cycles is granted its ports
+       ahead of lookups.
+     - stress: l2_2_full_queue_napot_sets; l2tlb:
+       refused_slots_leave_ports_to_fills
+   * - L2-3
+     - With one entry free, two lanes that miss on one page in one cycle
+       both see the free entry in the compare cycle. One takes it, and the
+       other can neither join nor take and is never resent.
+     - hang
+     - The compare cycle registers only hit or miss. The answer cycle
+       decides join, take or refuse from registers, with the other lane's
+       decision and the cycle's freed entries forwarded.
+     - top: l2_3_two_lanes_one_free_entry; l2tlb: one_free_entry_two_lanes
+   * - L2-4
+     - Refused fetch P, load P and store Q. The entry kept for the load is
+       never released when the load joins the fetch's walk, so every later
+       miss is refused.
+     - hang
+     - The first answer to a woken slot's lookup that does not take the kept
+       entry (a hit, a join, a stale lookup) passes it to the next refused
+       miss, or frees it.
+     - stress: l2_4_kept_entry_passed_on_join; l2tlb:
+       refused_misses_served_in_order; the L2 checker's kept-entry
+       assertions
+   * - L2R-1
+     - Three L2 hits of one load page answer one a cycle, and a bump takes
+       effect after the first. The third goes out two cycles after the bump
+       with the new epoch, so a shootdown can complete while it is
+       outstanding. A flush fence meets the same gap.
+     - critical
+     - A bump drops every held answer that came from an L2 hit, and a taken
+       invalidation drops every held answer whose slot context it covers.
+       The slots are looked up again.
+     - top: l2_lookup_across_bump, l2_lookup_across_fence; the L1 checker
+   * - L2R-2
+     - A fetch misses on page P and joins walk W in the cycle of W's
+       announcement, which was registered without it, so the fetch waits
+       for a result that has already gone.
+     - hang
+     - A walk takes joins up to its completion cycle and the announcement
+       carries them. A later miss of its page starts a walk of its own or is
+       refused.
+     - l2tlb: miss_in_announcement_cycle, and random_traffic with the masks
+       of every announcement and delivery checked against the model; the
+       miss-queue proof
+   * - L2R-3
+     - A covering fence taken in a walk result's announcement cycle, with no
+       fence in its delivery cycle, lets the L1 install a translation that
+       began before the fence after the fence is done.
+     - critical
+     - The L1 drops a walk result when a covering invalidation is taken in
+       its announcement or its delivery cycle, and the slot is looked up
+       again.
+     - top: l2_lookup_across_fence; the L1 checker
+   * - L2R-4
+     - A lookup resent after a stale answer hits an entry that a running
+       ASID sweep has not reached yet, and the L1 keeps it after the fence is
+       done.
+     - critical
+     - While a probe or sweep runs, every compare cycle treats the entries
+       that it covers as invalid, until its last clear is in the valid bits.
+     - l2tlb: sweep_blocks_covered_hits; the L2 checker's
+       sweep_covered_no_hit assertion
+   * - L2R-5
+     - An L2 hit of the three-miss case, or one behind four older answers of
+       its port, goes out behind them, after t+5.
+     - target missed
+     - An L2 hit goes out in its answer cycle ahead of held answers and walk
+       results. Two L2 hits of one port in one answer cycle go out in two
+       cycles, the older first.
+     - top: l2_hit_target, l2_answer_cycle_hits
+   * - L2R-6
+     - Every invalidation made every lookup in its three cycles stale, so a
+       loop of Svinval probes every two or three cycles kept every L1 miss of
+       every context from being answered.
+     - major
+     - Only a bump or an invalidation that covers the lookup's captured
+       context makes it stale.
+     - top: l2_lookup_across_fence; l2tlb: lookup_stale_by_cycle (covering
+       and other fences in each cycle)
+   * - L2R-7
+     - The epoch capture was described as coming from the L1's response
+       register, which an answer-cycle response does not pass.
+     - minor
+     - The design notes say that the capture comes from whatever gives the
+       response, and why a missed request's answer needs no correction.
+     - top: l2_lookup_across_bump; the epoch checker
+   * - L2R-8
+     - If a channel register could block a fill in a hold cycle, a fill
+       that waited for that request would hold the lookups for ever.
+     - minor
+     - No channel register blocks a fill in a hold cycle, and the sweep
+       takes the free ports ahead of a fill.
+     - l2tlb: fill_beside_lone_lookups, refused_slots_leave_ports_to_fills
+   * - L2R-9
+     - The interface answered requests waiting on one page one a cycle,
+       while the design answers a load and a store waiting on one lookup in
+       the same cycle.
+     - minor
+     - The interface now says one a cycle per port.
+     - stress: l2_1_same_page_misses_in_hit_stream

@@ -213,13 +213,14 @@ Responses have no ready, so the core accepts every response. A request
 accepted in cycle t that hits in its first-level TLB and passes its permission
 check is answered in cycle t+1. Any other request is answered later. Responses
 to missed requests come in any order relative to other responses of the same
-port, and requests waiting on one page are answered one a cycle in the order
-in which they arrived.
+port, and requests of one port waiting on one page are answered one a cycle
+in the order in which they arrived.
 
 A request that misses in its first-level TLB is looked up in the L2 TLB in
 three cycles, the address, compare and answer cycles. A miss that hits in the
-L2 is answered in its answer cycle, or one cycle later for each answer of the
-same port that goes out ahead of it. When its L2 lookup is granted at once, the address
+L2 is answered in its answer cycle, ahead of the port's other answers, or in
+the next cycle when an older request of the same port hits in the L2 with
+the same answer cycle. When its L2 lookup is granted at once, the address
 cycle is t+1 and the answer cycle t+3, so an L2 hit is answered in t+3. Up
 to two lookups start a cycle, and only one when a lookup must also probe for
 64 KiB pages, so with the fetch, load and store ports missing in one cycle
@@ -227,9 +228,11 @@ the last answer can come in t+5 (see `Targets`_). A request of the same page
 and context accepted in the answer cycle, or in any later cycle, hits in the
 first-level TLB and is answered in the next cycle, unless a bump, an
 invalidation or a context CSR write comes between. A lookup in flight when a
-bump takes effect, or when an invalidation is taken, is made again, which
-costs at least four cycles. A context CSR write does not change a miss in
-flight.
+bump takes effect, or when an invalidation that covers the request's context
+is taken, is made again, which costs at least four cycles. The same holds
+for an answer that waits in the block for its response cycle, and for a walk
+result in the two cycles before it reaches the request. A context CSR write
+does not change a miss in flight.
 
 .. list-table::
    :header-rows: 1
@@ -393,8 +396,9 @@ that such an entry yields is checked again when it is used. When E is not
 the host, the bump also makes stale every walk and completion whose
 requester is E. A stale walk finishes its outstanding read, installs nothing
 and restarts from the root. An L2 hit on its way into an L1 when a bump takes
-effect is dropped, and the request is looked up again. A host bump restarts
-no walk.
+effect is dropped, and the request is looked up again, also when the answer
+is held in the first-level TLB waiting for its response cycle. A host bump
+restarts no walk.
 
 A bump does not take effect at once. It first waits until every ownership
 check in progress at this instance has been answered and every walk result
@@ -525,8 +529,9 @@ request order.
 
 A fence makes stale the walks and completions in flight whose context it
 covers by its kind, ASID, VMID and V, with the address ignored, and clears
-walk-cache entries by the same rule. An L2 hit on its way into an L1 may be
-dropped by any fence and is then looked up again. Walks of other contexts run
+walk-cache entries by the same rule. An L2 hit on its way into an L1, or held
+there for its response cycle, is dropped by a fence that covers its context
+and is then looked up again. Walks of other contexts run
 on, so a stream of fences for other address spaces cannot keep a walk from
 finishing. A walk that a fence makes stale restarts and answers its misses
 from the new walk.
@@ -986,10 +991,18 @@ Requests that meet
      - no effect on the lookup or its answer. A request accepted in the
        cycle after the write misses in its first-level TLB, also for the
        page that is being answered.
-   * - a bump or an invalidation in the address, compare or answer cycle of
-       an L2 lookup
-     - the lookup is made again after the event, whether the invalidation
-       covers its context or not, and its answer is valid after the event
+   * - a bump, or an invalidation that covers the request's context, in the
+       address, compare or answer cycle of an L2 lookup
+     - the lookup is made again after the event, and its answer is valid
+       after the event
+   * - an invalidation that does not cover the request's context, in any
+       cycle of an L2 lookup
+     - no effect on the lookup
+   * - an L2 lookup while a fence's probe or sweep runs
+     - the lookup does not hit an entry that the fence covers
+   * - a bump or a covering invalidation while a missed request's answer
+       waits for its response cycle
+     - the answer is dropped and the request is looked up again
    * - a reset in the address, compare or answer cycle of an L2 lookup
      - the request is lost with the core's own reset and never answered
    * - the fetch, load and store ports missing in one cycle
