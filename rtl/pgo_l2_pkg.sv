@@ -12,14 +12,17 @@ package pgo_l2_pkg;
   localparam int unsigned L2_PORTS = 2;
   localparam int unsigned L2_CHANNELS = 3;
   localparam int unsigned L2_CHANNEL_W = $clog2(L2_CHANNELS);
+  localparam int unsigned L2_PORT_W = $clog2(L2_PORTS);
   localparam int unsigned SUPER_INDEX_W = $clog2(L2_SUPER_ENTRIES);
 
   // Miss queue entries
-  typedef enum logic [1:0] {
-    MQ_FREE = 2'd0,
-    MQ_WAIT = 2'd1,
-    MQ_WALK = 2'd2,
-    MQ_DONE = 2'd3
+  // A kept entry is free but held for one woken refused slot
+  typedef enum logic [2:0] {
+    MQ_FREE = 3'd0,
+    MQ_WAIT = 3'd1,
+    MQ_WALK = 3'd2,
+    MQ_DONE = 3'd3,
+    MQ_KEPT = 3'd4
   } mq_state_e;
 
   typedef struct packed {

@@ -1,10 +1,9 @@
-// Second-level TLB. Up to two lookups are issued a cycle from the three L1
-// channels: each takes a lane and one RAM port for the 4 KiB probe, plus a second
-// port when its 64 KiB probe set may hold a 64 KiB entry, and every channel's
-// request is compared with the superpage array. The next cycle picks the granted
-// channel's superpage match while the RAM reads, compares the read ways, picks one
-// entry by fixed priority and answers; a miss joins or takes a miss-queue entry.
-// Invalidation sweeps and fills use only the ports that the lookups of a cycle leave free.
+// Second-level TLB. A lookup takes three cycles. In the address cycle up to two requests are
+// granted from the channel registers, the SRAM ports read the sets of their probes and every
+// channel register is compared with the superpage array. In the compare cycle the ways are
+// compared and the hit or miss is registered with the picked entry, and in the answer cycle a
+// miss joins a walk, takes a miss-queue entry or is refused. Fills and invalidation sweeps use
+// the ports that the lookups of a cycle leave free.
 
 module pgo_l2tlb
   import pgo_pkg::*;
@@ -16,11 +15,16 @@ module pgo_l2tlb
     input  logic            [L2_CHANNELS-1:0] tlb_l2_req_valid_i,
     output logic            [L2_CHANNELS-1:0] l2_tlb_req_ready_o,
     input  l2_req_t         [L2_CHANNELS-1:0] tlb_l2_req_i,
+    output logic            [   L2_LANES-1:0] l2_tlb_compare_valid_o,
+    output l2_slot_t        [   L2_LANES-1:0] l2_tlb_compare_o,
     output logic            [   L2_LANES-1:0] l2_tlb_lookup_valid_o,
     output l2_lookup_resp_t [   L2_LANES-1:0] l2_tlb_lookup_resp_o,
+    output logic                              l2_tlb_announce_valid_o,
+    output l2_slots_t                         l2_tlb_announce_o,
     output logic                              l2_tlb_walk_valid_o,
     output l2_walk_resp_t                     l2_tlb_walk_resp_o,
-    output logic                              l2_tlb_queue_freed_o,
+    output logic                              l2_tlb_wake_valid_o,
+    output l2_slot_t                          l2_tlb_wake_o,
     // Walkers
     output logic                              l2_ptw_walk_valid_o,
     input  logic                              ptw_l2_walk_ready_i,
@@ -39,10 +43,9 @@ module pgo_l2tlb
     output logic l2_epoch_busy_o
 );
 
-  localparam int unsigned CHANNEL_W = L2_CHANNEL_W;
-  localparam int unsigned PORT_W = $clog2(L2_PORTS);
+  localparam int unsigned PORT_W = L2_PORT_W;
   localparam int unsigned WAIT_W = 3;
-  localparam logic [WAIT_W-1:0] WAIT_LIMIT = '1;
+  localparam logic [WAIT_W-1:0] WAIT_LIMIT = WAIT_W'(4);
 
   typedef enum logic [1:0] {
     FILL_IDLE    = 2'd0,
@@ -65,196 +68,114 @@ module pgo_l2tlb
     end
   end
 
+  // A bump, or an invalidation that covers the lookup's context, makes a lookup stale
+  function automatic logic lookup_stale(xlate_ctx_t ctx);
+    return epoch_bump_valid_i || (inval_taken && inval_covers_ctx(ctx, sdn_inval_i));
+  endfunction
+
   // Submodule connections
-  logic       [   L2_PORTS-1:0]               array_enable;
-  logic       [   L2_PORTS-1:0]               array_write;
-  logic       [   L2_PORTS-1:0][L2_SET_W-1:0] array_set;
-  logic       [   L2_PORTS-1:0][L2_WAY_W-1:0] array_way;
-  tlb_entry_t [   L2_PORTS-1:0]               array_entry;
-  logic       [   L2_PORTS-1:0][L2_SET_W-1:0] read_set;
-  logic       [   L2_PORTS-1:0][ L2_WAYS-1:0] read_valid;
-  tlb_entry_t [   L2_PORTS-1:0][ L2_WAYS-1:0] read_entry;
-  logic       [L2_CHANNELS-1:0][L2_SET_W-1:0] flag_set;
-  logic       [L2_CHANNELS-1:0]               flag;
-  logic       [   L2_SET_W-1:0]               query_set;
-  logic       [    L2_WAYS-1:0]               query_valid;
-  logic       [   L2_WAY_W-1:0]               query_victim;
-  logic       [   L2_LANES-1:0]               touch_valid;
-  logic       [   L2_LANES-1:0][L2_SET_W-1:0] touch_set;
-  logic       [   L2_LANES-1:0][L2_WAY_W-1:0] touch_way;
-  logic                                       flush;
-  logic       [   L2_PORTS-1:0][ L2_WAYS-1:0] sweep_clear;
-  logic                                       block_valid;
-  inval_t                                     block_inval;
-  logic       [   L2_PORTS-1:0]               sweep_free;
-  logic       [   L2_PORTS-1:0]               sweep_use;
-  logic       [   L2_PORTS-1:0][L2_SET_W-1:0] sweep_set;
-  logic                                       sweep_pending;
-  logic       [   L2_PORTS-1:0]               sweep_near_valid;
-  logic       [   L2_PORTS-1:0][L2_SET_W-1:0] sweep_near_set;
-  logic                                       fragment_fill;
+  logic       [   L2_PORTS-1:0]                   array_enable;
+  logic       [   L2_PORTS-1:0]                   array_write;
+  logic       [   L2_PORTS-1:0][    L2_SET_W-1:0] array_set;
+  logic       [   L2_PORTS-1:0][    L2_WAY_W-1:0] array_way;
+  tlb_entry_t [   L2_PORTS-1:0]                   array_entry;
+  logic       [   L2_PORTS-1:0][    L2_SET_W-1:0] read_set;
+  logic       [   L2_PORTS-1:0][     L2_WAYS-1:0] read_valid;
+  tlb_entry_t [   L2_PORTS-1:0][     L2_WAYS-1:0] read_entry;
+  logic       [L2_CHANNELS-1:0][    L2_SET_W-1:0] flag_set;
+  logic       [L2_CHANNELS-1:0]                   flag;
+  logic       [   L2_SET_W-1:0]                   query_set;
+  logic       [    L2_WAYS-1:0]                   query_valid;
+  logic       [   L2_WAY_W-1:0]                   query_victim;
+  logic       [   L2_LANES-1:0]                   touch_valid;
+  logic       [   L2_LANES-1:0][    L2_SET_W-1:0] touch_set;
+  logic       [   L2_LANES-1:0][    L2_WAY_W-1:0] touch_way;
+  logic                                           flush;
+  logic       [   L2_PORTS-1:0][     L2_WAYS-1:0] sweep_clear;
+  logic                                           block_valid;
+  inval_t                                         block_inval;
+  logic       [   L2_PORTS-1:0]                   sweep_free;
+  logic       [   L2_PORTS-1:0]                   sweep_use;
+  logic       [   L2_PORTS-1:0][    L2_SET_W-1:0] sweep_set;
+  logic                                           sweep_pending;
+  logic       [   L2_PORTS-1:0]                   sweep_near_valid;
+  logic       [   L2_PORTS-1:0][    L2_SET_W-1:0] sweep_near_set;
+  logic                                           fragment_fill;
 
-  // Issue: port needs of each channel
-  logic       [L2_CHANNELS-1:0]               needs_large;
-  logic       [L2_CHANNELS-1:0][         1:0] needs_ports;
-
-  always_comb begin
-    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-      flag_set[channel] = tlb_l2_req_i[channel].vpn[4+:L2_SET_W];
-      needs_large[channel] = flag[channel]
-          && (tlb_l2_req_i[channel].vpn[4+:L2_SET_W] != tlb_l2_req_i[channel].vpn[0+:L2_SET_W]);
-      if (tlb_l2_req_i[channel].force_walk) begin
-        needs_ports[channel] = 2'd0;
-      end else if (needs_large[channel]) begin
-        needs_ports[channel] = 2'd2;
-      end else begin
-        needs_ports[channel] = 2'd1;
-      end
-    end
-  end
-
-  // Issue: round-robin grant, stopping at the first request that does not fit so
-  // that a request needing both ports is never passed over indefinitely
-  logic [  CHANNEL_W-1:0]                pointer_q;
-  logic [     WAIT_W-1:0]                wait_q;
-  logic                                  issue_hold;
-  logic [L2_CHANNELS-1:0]                grant;
-  logic [   L2_LANES-1:0]                lane_use;
-  logic [   L2_LANES-1:0][CHANNEL_W-1:0] lane_channel;
-  logic [   L2_LANES-1:0]                lane_large;
-  logic [   L2_LANES-1:0][   PORT_W-1:0] lane_port_small;
-  logic [   L2_LANES-1:0][   PORT_W-1:0] lane_port_large;
-  logic [   L2_PORTS-1:0]                port_lookup;
-  logic [   L2_PORTS-1:0][ L2_SET_W-1:0] port_lookup_set;
-  logic [   L2_PORTS-1:0][ L2_LANES-1:0] port_lane;
-  logic [  CHANNEL_W-1:0]                pointer_next;
+  // Address cycle: grant from the channel registers
+  logic       [     WAIT_W-1:0]                   wait_q;
+  logic                                           issue_hold;
+  logic       [L2_CHANNELS-1:0]                   channel_valid;
+  l2_req_t    [L2_CHANNELS-1:0]                   channel_req;
+  logic       [   L2_LANES-1:0]                   lane_use;
+  logic       [   L2_LANES-1:0][L2_CHANNEL_W-1:0] lane_channel;
+  logic       [   L2_LANES-1:0]                   lane_large;
+  logic       [   L2_LANES-1:0][      PORT_W-1:0] lane_port_small;
+  logic       [   L2_LANES-1:0][      PORT_W-1:0] lane_port_large;
+  l2_req_t    [   L2_LANES-1:0]                   lane_req;
+  logic       [   L2_PORTS-1:0]                   port_lookup;
+  logic       [   L2_PORTS-1:0][    L2_SET_W-1:0] port_lookup_set;
+  logic       [   L2_PORTS-1:0][       VPN_W-1:0] port_vpn;
+  xlate_ctx_t [   L2_PORTS-1:0]                   port_ctx;
+  logic       [   L2_PORTS-1:0]                   large_write;
 
   assign issue_hold = !running_q || (wait_q == WAIT_LIMIT);
 
-  // The channels are put in round-robin order first, so that the grant below is a
-  // small function of valid bits and port needs alone
-  logic [L2_CHANNELS-1:0]                order_valid;
-  logic [L2_CHANNELS-1:0][          1:0] order_needs;
-  logic [L2_CHANNELS-1:0][CHANNEL_W-1:0] order_channel;
-
   always_comb begin
-    for (int offset = 0; offset < L2_CHANNELS; offset++) begin
-      order_channel[offset] = CHANNEL_W'(offset);
-      for (int start = 1; start < L2_CHANNELS; start++) begin
-        if (pointer_q == CHANNEL_W'(start)) begin
-          order_channel[offset] = CHANNEL_W'((start + offset) % L2_CHANNELS);
-        end
-      end
-      order_valid[offset] = 1'b0;
-      order_needs[offset] = '0;
-      for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-        if (order_channel[offset] == CHANNEL_W'(channel)) begin
-          order_valid[offset] = tlb_l2_req_valid_i[channel];
-          order_needs[offset] = needs_ports[channel];
-        end
-      end
+    for (int port = 0; port < L2_PORTS; port++) begin
+      large_write[port] = array_enable[port] && array_write[port]
+          && (array_entry[port].size == SIZE_64K);
     end
   end
 
-  always_comb begin
-    logic [          1:0] ports_used;
-    logic [          1:0] lanes_used;
-    logic                 stopped;
-    logic [CHANNEL_W-1:0] channel;
-    logic                 channel_valid;
-    logic [          1:0] channel_needs;
-    logic [ L2_SET_W+3:0] channel_vpn;
-    ports_used      = '0;
-    lanes_used      = '0;
-    stopped         = issue_hold;
-    grant           = '0;
-    lane_use        = '0;
-    lane_channel    = '0;
-    lane_large      = '0;
-    lane_port_small = '0;
-    lane_port_large = '0;
-    port_lookup     = '0;
-    port_lookup_set = '0;
-    port_lane       = '0;
-    pointer_next    = pointer_q;
-    for (int offset = 0; offset < L2_CHANNELS; offset++) begin
-      channel       = order_channel[offset];
-      channel_valid = order_valid[offset];
-      channel_needs = order_needs[offset];
-      channel_vpn   = '0;
-      for (int candidate = 0; candidate < L2_CHANNELS; candidate++) begin
-        if (channel == CHANNEL_W'(candidate)) begin
-          channel_vpn = tlb_l2_req_i[candidate].vpn[L2_SET_W+3:0];
-        end
-      end
-      if (!stopped && channel_valid) begin
-        if ((lanes_used < 2'(L2_LANES))
-            && ({1'b0, ports_used} + {1'b0, channel_needs} <= 3'(L2_PORTS))) begin
-          grant[channel] = 1'b1;
-          lane_use[lanes_used[0]] = 1'b1;
-          lane_channel[lanes_used[0]] = channel;
-          lane_large[lanes_used[0]] = (channel_needs == 2'd2);
-          lane_port_small[lanes_used[0]] = ports_used[0];
-          lane_port_large[lanes_used[0]] = !ports_used[0];
-          pointer_next = (channel == CHANNEL_W'(L2_CHANNELS - 1)) ? '0 : channel + CHANNEL_W'(1);
-          if (channel_needs != 2'd0) begin
-            port_lookup[ports_used[0]]     = 1'b1;
-            port_lookup_set[ports_used[0]] = channel_vpn[0+:L2_SET_W];
-            port_lane[ports_used[0]]       = L2_LANES'(1) << lanes_used[0];
-          end
-          if (channel_needs == 2'd2) begin
-            port_lookup[1]     = 1'b1;
-            port_lookup_set[1] = channel_vpn[4+:L2_SET_W];
-            port_lane[1]       = L2_LANES'(1) << lanes_used[0];
-          end
-          ports_used = ports_used + channel_needs;
-          lanes_used = lanes_used + 2'd1;
-        end else begin
-          stopped = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign l2_tlb_req_ready_o = grant;
-
-  // Issue: lane requests
-  l2_req_t [L2_LANES-1:0] lane_req;
-
-  always_comb begin
-    for (int lane = 0; lane < L2_LANES; lane++) begin
-      lane_req[lane] = tlb_l2_req_i[0];
-      for (int channel = 1; channel < L2_CHANNELS; channel++) begin
-        if (lane_channel[lane] == CHANNEL_W'(channel)) begin
-          lane_req[lane] = tlb_l2_req_i[channel];
-        end
-      end
-    end
-  end
+  pgo_l2_issue u_issue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tlb_l2_req_valid_i(tlb_l2_req_valid_i),
+      .l2_tlb_req_ready_o(l2_tlb_req_ready_o),
+      .tlb_l2_req_i      (tlb_l2_req_i),
+      .flag_set_o        (flag_set),
+      .flag_i            (flag),
+      .large_write_i     (large_write),
+      .large_write_set_i (array_set),
+      .hold_i            (issue_hold),
+      .channel_valid_o   (channel_valid),
+      .channel_req_o     (channel_req),
+      .lane_use_o        (lane_use),
+      .lane_channel_o    (lane_channel),
+      .lane_large_o      (lane_large),
+      .lane_port_small_o (lane_port_small),
+      .lane_port_large_o (lane_port_large),
+      .lane_req_o        (lane_req),
+      .port_lookup_o     (port_lookup),
+      .port_lookup_set_o (port_lookup_set),
+      .port_vpn_o        (port_vpn),
+      .port_ctx_o        (port_ctx)
+  );
 
   // Compare stage registers
-  logic       [L2_LANES-1:0]                lane_valid_q;
-  l2_req_t    [L2_LANES-1:0]                lane_req_q;
-  logic       [L2_LANES-1:0]                lane_stale_q;
-  logic       [L2_LANES-1:0]                lane_large_q;
-  logic       [L2_LANES-1:0][CHANNEL_W-1:0] lane_channel_q;
-  logic       [L2_LANES-1:0][   PORT_W-1:0] lane_port_small_q;
-  logic       [L2_LANES-1:0][   PORT_W-1:0] lane_port_large_q;
-  logic       [L2_PORTS-1:0]                port_lookup_q;
-  logic       [L2_PORTS-1:0][    VPN_W-1:0] port_vpn_q;
-  xlate_ctx_t [L2_PORTS-1:0]                port_ctx_q;
+  logic       [L2_LANES-1:0]                   lane_valid_q;
+  l2_req_t    [L2_LANES-1:0]                   lane_req_q;
+  logic       [L2_LANES-1:0]                   lane_stale_q;
+  logic       [L2_LANES-1:0]                   lane_large_q;
+  logic       [L2_LANES-1:0][L2_CHANNEL_W-1:0] lane_channel_q;
+  logic       [L2_LANES-1:0][      PORT_W-1:0] lane_port_small_q;
+  logic       [L2_LANES-1:0][      PORT_W-1:0] lane_port_large_q;
+  logic       [L2_PORTS-1:0]                   port_lookup_q;
+  logic       [L2_PORTS-1:0][       VPN_W-1:0] port_vpn_q;
+  xlate_ctx_t [L2_PORTS-1:0]                   port_ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pointer_q     <= '0;
       lane_valid_q  <= '0;
       lane_stale_q  <= '0;
       port_lookup_q <= '0;
     end else begin
-      pointer_q     <= pointer_next;
       lane_valid_q  <= lane_use;
-      lane_stale_q  <= {L2_LANES{stale}};
       port_lookup_q <= port_lookup;
+      for (int lane = 0; lane < L2_LANES; lane++) begin
+        lane_stale_q[lane] <= lookup_stale(lane_req[lane].ctx);
+      end
     end
   end
 
@@ -271,14 +192,14 @@ module pgo_l2tlb
     end
     for (int port = 0; port < L2_PORTS; port++) begin
       if (port_lookup[port]) begin
-        port_vpn_q[port] <= (port_lane[port][1]) ? lane_req[1].vpn : lane_req[0].vpn;
-        port_ctx_q[port] <= (port_lane[port][1]) ? lane_req[1].ctx : lane_req[0].ctx;
+        port_vpn_q[port] <= port_vpn[port];
+        port_ctx_q[port] <= port_ctx[port];
       end
     end
   end
 
-  // Superpage array: every channel's request is compared in the grant cycle, and the
-  // compare cycle picks the granted channel's match
+  // Superpage array: every channel register is compared in the address cycle, and the
+  // compare cycle picks the lane's channel's match
   logic       [L2_CHANNELS-1:0][VPN_W-1:0] probe_vpn;
   xlate_ctx_t [L2_CHANNELS-1:0]            probe_ctx;
   logic       [   L2_LANES-1:0]            search_skip;
@@ -289,8 +210,8 @@ module pgo_l2tlb
 
   always_comb begin
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-      probe_vpn[channel] = tlb_l2_req_i[channel].vpn;
-      probe_ctx[channel] = tlb_l2_req_i[channel].ctx;
+      probe_vpn[channel] = channel_req[channel].vpn;
+      probe_ctx[channel] = channel_req[channel].ctx;
     end
     for (int lane = 0; lane < L2_LANES; lane++) begin
       search_skip[lane] = lane_req_q[lane].force_walk;
@@ -315,7 +236,7 @@ module pgo_l2tlb
       .inval_i         (sdn_inval_i)
   );
 
-  // Compare: tag match per way, with entries that a running sweep covers masked
+  // Compare cycle: tag match per way, with entries that a running probe or sweep covers masked
   logic [L2_PORTS-1:0][L2_WAYS-1:0] port_hit;
 
   always_comb begin
@@ -328,15 +249,13 @@ module pgo_l2tlb
     end
   end
 
-  // Compare: fixed priority, superpage array then the 4 KiB probe then the 64 KiB probe
+  // Compare cycle: fixed priority, superpage array then the 4 KiB probe then the 64 KiB probe
   logic       [L2_LANES-1:0] lane_hit;
   tlb_entry_t [L2_LANES-1:0] lane_entry;
-  logic       [L2_LANES-1:0] miss_valid;
-  l2_status_e [L2_LANES-1:0] miss_status;
 
   // The candidates are the 4 KiB probe's ways then the 64 KiB probe's ways. Each is
   // chosen by a one-hot select and the entries are ORed, so that the RAM data passes
-  // one AND-OR after the compare instead of a chain of priority multiplexers.
+  // one AND-OR after the compare on its way to the outcome registers.
   localparam int unsigned CANDIDATES = 2 * L2_WAYS;
 
   always_comb begin
@@ -374,28 +293,74 @@ module pgo_l2tlb
         end
       end
 
-      // Force-walk requests never read the array, and a lookup issued in a cycle
-      // with a bump or a taken invalidation may have seen an entry cleared then
+      // Force-walk requests never read the array, and a stale lookup may have read an entry
+      // that is cleared by now
       if (lane_req_q[lane].force_walk || lane_stale_q[lane]) begin
         lane_hit[lane]    = 1'b0;
         touch_valid[lane] = 1'b0;
       end
       touch_valid[lane] = touch_valid[lane] && lane_valid_q[lane];
-      miss_valid[lane]  = lane_valid_q[lane] && !lane_hit[lane] && !stale;
     end
   end
 
-  // Answers; in a stale cycle nothing is queued and the L1 resends
+  assign l2_tlb_compare_valid_o = lane_valid_q;
+
   always_comb begin
     for (int lane = 0; lane < L2_LANES; lane++) begin
-      l2_tlb_lookup_valid_o[lane]      = lane_valid_q[lane];
-      l2_tlb_lookup_resp_o[lane].dtlb  = lane_req_q[lane].dtlb;
-      l2_tlb_lookup_resp_o[lane].slot  = lane_req_q[lane].slot;
-      l2_tlb_lookup_resp_o[lane].entry = lane_entry[lane];
-      if (lane_hit[lane]) begin
+      l2_tlb_compare_o[lane].dtlb = lane_req_q[lane].dtlb;
+      l2_tlb_compare_o[lane].slot = lane_req_q[lane].slot;
+    end
+  end
+
+  // Answer stage registers: hit or miss with the picked entry, and nothing else that follows
+  // the SRAM read data
+  logic       [L2_LANES-1:0] answer_valid_q;
+  logic       [L2_LANES-1:0] answer_stale_q;
+  logic       [L2_LANES-1:0] answer_hit_q;
+  l2_req_t    [L2_LANES-1:0] answer_req_q;
+  tlb_entry_t [L2_LANES-1:0] answer_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_valid_q <= '0;
+      answer_stale_q <= '0;
+      answer_hit_q   <= '0;
+    end else begin
+      answer_valid_q <= lane_valid_q;
+      for (int lane = 0; lane < L2_LANES; lane++) begin
+        answer_stale_q[lane] <= lane_stale_q[lane] || lookup_stale(lane_req_q[lane].ctx);
+        answer_hit_q[lane]   <= lane_hit[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < L2_LANES; lane++) begin
+      if (lane_valid_q[lane]) begin
+        answer_req_q[lane]   <= lane_req_q[lane];
+        answer_entry_q[lane] <= lane_entry[lane];
+      end
+    end
+  end
+
+  // Answer cycle: a stale lookup takes nothing, a miss is decided by the miss queue
+  logic       [L2_LANES-1:0] answer_stale;
+  logic       [L2_LANES-1:0] miss_valid;
+  l2_status_e [L2_LANES-1:0] miss_status;
+
+  always_comb begin
+    for (int lane = 0; lane < L2_LANES; lane++) begin
+      answer_stale[lane] = answer_stale_q[lane] || lookup_stale(answer_req_q[lane].ctx);
+      miss_valid[lane] = answer_valid_q[lane] && !answer_hit_q[lane] && !answer_stale[lane];
+
+      l2_tlb_lookup_valid_o[lane] = answer_valid_q[lane];
+      l2_tlb_lookup_resp_o[lane].dtlb = answer_req_q[lane].dtlb;
+      l2_tlb_lookup_resp_o[lane].slot = answer_req_q[lane].slot;
+      l2_tlb_lookup_resp_o[lane].entry = answer_entry_q[lane];
+      if (answer_stale[lane]) begin
+        l2_tlb_lookup_resp_o[lane].status = L2_STALE;
+      end else if (answer_hit_q[lane]) begin
         l2_tlb_lookup_resp_o[lane].status = L2_HIT;
-      end else if (stale) begin
-        l2_tlb_lookup_resp_o[lane].status = L2_REFUSED;
       end else begin
         l2_tlb_lookup_resp_o[lane].status = miss_status[lane];
       end
@@ -407,45 +372,32 @@ module pgo_l2tlb
   logic       [MISS_QUEUE_DEPTH-1:0] fill_super;
   tlb_entry_t [MISS_QUEUE_DEPTH-1:0] fill_entry;
   logic       [MISS_QUEUE_DEPTH-1:0] fill_release;
-  logic                              queue_freed;
-  logic                              stale_full_q;
 
   pgo_l2_missq u_missq (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .miss_valid_i        (miss_valid),
-      .miss_req_i          (lane_req_q),
-      .miss_status_o       (miss_status),
-      .l2_ptw_walk_valid_o (l2_ptw_walk_valid_o),
-      .ptw_l2_walk_ready_i (ptw_l2_walk_ready_i),
-      .l2_ptw_walk_req_o   (l2_ptw_walk_req_o),
-      .ptw_l2_walk_valid_i (ptw_l2_walk_valid_i),
-      .ptw_l2_walk_resp_i  (ptw_l2_walk_resp_i),
-      .l2_tlb_walk_valid_o (l2_tlb_walk_valid_o),
-      .l2_tlb_walk_resp_o  (l2_tlb_walk_resp_o),
-      .l2_tlb_queue_freed_o(queue_freed),
-      .stale_i             (stale),
-      .fill_sram_o         (fill_sram),
-      .fill_super_o        (fill_super),
-      .fill_entry_o        (fill_entry),
-      .fill_release_i      (fill_release)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .lookup_valid_i         (answer_valid_q),
+      .lookup_req_i           (answer_req_q),
+      .miss_valid_i           (miss_valid),
+      .miss_status_o          (miss_status),
+      .l2_ptw_walk_valid_o    (l2_ptw_walk_valid_o),
+      .ptw_l2_walk_ready_i    (ptw_l2_walk_ready_i),
+      .l2_ptw_walk_req_o      (l2_ptw_walk_req_o),
+      .ptw_l2_walk_valid_i    (ptw_l2_walk_valid_i),
+      .ptw_l2_walk_resp_i     (ptw_l2_walk_resp_i),
+      .l2_tlb_announce_valid_o(l2_tlb_announce_valid_o),
+      .l2_tlb_announce_o      (l2_tlb_announce_o),
+      .l2_tlb_walk_valid_o    (l2_tlb_walk_valid_o),
+      .l2_tlb_walk_resp_o     (l2_tlb_walk_resp_o),
+      .l2_tlb_wake_valid_o    (l2_tlb_wake_valid_o),
+      .l2_tlb_wake_o          (l2_tlb_wake_o),
+      .l2_epoch_busy_o        (l2_epoch_busy_o),
+      .stale_i                (stale),
+      .fill_sram_o            (fill_sram),
+      .fill_super_o           (fill_super),
+      .fill_entry_o           (fill_entry),
+      .fill_release_i         (fill_release)
   );
-
-  // A queue-full answer in a stale cycle is followed by a freed pulse, so that an
-  // L1 that parks the slot instead of resending it is still released.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stale_full_q <= 1'b0;
-    end else begin
-      stale_full_q <= stale && ((lane_valid_q & ~lane_hit) != '0);
-    end
-  end
-
-  assign l2_tlb_queue_freed_o = queue_freed || stale_full_q;
-
-  // The miss queue forwards a walk result from a register in the cycle after it took it, so
-  // that register is the only place where the L2 holds an undelivered result
-  assign l2_epoch_busy_o = l2_tlb_walk_valid_o;
 
   // Superpage fills, one a cycle
   logic [MQ_INDEX_W-1:0] super_index;
@@ -497,15 +449,15 @@ module pgo_l2tlb
   assign sweep_free = ~port_lookup;
 
   // A write must not meet a read of its set on the other port. We test the write set
-  // against every probe set that a waiting request or the sweep could read in this
-  // cycle, not only the granted ones, to keep the port grant off this path. A held
-  // issue grants nothing, so the requests cannot block a write then.
+  // against every probe set that a channel register or the sweep could read in this cycle,
+  // not only the granted ones, to keep the grant off this path. A hold cycle grants nothing,
+  // so the channel registers cannot block a write then.
   always_comb begin
     fill_clash = 1'b0;
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-      if (!issue_hold && tlb_l2_req_valid_i[channel] && !tlb_l2_req_i[channel].force_walk
-          && ((tlb_l2_req_i[channel].vpn[0+:L2_SET_W] == fill_set_q)
-              || (tlb_l2_req_i[channel].vpn[4+:L2_SET_W] == fill_set_q))) begin
+      if (!issue_hold && channel_valid[channel] && !channel_req[channel].force_walk
+          && ((channel_req[channel].vpn[0+:L2_SET_W] == fill_set_q)
+              || (channel_req[channel].vpn[4+:L2_SET_W] == fill_set_q))) begin
         fill_clash = 1'b1;
       end
     end

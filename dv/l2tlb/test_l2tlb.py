@@ -10,17 +10,22 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from model import Context, FaultKind, PageSize
 from model.constants import MISS_QUEUE_DEPTH, L2Status
-from model.packing import (INVAL, L2_LOOKUP_RESP, L2_REQ, L2_WALK_RESP, TLB_ENTRY, WALK_REQ, WALK_RESP,
-                           WALK_RESULT, pack, unpack, width)
-from model.units import MissQueueView, TlbView, bump_covers_entry, entry_matches, inval_covers_entry
+from model.packing import (INVAL, L2_LOOKUP_RESP, L2_REQ, L2_SLOT, L2_SLOTS, L2_WALK_RESP, TLB_ENTRY,
+                           WALK_REQ, WALK_RESP, WALK_RESULT, pack, unpack, width)
+from model.units import (MissQueueView, QueuedWalk, TlbView, bump_covers_entry, entry_matches,
+                         inval_covers_context, inval_covers_entry)
 
 ITLB_SLOTS = 4
 DTLB_SLOTS = 8
 REQ_W = width(L2_REQ)
 LOOKUP_W = width(L2_LOOKUP_RESP)
-# L2 hit target: an L1 miss in cycle t is refilled by the end of t+4, and its L2
-# request is valid in t+1, so the answer comes at most 3 cycles after the request.
-HIT_LATENCY = 3
+SLOT_W = width(L2_SLOT)
+# L2 hit target: an L1 miss in cycle t is offered to the L2 in t and answered by t+5.
+HIT_LATENCY = 5
+# A lone lookup offered in t has its address cycle in t+1 and its answer in t+3.
+LONE_LATENCY = 3
+# A woken slot's lookup has its answer cycle at most this many cycles after the wake-up.
+WAKE_BOUND = 12
 
 
 def make_ctx(enclave, virt, asid, vmid=0, s1_mode=1, g_mode=0, priv=0):
@@ -142,6 +147,7 @@ class Slot:
         self.dtlb = dtlb
         self.index = index
         self.state = "idle"      # idle, send, sent, waiting, parked
+        self.woken = None        # cycle of the wake-up that the current request answers
         self.vpn = 0
         self.ctx = None
         self.force = False
@@ -149,6 +155,8 @@ class Slot:
         self.grant_channel = None
         self.first_valid = None  # cycle in which the current request was first offered
         self.accept_cycle = None
+        self.address_cycle = None
+        self.lane = None
         self.answers = []        # (cycle, kind, latency, entry or result)
 
     @property
@@ -183,15 +191,17 @@ class Harness:
         self.walk_ready_share = 1.0
         self.walk_delay = (4, 30)
         self.walker_hold = False
+        self.announce_expect = None
         self.forward_expect = None
+        self.stale_cycles = {}          # cycle: the invalidation taken then, or None for a bump
         self.prev_walk = None
         self.bump_next = None
         self.inval_pending = None
         self.inval_taken_cycle = None
         self.busy_cycles = 0
-        self.freed_pulses = 0
+        self.wakes = 0
         self.errors = []
-        self.counts = {"hit": 0, "queued": 0, "full": 0, "walks": 0, "merge": 0, "stale": 0,
+        self.counts = {"hit": 0, "queued": 0, "full": 0, "walks": 0, "merge": 0, "stale": 0, "dropped": 0,
                        "bump": 0, "inval": 0, "completion": 0}
         self.max_latency = 0
         self.trace = []
@@ -209,6 +219,7 @@ class Harness:
         slot.vpn, slot.ctx, slot.force, slot.channel = vpn, ctx, force, channel
         slot.state = "send"
         slot.first_valid = None
+        slot.woken = None
 
     def idle(self):
         return all(s.state == "idle" for s in self.itlb + self.dtlb)
@@ -252,7 +263,7 @@ class Harness:
             busy = [(s.key, s.state) for s in self.itlb + self.dtlb if s.state != "idle"]
             walks = [(walk.vpn, walk.state, walk.index, sorted(walk.slots)) for walk in self.mq.walks]
             for name in ("tlb_l2_req_valid_i", "l2_tlb_req_ready_o", "wait_q", "fill_state_q", "fill_sram",
-                         "needs_ports", "flag", "pointer_q", "running_q"):
+                         "channel_valid", "flag", "running_q"):
                 self.dut._log.info("%s = %s", name, getattr(self.dut, name).value)
             raise AssertionError(f"traffic did not drain: slots {busy} walks {walks} "
                                  f"pending {len(self.walk_pending)} errors {self.errors[:3]}")
@@ -263,15 +274,15 @@ class Harness:
         await FallingEdge(dut.clk_i)
         self.cycle += 1
 
-        # Channels: itlb slots on channel 0, dtlb slots on channels 1 and 2
+        # Channels: itlb slots on channel 0, dtlb slots on channels 1 and 2, woken slots first
         for channel in range(3):
             if self.channel_slot[channel] is None:
                 pool = self.itlb if channel == 0 else self.dtlb
-                for slot in pool:
-                    if (slot.state == "send" and slot not in self.channel_slot
-                            and slot.channel in (None, channel)):
-                        self.channel_slot[channel] = slot
-                        break
+                ready = [slot for slot in pool if slot.state == "send" and slot not in self.channel_slot
+                         and slot.channel in (None, channel)]
+                ready.sort(key=lambda slot: slot.woken is None)
+                if ready:
+                    self.channel_slot[channel] = ready[0]
         valid = 0
         payload = 0
         for channel, slot in enumerate(self.channel_slot):
@@ -318,39 +329,54 @@ class Harness:
         stale = bump is not None or inval_taken
         if stale:
             self.counts["stale"] += 1
-        if ready & ~valid:
-            self.fail(f"ready {ready:03b} without valid {valid:03b}")
+            self.stale_cycles[self.cycle] = None if bump is not None else self.inval_pending
         if busy and inval_ready:
             self.fail("invalidation ready while busy")
         self.busy_cycles += busy
 
-        # Lookup answers (issued in the previous cycle)
+        # Wake-ups, seen before this cycle's answers, which the woken slots are not among
+        if int(dut.l2_tlb_wake_valid_o.value):
+            key = unpack(L2_SLOT, int(dut.l2_tlb_wake_o.value))
+            self.check_wake(key)
+
+        # Lookups in their compare cycle
+        compare_valid = int(dut.l2_tlb_compare_valid_o.value)
+        for lane in range(2):
+            if compare_valid >> lane & 1:
+                key = unpack(L2_SLOT, field_bits(dut.l2_tlb_compare_o, lane * SLOT_W, SLOT_W))
+                self.check_compare(key, lane)
+
+        # Lookup answers, two cycles after their address cycle
         lane_valid = int(dut.l2_tlb_lookup_valid_o.value)
         for lane in range(2):
             if lane_valid >> lane & 1:
                 resp = unpack(L2_LOOKUP_RESP, field_bits(dut.l2_tlb_lookup_resp_o, lane * LOOKUP_W, LOOKUP_W))
-                self.check_answer(resp, stale, lane)
+                self.check_answer(resp, lane)
 
-        # Walk completion forwarded from the previous cycle
+        # Walk results: announced in the cycle after the completion, given in the cycle after that
+        announce_valid = int(dut.l2_tlb_announce_valid_o.value)
         walk_valid = int(dut.l2_tlb_walk_valid_o.value)
         if self.forward_expect is not None:
             entry, result = self.forward_expect
             self.forward_expect = None
             if not walk_valid:
-                self.fail("walk completion not forwarded in the next cycle")
+                self.fail("walk result not given in the cycle after its announcement")
             else:
                 resp = unpack(L2_WALK_RESP, int(dut.l2_tlb_walk_resp_o.value))
                 self.check_forward(resp, entry, result, stale)
         elif walk_valid:
-            self.fail("walk completion forwarded without a walk result")
-
-        if int(dut.l2_tlb_queue_freed_o.value):
-            self.freed_pulses += 1
-            self.mq.freed()
-            for slot in self.itlb + self.dtlb:
-                if slot.state == "parked":
-                    slot.state = "send"
-                    slot.first_valid = None
+            self.fail("walk result given without an announcement")
+        if self.announce_expect is not None:
+            entry, result = self.announce_expect
+            self.announce_expect = None
+            if not announce_valid:
+                self.fail("walk completion not announced in the next cycle")
+            else:
+                masks = unpack(L2_SLOTS, int(dut.l2_tlb_announce_o.value))
+                self.check_masks(masks, entry, "announcement")
+                self.forward_expect = (entry, result)
+        elif announce_valid:
+            self.fail("walk result announced without a completion")
 
         # Completion sent this cycle
         if completion is not None:
@@ -363,7 +389,7 @@ class Harness:
                 self.completion_cycles.append((self.cycle, walk.vpn, walk.ctx))
                 if result["status"] == FaultKind.NONE:
                     self.view.fill(result["entry"])
-                self.forward_expect = (walk, result)
+                self.announce_expect = (walk, result)
 
         # Walk request handshake
         walk_valid_req = int(dut.l2_ptw_walk_valid_o.value)
@@ -376,12 +402,13 @@ class Harness:
         if req is not None and walk_ready:
             self.take_walk(req)
 
-        # Requests taken this cycle
+        # Requests taken into the channel registers this cycle
         for channel in range(3):
             slot = self.channel_slot[channel]
             if slot is not None and ready >> channel & 1:
                 slot.state = "sent"
                 slot.accept_cycle = self.cycle
+                slot.address_cycle = None
                 slot.grant_channel = channel
                 self.channel_slot[channel] = None
 
@@ -398,24 +425,64 @@ class Harness:
             self.inval_pending = None
             self.inval_taken_cycle = self.cycle
 
-    def check_answer(self, resp, stale, lane=0):
-        slot = self.slot(resp["dtlb"], resp["slot"])
-        if slot.state != "sent":
-            self.fail(f"answer for slot {slot.key} in state {slot.state}")
+    def check_compare(self, key, lane):
+        slot = self.slot(key["dtlb"], key["slot"])
+        if slot.state != "sent" or slot.address_cycle is not None:
+            self.fail(f"slot {slot.key} compared in state {slot.state}")
             return
-        if slot.accept_cycle != self.cycle - 1:
-            self.fail(f"slot {slot.key} answered {self.cycle - slot.accept_cycle} cycles after it was taken")
+        if slot.accept_cycle > self.cycle - 2:
+            self.fail(f"slot {slot.key} compared {self.cycle - slot.accept_cycle} cycles after it was taken")
+        slot.address_cycle = self.cycle - 1
+        slot.lane = lane
+
+    def check_masks(self, masks, walk, what):
+        itlb = {(0, i) for i in range(ITLB_SLOTS) if masks["itlb_slots"] >> i & 1}
+        dtlb = {(1, i) for i in range(DTLB_SLOTS) if masks["dtlb_slots"] >> i & 1}
+        if itlb | dtlb != walk.slots:
+            self.fail(f"{what} masks {sorted(itlb | dtlb)} expected {sorted(walk.slots)}")
+
+    def check_wake(self, key):
+        slot = self.slot(key["dtlb"], key["slot"])
+        self.wakes += 1
+        if slot.state != "parked":
+            self.fail(f"slot {slot.key} woken in state {slot.state}")
+            return
+        problem = self.mq.wake(slot.key)
+        if problem is not None:
+            self.fail(f"wake-up of slot {slot.key}: {problem}")
+        slot.state = "send"
+        slot.first_valid = None
+        slot.woken = self.cycle
+
+    def check_answer(self, resp, lane=0):
+        slot = self.slot(resp["dtlb"], resp["slot"])
+        if slot.state != "sent" or slot.address_cycle is None:
+            self.fail(f"answer for slot {slot.key} in state {slot.state} before its compare cycle")
+            return
+        if slot.address_cycle != self.cycle - 2 or slot.lane != lane:
+            self.fail(f"slot {slot.key} answered on lane {lane} {self.cycle - slot.address_cycle} cycles "
+                      f"after its address cycle, compared on lane {slot.lane}")
         latency = self.cycle - slot.first_valid
-        kind = {L2Status.HIT: "hit", L2Status.QUEUED: "queued", L2Status.REFUSED: "full"}.get(
-            resp["status"], "bad")
-        self.trace.append(Lookup(slot.accept_cycle, slot.grant_channel, lane, slot.key, slot.vpn,
-                                 slot.ctx, "dropped" if stale else kind,
-                                 resp["entry"] if kind == "hit" else None))
-        if stale:
+        stale = any(cycle in self.stale_cycles and (self.stale_cycles[cycle] is None
+                                                    or inval_covers_context(slot.ctx, self.stale_cycles[cycle]))
+                    for cycle in range(self.cycle - 2, self.cycle + 1))
+        status = resp["status"]
+        kind = {L2Status.HIT: "hit", L2Status.QUEUED: "queued", L2Status.REFUSED: "full",
+                L2Status.STALE: "dropped"}.get(status, "bad")
+        self.trace.append(Lookup(slot.address_cycle, slot.grant_channel, lane, slot.key, slot.vpn,
+                                 slot.ctx, kind, resp["entry"] if kind == "hit" else None))
+        if slot.woken is not None and self.cycle - slot.woken > WAKE_BOUND:
+            self.fail(f"woken slot {slot.key} answered {self.cycle - slot.woken} cycles after its wake-up")
+        if stale != (status == L2Status.STALE):
+            self.fail(f"slot {slot.key} answered {kind} with a bump or covering invalidation "
+                      f"{'in' if stale else 'outside'} its three cycles")
+        slot.woken = None
+        if status == L2Status.STALE:
+            self.counts["dropped"] += 1
+            self.mq.pass_on(slot.key)
             slot.state = "send"
             slot.first_valid = None
             return
-        status = resp["status"]
         if status == L2Status.HIT:
             entry = resp["entry"]
             self.counts["hit"] += 1
@@ -426,22 +493,27 @@ class Harness:
                 self.fail(f"slot {slot.key} hit an entry that does not match vpn {slot.vpn:#x}")
             elif self.view.check_hit(entry, slot.vpn, slot.ctx) is not None:
                 self.fail(f"slot {slot.key} hit an entry that is not valid: {entry}")
+            self.mq.pass_on(slot.key)
             slot.answers.append((self.cycle, "hit", latency, entry))
             slot.state = "idle"
         elif status == L2Status.QUEUED:
             self.counts["queued"] += 1
-            if self.mq.open_walk(slot.vpn, slot.ctx) is None and self.mq.open_count() >= MISS_QUEUE_DEPTH:
-                self.fail(f"slot {slot.key} queued with {self.mq.open_count()} walks open")
-            _, joined = self.mq.miss(slot.vpn, slot.ctx, slot.key)
+            try:
+                _, joined = self.mq.miss(slot.vpn, slot.ctx, slot.key)
+            except ValueError as error:
+                self.fail(f"slot {slot.key} queued: {error}")
+                joined = False
+                self.mq.walks.append(QueuedWalk((slot.vpn, slot.ctx), slot.vpn, slot.ctx, {slot.key}))
             if joined:
                 self.counts["merge"] += 1
             slot.answers.append((self.cycle, "queued", latency, None))
             slot.state = "waiting"
         elif status == L2Status.REFUSED:
             self.counts["full"] += 1
-            reason = self.mq.may_refuse(slot.vpn, slot.ctx)
+            reason = self.mq.may_refuse(slot.vpn, slot.ctx, slot.key)
             if reason is not None:
                 self.fail(f"slot {slot.key} refused although {reason}")
+            self.mq.refuse(slot.key)
             slot.answers.append((self.cycle, "full", latency, None))
             slot.state = "parked"
         else:
@@ -461,10 +533,7 @@ class Harness:
         self.walk_pending.sort(key=lambda item: item[0])
 
     def check_forward(self, resp, entry, result, stale):
-        itlb = {(0, i) for i in range(ITLB_SLOTS) if resp["itlb_slots"] >> i & 1}
-        dtlb = {(1, i) for i in range(DTLB_SLOTS) if resp["dtlb_slots"] >> i & 1}
-        if itlb | dtlb != entry.slots:
-            self.fail(f"completion masks {sorted(itlb | dtlb)} expected {sorted(entry.slots)}")
+        self.check_masks(resp, entry, "completion")
         if pack(WALK_RESULT, resp["result"]) != pack(WALK_RESULT, result):
             self.fail("completion result differs from the walker's")
         self.mq.forwarded(entry)
@@ -581,11 +650,11 @@ async def hit_latency_queue_full(dut):
         assert answer[2] <= HIT_LATENCY, f"hit after {answer[2]} cycles with the queue full"
     assert h.slot(0, 0).state == "parked"
 
-    # Walks complete, entries free, and the parked slot resends after the freed pulse
+    # Walks complete, a freed entry is kept for the refused slot, and the slot resends when woken
     h.walker_hold = False
     h.walk_delay = (5, 20)
     await h.settle()
-    assert h.freed_pulses > 0
+    assert h.wakes > 0
     assert h.slot(0, 0).answers[-1][1] == "walk"
     h.summary()
 
@@ -836,10 +905,10 @@ async def fill_beside_lone_lookups(dut):
     refill = h.slot(0, 0).answers[-1]
     assert refill[1] == "hit", f"the filled page answered {refill[1]} beside the lookups"
 
-    # A lone one-probe lookup is arbitrated in the cycle it is offered and answered in the next
+    # A lone one-probe lookup is granted in the cycle after it is offered and answered two cycles later
     hits = [answer for slot in h.itlb for answer in slot.answers if answer[1] == "hit"]
     assert len(hits) > 30, f"only {len(hits)} hits"
-    late = [(cycle, latency) for cycle, _, latency, _ in hits if latency != 1]
+    late = [(cycle, latency) for cycle, _, latency, _ in hits if latency != LONE_LATENCY]
     assert not late, f"lookups held beside the fill, (cycle, latency): {late[:4]}"
     await h.settle()
     h.summary()
@@ -1548,24 +1617,30 @@ async def superpage_random_overflow(dut):
     h.summary()
 
 
-# Superpage requests granted in the cycle of a superpage fill
+# Superpage requests whose address cycle is the cycle of a superpage fill
 async def step_until_completion(h, limit=400):
-    start = h.counts["completion"]
+    """Step until the next step is the cycle of a walk completion."""
     for _ in range(limit):
-        await h.step()
-        if h.counts["completion"] > start:
+        if any(item[0] <= h.cycle + 1 for item in h.walk_pending):
             return
+        await h.step()
     raise AssertionError("no walk completion")
 
 
 async def grant_in_fill_cycle(h, slots):
-    """Step once and check that the superpage fill and the grant of every given slot fell in it."""
+    """Step through the completion cycle, in which the given slots are taken, and the fill cycle
+    after it, and check that the fill and the address cycle of every given slot fell together."""
     await h.step()
-    fill = int(h.dut.super_fill_valid.value)
     ready = int(h.dut.l2_tlb_req_ready_o.value)
     taken = [h.slot(*key).accept_cycle == h.cycle for key in slots]
+    assert all(taken), f"requests not taken in the completion cycle: ready {ready:03b}"
+    await h.step()
+    fill = int(h.dut.super_fill_valid.value)
+    fill_cycle = h.cycle
     assert fill == 1, "no superpage fill in the probe cycle"
-    assert all(taken), f"requests not granted in the fill cycle: ready {ready:03b}"
+    await h.step()
+    granted = [h.slot(*key).address_cycle == fill_cycle for key in slots]
+    assert all(granted), "requests not granted in the fill cycle"
 
 
 @cocotb.test()

@@ -12,18 +12,29 @@ module pgo_l2tlb_checker
     input walk_req_t                                            l2_ptw_walk_req_o,
     input logic                                                 ptw_l2_walk_valid_i,
     input logic            [      MQ_INDEX_W-1:0]               ptw_l2_walk_index,
+    input logic                                                 l2_tlb_announce_valid_o,
+    input l2_slots_t                                            l2_tlb_announce_o,
     input logic                                                 l2_tlb_walk_valid_o,
+    input l2_slots_t                                            l2_tlb_walk_slots,
+    input logic                                                 l2_epoch_busy_o,
     // Lookups
-    input logic            [     L2_CHANNELS-1:0]               tlb_l2_req_valid_i,
-    input logic            [     L2_CHANNELS-1:0]               l2_tlb_req_ready_o,
-    input l2_req_t         [     L2_CHANNELS-1:0]               tlb_l2_req_i,
+    input logic            [     L2_CHANNELS-1:0]               channel_valid,
+    input l2_req_t         [     L2_CHANNELS-1:0]               channel_req,
+    input logic            [        L2_LANES-1:0]               lane_use,
+    input logic            [        L2_LANES-1:0]               l2_tlb_compare_valid_o,
+    input l2_slot_t        [        L2_LANES-1:0]               l2_tlb_compare_o,
     input logic            [        L2_LANES-1:0]               l2_tlb_lookup_valid_o,
     input l2_lookup_resp_t [        L2_LANES-1:0]               l2_tlb_lookup_resp_o,
+    input logic                                                 l2_tlb_wake_valid_o,
+    input l2_slot_t                                             l2_tlb_wake_o,
     input logic            [        L2_LANES-1:0]               super_hit,
     input tlb_entry_t      [        L2_LANES-1:0]               super_lane_entry,
     input logic            [        L2_LANES-1:0]               lane_valid,
     input l2_req_t         [        L2_LANES-1:0]               lane_req,
+    input logic            [        L2_LANES-1:0]               lane_hit,
+    input tlb_entry_t      [        L2_LANES-1:0]               lane_entry,
     input logic            [        L2_LANES-1:0]               miss_valid,
+    input logic            [        L2_LANES-1:0]               answer_stale,
     input logic                                                 stale,
     // Invalidations
     input logic                                                 l2_sdn_inval_ready_o,
@@ -33,6 +44,7 @@ module pgo_l2tlb_checker
     // Miss queue state
     input mq_state_e       [MISS_QUEUE_DEPTH-1:0]               mq_state,
     input mq_entry_t       [MISS_QUEUE_DEPTH-1:0]               mq_entry,
+    input l2_slot_t        [MISS_QUEUE_DEPTH-1:0]               mq_kept,
     // RAM ports and arrays
     input logic            [        L2_PORTS-1:0]               array_enable,
     input logic            [        L2_PORTS-1:0]               array_write,
@@ -62,8 +74,24 @@ module pgo_l2tlb_checker
   walk_completion_walking :
   assert property (ptw_l2_walk_valid_i |-> (mq_state[ptw_l2_walk_index] == MQ_WALK));
 
-  walk_completion_forwarded :
-  assert property (ptw_l2_walk_valid_i |=> l2_tlb_walk_valid_o);
+  // A completion is announced in the next cycle and delivered in the one after, to the
+  // announced slots, and no bump can fall in either cycle
+  walk_completion_announced :
+  assert property (ptw_l2_walk_valid_i |=> l2_tlb_announce_valid_o);
+
+  walk_announced_delivered :
+  assert property (l2_tlb_announce_valid_o |=> l2_tlb_walk_valid_o
+                   && (l2_tlb_walk_slots.itlb_slots == $past(
+      l2_tlb_announce_o.itlb_slots
+  )) && (l2_tlb_walk_slots.dtlb_slots == $past(
+      l2_tlb_announce_o.dtlb_slots
+  )));
+
+  walk_delivery_announced :
+  assert property (l2_tlb_walk_valid_o |-> $past(l2_tlb_announce_valid_o));
+
+  walk_results_busy :
+  assert property ((l2_tlb_announce_valid_o || l2_tlb_walk_valid_o) |-> l2_epoch_busy_o);
 
   // Each waiting slot is held by exactly one queued or walking entry
   logic [ITLB_SLOTS-1:0] itlb_twice;
@@ -89,56 +117,225 @@ module pgo_l2tlb_checker
   slot_in_one_entry :
   assert property ((itlb_twice == '0) && (dtlb_twice == '0));
 
-  // Lanes: every lookup granted in one cycle is answered in the next by exactly one lane, which
-  // carries the granted channel's TLB and slot, and a lane's status is never the unused code.
-  // The L1 miss path relies on both.
-  logic [L2_CHANNELS-1:0]                granted_q;
-  logic [L2_CHANNELS-1:0]                granted_dtlb_q;
-  logic [L2_CHANNELS-1:0][L1_SLOT_W-1:0] granted_slot_q;
-  logic [   L2_LANES-1:0]                lane_from_grant;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      granted_q <= '0;
-    end else begin
-      granted_q <= tlb_l2_req_valid_i & l2_tlb_req_ready_o;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-      granted_dtlb_q[channel] <= tlb_l2_req_i[channel].dtlb;
-      granted_slot_q[channel] <= tlb_l2_req_i[channel].slot;
-    end
-  end
+  logic [ITLB_SLOTS-1:0] mq_entry_itlb_waiting;
+  logic [DTLB_SLOTS-1:0] mq_entry_dtlb_waiting;
 
   always_comb begin
+    mq_entry_itlb_waiting = '0;
+    mq_entry_dtlb_waiting = '0;
+    for (int index = 0; index < MISS_QUEUE_DEPTH; index++) begin
+      if ((mq_state[index] == MQ_WAIT) || (mq_state[index] == MQ_WALK)) begin
+        mq_entry_itlb_waiting = mq_entry_itlb_waiting | mq_entry[index].itlb_slots;
+        mq_entry_dtlb_waiting = mq_entry_dtlb_waiting | mq_entry[index].dtlb_slots;
+      end
+    end
+  end
+
+  // Lookups: every grant is compared in the next cycle and answered in the one after, on its
+  // lane and with its slot, so no answer is lost or given twice
+  lane_compared_after_grant :
+  assert property (l2_tlb_compare_valid_o == $past(lane_use));
+
+  lane_answered_after_compare :
+  assert property (l2_tlb_lookup_valid_o == $past(l2_tlb_compare_valid_o));
+
+  for (genvar lane = 0; lane < L2_LANES; lane++) begin : gen_lane_answer
+    lane_answer_slot :
+    assert property (l2_tlb_lookup_valid_o[lane] |-> (l2_tlb_lookup_resp_o[lane].dtlb == $past(
+        l2_tlb_compare_o[lane].dtlb
+    )) && (l2_tlb_lookup_resp_o[lane].slot == $past(
+        l2_tlb_compare_o[lane].slot
+    )));
+
+    // A stale answer needs a bump or an invalidation in one of the lookup's three cycles
+    lane_stale_cause :
+    assert property (l2_tlb_lookup_valid_o[lane] && (l2_tlb_lookup_resp_o[lane].status == L2_STALE)
+                     |-> stale || $past(
+        stale
+    ) || $past(
+        stale, 2
+    ));
+
+    // A stale lookup takes nothing from the queue
+    lane_stale_takes_nothing :
+    assert property (answer_stale[lane] |-> !miss_valid[lane]);
+  end
+
+  // One lookup in flight per L1 slot: a slot in a channel register is in no lane, and the
+  // two lanes and the channel registers hold distinct slots
+  typedef struct packed {
+    logic                 valid;
+    logic                 dtlb;
+    logic [L1_SLOT_W-1:0] slot;
+  } flight_t;
+
+  localparam int unsigned FLIGHTS = L2_CHANNELS + 2 * L2_LANES;
+  flight_t [FLIGHTS-1:0] flight;
+  logic                  flight_twice;
+
+  always_comb begin
+    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+      flight[channel] = '{
+          channel_valid[channel],
+          channel_req[channel].dtlb,
+          channel_req[channel].slot
+      };
+    end
     for (int lane = 0; lane < L2_LANES; lane++) begin
-      lane_from_grant[lane] = 1'b0;
-      for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-        if (granted_q[channel] && (granted_dtlb_q[channel] == l2_tlb_lookup_resp_o[lane].dtlb)
-            && (granted_slot_q[channel] == l2_tlb_lookup_resp_o[lane].slot)) begin
-          lane_from_grant[lane] = 1'b1;
+      flight[L2_CHANNELS+lane] = '{
+          l2_tlb_compare_valid_o[lane],
+          l2_tlb_compare_o[lane].dtlb,
+          l2_tlb_compare_o[lane].slot
+      };
+      flight[L2_CHANNELS+L2_LANES+lane] = '{
+          l2_tlb_lookup_valid_o[lane],
+          l2_tlb_lookup_resp_o[lane].dtlb,
+          l2_tlb_lookup_resp_o[lane].slot
+      };
+    end
+    flight_twice = 1'b0;
+    for (int first = 0; first < FLIGHTS; first++) begin
+      for (int second = first + 1; second < FLIGHTS; second++) begin
+        if (flight[first].valid && flight[second].valid && (flight[first].dtlb == flight[second].dtlb)
+            && (flight[first].slot == flight[second].slot)) begin
+          flight_twice = 1'b1;
         end
       end
     end
   end
 
-  lane_per_grant :
-  assert property ($countones(l2_tlb_lookup_valid_o) == $countones(granted_q));
+  one_lookup_per_slot :
+  assert property (!flight_twice);
 
-  for (genvar lane = 0; lane < L2_LANES; lane++) begin : gen_lane_answer
-    lane_answers_grant :
-    assert property (l2_tlb_lookup_valid_o[lane] |-> lane_from_grant[lane]);
+  // Refused slots, in the order of refusal, kept here apart from the queue's own list
+  localparam int unsigned LIST_W = $clog2(L1_SLOTS + 1);
+  l2_slot_t [L1_SLOTS-1:0] order_q;
+  logic     [  LIST_W-1:0] order_count_q;
+  logic     [  LIST_W-1:0] order_pushes;
+  logic                    order_overflow;
 
-    lane_status_known :
-    assert property (l2_tlb_lookup_valid_o[lane]
-                     |-> (l2_tlb_lookup_resp_o[lane].status != l2_status_e'(2'd3)));
+  always_comb begin
+    order_pushes = '0;
+    for (int lane = 0; lane < L2_LANES; lane++) begin
+      if (l2_tlb_lookup_valid_o[lane] && (l2_tlb_lookup_resp_o[lane].status == L2_REFUSED)) begin
+        order_pushes = order_pushes + LIST_W'(1);
+      end
+    end
+    order_overflow = (32'(order_count_q) + 32'(order_pushes)) > L1_SLOTS;
   end
 
-  // Nothing joins the queue in a cycle with a bump or a taken invalidation
-  no_stale_enqueue :
-  assert property (stale |-> (miss_valid == '0));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q       <= '0;
+      order_count_q <= '0;
+    end else begin
+      l2_slot_t [L1_SLOTS-1:0] order_next;
+      logic     [  LIST_W-1:0] tail;
+      order_next = order_q;
+      tail       = order_count_q;
+      if (l2_tlb_wake_valid_o && (order_count_q != '0)) begin
+        for (int position = 0; position < L1_SLOTS - 1; position++) begin
+          order_next[position] = order_q[position+1];
+        end
+        tail = tail - LIST_W'(1);
+      end
+      for (int lane = 0; lane < L2_LANES; lane++) begin
+        if (l2_tlb_lookup_valid_o[lane] && (l2_tlb_lookup_resp_o[lane].status == L2_REFUSED)
+            && (32'(tail) < L1_SLOTS)) begin
+          order_next[tail].dtlb = l2_tlb_lookup_resp_o[lane].dtlb;
+          order_next[tail].slot = l2_tlb_lookup_resp_o[lane].slot;
+          tail                  = tail + LIST_W'(1);
+        end
+      end
+      order_q       <= order_next;
+      order_count_q <= tail;
+    end
+  end
+
+  refused_slots_fit :
+  assert property (!order_overflow);
+
+  // Wake-ups go to the oldest refused slot, one a cycle, and only while one waits
+  refused_woken_in_order :
+  assert property (l2_tlb_wake_valid_o |-> (order_count_q != '0) && (l2_tlb_wake_o == order_q[0]));
+
+  // A refused slot waits for no more freed entries than the slots refused before it: an entry
+  // that is free while refused slots wait is kept for one of them, and its slot woken, at once
+  logic [MISS_QUEUE_DEPTH-1:0] mq_free;
+  logic [MISS_QUEUE_DEPTH-1:0] mq_kept_entries;
+
+  always_comb begin
+    for (int index = 0; index < MISS_QUEUE_DEPTH; index++) begin
+      mq_free[index]         = mq_state[index] == MQ_FREE;
+      mq_kept_entries[index] = mq_state[index] == MQ_KEPT;
+    end
+  end
+
+  // The head woken in this cycle was taken off the queue's own list in the cycle before
+  free_entry_kept_for_refused :
+  assert property ((32'(order_count_q) > 32'(l2_tlb_wake_valid_o)) && (mq_free != '0)
+                   |=> l2_tlb_wake_valid_o);
+
+  // A kept entry is held for exactly one woken slot, which is no longer listed, waits on no
+  // entry, and is answered within the bound of the specification
+  localparam int unsigned KEPT_LIMIT = 13;
+  logic [MISS_QUEUE_DEPTH-1:0]      kept_shared;
+  logic [MISS_QUEUE_DEPTH-1:0]      kept_listed;
+  logic [MISS_QUEUE_DEPTH-1:0][3:0] kept_age_q;
+
+  always_comb begin
+    kept_shared = '0;
+    kept_listed = '0;
+    for (int index = 0; index < MISS_QUEUE_DEPTH; index++) begin
+      for (int other = 0; other < MISS_QUEUE_DEPTH; other++) begin
+        if ((other != index) && mq_kept_entries[index] && mq_kept_entries[other]
+            && (mq_kept[index] == mq_kept[other])) begin
+          kept_shared[index] = 1'b1;
+        end
+      end
+      for (int position = 0; position < L1_SLOTS; position++) begin
+        // The head that is woken in this cycle leaves the list at its end
+        if (mq_kept_entries[index] && (32'(position) < 32'(order_count_q))
+            && !(l2_tlb_wake_valid_o && (position == 0)) && (order_q[position] == mq_kept[index])) begin
+          kept_listed[index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // An entry passed on to the next slot counts again from its new wake-up
+  l2_slot_t [MISS_QUEUE_DEPTH-1:0] kept_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    kept_slot_q <= mq_kept;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_age_q <= '0;
+    end else begin
+      for (int index = 0; index < MISS_QUEUE_DEPTH; index++) begin
+        if (!mq_kept_entries[index] || (mq_kept[index] != kept_slot_q[index])) begin
+          kept_age_q[index] <= '0;
+        end else if (kept_age_q[index] != '1) begin
+          kept_age_q[index] <= kept_age_q[index] + 4'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar index = 0; index < MISS_QUEUE_DEPTH; index++) begin : gen_kept
+    kept_for_one_slot :
+    assert property (!kept_shared[index] && !kept_listed[index]);
+
+    kept_slot_waits_on_nothing :
+    assert property (mq_kept_entries[index] |->
+      (mq_kept[index].dtlb ? !(|(mq_entry_dtlb_waiting & (DTLB_SLOTS'(1) << mq_kept[index].slot)))
+                           : !(|(mq_entry_itlb_waiting & (ITLB_SLOTS'(1) << mq_kept[index].slot)))));
+
+    kept_answered_in_time :
+    assert property (32'(kept_age_q[index]) <= KEPT_LIMIT);
+  end
 
   // Invalidation handshake
   inval_busy_not_ready :
@@ -147,11 +344,9 @@ module pgo_l2tlb_checker
   // A running probe or sweep never lets an SRAM entry that it covers hit
   for (genvar lane = 0; lane < L2_LANES; lane++) begin : gen_lane
     sweep_covered_no_hit :
-    assert property (
-      l2_tlb_lookup_valid_o[lane] && (l2_tlb_lookup_resp_o[lane].status == L2_HIT)
-      && block_valid && !super_hit[lane]
-      |-> !inval_match(
-        l2_tlb_lookup_resp_o[lane].entry, block_inval
+    assert property (lane_valid[lane] && lane_hit[lane] && block_valid && !super_hit[lane]
+                     |-> !inval_match(
+        lane_entry[lane], block_inval
     ));
   end
 
@@ -227,7 +422,7 @@ module pgo_l2tlb_checker
   super_no_duplicate :
   assert property (!super_duplicate);
 
-  // Superpage search: the match registered in the grant cycle gives the same answer
+  // Superpage search: the match registered in the address cycle gives the same answer
   // as a search of the array as it stands in the compare cycle
   logic       [L2_LANES-1:0] super_expect_hit;
   tlb_entry_t [L2_LANES-1:0] super_expect_entry;
@@ -258,37 +453,49 @@ module pgo_l2tlb_checker
 endmodule
 
 bind pgo_l2tlb pgo_l2tlb_checker u_pgo_l2tlb_checker (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
-    .l2_ptw_walk_valid_o  (l2_ptw_walk_valid_o),
-    .ptw_l2_walk_ready_i  (ptw_l2_walk_ready_i),
-    .l2_ptw_walk_req_o    (l2_ptw_walk_req_o),
-    .ptw_l2_walk_valid_i  (ptw_l2_walk_valid_i),
-    .ptw_l2_walk_index    (ptw_l2_walk_resp_i.index),
-    .l2_tlb_walk_valid_o  (l2_tlb_walk_valid_o),
-    .tlb_l2_req_valid_i   (tlb_l2_req_valid_i),
-    .l2_tlb_req_ready_o   (l2_tlb_req_ready_o),
-    .tlb_l2_req_i         (tlb_l2_req_i),
-    .l2_tlb_lookup_valid_o(l2_tlb_lookup_valid_o),
-    .l2_tlb_lookup_resp_o (l2_tlb_lookup_resp_o),
-    .super_hit            (super_hit),
-    .super_lane_entry     (super_entry),
-    .lane_valid           (lane_valid_q),
-    .lane_req             (lane_req_q),
-    .miss_valid           (miss_valid),
-    .stale                (stale),
-    .l2_sdn_inval_ready_o (l2_sdn_inval_ready_o),
-    .l2_sdn_inval_busy_o  (l2_sdn_inval_busy_o),
-    .block_valid          (block_valid),
-    .block_inval          (block_inval),
-    .mq_state             (u_missq.state_q),
-    .mq_entry             (u_missq.entry_q),
-    .array_enable         (array_enable),
-    .array_write          (array_write),
-    .array_set            (array_set),
-    .array_way            (array_way),
-    .array_entry          (array_entry),
-    .array_valid          (u_array.valid_q),
-    .super_valid          (u_super.valid_q),
-    .super_entry          (u_super.entry_q)
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .l2_ptw_walk_valid_o    (l2_ptw_walk_valid_o),
+    .ptw_l2_walk_ready_i    (ptw_l2_walk_ready_i),
+    .l2_ptw_walk_req_o      (l2_ptw_walk_req_o),
+    .ptw_l2_walk_valid_i    (ptw_l2_walk_valid_i),
+    .ptw_l2_walk_index      (ptw_l2_walk_resp_i.index),
+    .l2_tlb_announce_valid_o(l2_tlb_announce_valid_o),
+    .l2_tlb_announce_o      (l2_tlb_announce_o),
+    .l2_tlb_walk_valid_o    (l2_tlb_walk_valid_o),
+    .l2_tlb_walk_slots      ({l2_tlb_walk_resp_o.itlb_slots, l2_tlb_walk_resp_o.dtlb_slots}),
+    .l2_epoch_busy_o        (l2_epoch_busy_o),
+    .channel_valid          (channel_valid),
+    .channel_req            (channel_req),
+    .lane_use               (lane_use),
+    .l2_tlb_compare_valid_o (l2_tlb_compare_valid_o),
+    .l2_tlb_compare_o       (l2_tlb_compare_o),
+    .l2_tlb_lookup_valid_o  (l2_tlb_lookup_valid_o),
+    .l2_tlb_lookup_resp_o   (l2_tlb_lookup_resp_o),
+    .l2_tlb_wake_valid_o    (l2_tlb_wake_valid_o),
+    .l2_tlb_wake_o          (l2_tlb_wake_o),
+    .super_hit              (super_hit),
+    .super_lane_entry       (super_entry),
+    .lane_valid             (lane_valid_q),
+    .lane_req               (lane_req_q),
+    .lane_hit               (lane_hit),
+    .lane_entry             (lane_entry),
+    .miss_valid             (miss_valid),
+    .answer_stale           (answer_stale),
+    .stale                  (stale),
+    .l2_sdn_inval_ready_o   (l2_sdn_inval_ready_o),
+    .l2_sdn_inval_busy_o    (l2_sdn_inval_busy_o),
+    .block_valid            (block_valid),
+    .block_inval            (block_inval),
+    .mq_state               (u_missq.state_q),
+    .mq_entry               (u_missq.entry_q),
+    .mq_kept                (u_missq.kept_q),
+    .array_enable           (array_enable),
+    .array_write            (array_write),
+    .array_set              (array_set),
+    .array_way              (array_way),
+    .array_entry            (array_entry),
+    .array_valid            (u_array.valid_q),
+    .super_valid            (u_super.valid_q),
+    .super_entry            (u_super.entry_q)
 );
