@@ -1,9 +1,10 @@
 // Answers of the miss slots of a first-level TLB
 //
-// We pick at most one answer per port and cycle: the oldest finished slot of the port if there
-// is one, else the one slot per port that may finish now, chosen from registered state. A
-// finished slot keeps the raw result, so the permission check and fault coding of a waiting
-// answer run here, from registers, when it leaves. A new result runs them at once.
+// We give at most one answer per port and cycle, and it goes to the core in this cycle. An L2
+// hit in its answer cycle goes first, then the finished slots (held L2 hits ahead of the rest),
+// then a walk result, each group oldest first, and the slot that may take a new result is
+// chosen from registered state. A finished slot keeps the raw result, so the permission check and fault coding of a
+// waiting answer run here, from registers, when it leaves. A new result runs them at once.
 
 module pgo_l1_answer
   import pgo_pkg::*;
@@ -16,11 +17,10 @@ module pgo_l1_answer
 ) (
     // Registered slot state
     input logic         [SLOTS-1:0]             slot_done_i,
-    input logic         [SLOTS-1:0]             slot_walk_i,
-    input logic         [SLOTS-1:0]             slot_follow_i,
+    input logic         [SLOTS-1:0]             held_hit_i,
     input logic         [SLOTS-1:0]             lookup_group_i,
     input logic         [SLOTS-1:0]             walk_group_i,
-    input logic         [SLOTS-1:0][SLOT_W-1:0] leader_i,
+    input logic         [SLOTS-1:0][SLOT_W-1:0] source_i,
     input logic         [SLOTS-1:0][PORT_W-1:0] port_i,
     input logic         [SLOTS-1:0][ SLOTS-1:0] older_i,
     input xlate_req_t   [SLOTS-1:0]             req_i,
@@ -31,12 +31,12 @@ module pgo_l1_answer
     // Results arriving in this cycle
     input logic            [      1:0] l2_lookup_valid_i,
     input l2_lookup_resp_t [      1:0] l2_lookup_resp_i,
-    input logic                        l2_walk_valid_i,
     input walk_result_t                l2_walk_result_i,
-    input logic            [SLOTS-1:0] walk_mask_i,
     input logic            [SLOTS-1:0] slot_stale_i,
+    input logic            [SLOTS-1:0] walk_stale_i,
 
-    input  logic [PORTS-1:0] port_accept_i,
+    // A hit accepted in the last cycle holds the port's response
+    input  logic [PORTS-1:0] port_busy_i,
     output logic [SLOTS-1:0] answered_o,
 
     output logic        [PORTS-1:0]                answer_valid_o,
@@ -132,13 +132,14 @@ module pgo_l1_answer
     return answer;
   endfunction
 
-  // Response select, finished answers first and the oldest of a group first. Only the oldest
-  // slot that may finish in this cycle can answer a new result, preferring a lookup answer to a
-  // walk completion, so that the choice waits for no input. Any other slot that finishes
-  // waits in SLOT_DONE.
+  // Response select. The slot that may take a new result is the oldest of the port in an answer
+  // cycle, or else the oldest that a walk result reaches, so that the choice waits for no
+  // input. Another slot that finishes waits in SLOT_DONE.
   logic [PORTS-1:0][SLOTS-1:0] done_select;
   logic [PORTS-1:0][SLOTS-1:0] new_select;
   logic [PORTS-1:0][SLOTS-1:0] answer_select;
+  logic [PORTS-1:0]            done_waiting;
+  logic [PORTS-1:0]            new_lookup;
   logic [PORTS-1:0]            answer_from_done;
 
   always_comb begin
@@ -152,8 +153,12 @@ module pgo_l1_answer
         lookup_here[s]    = lookup_group_i[s] && (port_i[s] == PORT_W'(p));
         walk_here_port[s] = walk_group_i[s] && (port_i[s] == PORT_W'(p));
       end
-      answer_from_done[p] = |done_here;
-      new_here = (|lookup_here) ? lookup_here : walk_here_port;
+      done_waiting[p] = |done_here;
+      new_lookup[p]   = |lookup_here;
+      if ((done_here & held_hit_i) != '0) begin
+        done_here = done_here & held_hit_i;
+      end
+      new_here = new_lookup[p] ? lookup_here : walk_here_port;
       for (int s = 0; s < SLOTS; s++) begin
         done_select[p][s] = done_here[s] && !(|(done_here & older_column(SLOT_W'(s))));
         new_select[p][s]  = new_here[s] && !(|(new_here & older_column(SLOT_W'(s))));
@@ -176,8 +181,8 @@ module pgo_l1_answer
       xlate_req_t               chosen_req;
       xlate_ctx_t               chosen_ctx;
       logic                     chosen_stale;
-      logic                     chosen_lookup;
-      logic                     walk_chosen;
+      logic                     chosen_walk_stale;
+      logic                     chosen_walk;
       walk_status_e             walk_check;
       logic         [      1:0] lane_chosen;
       logic         [      1:0] lane_allowed;
@@ -185,20 +190,21 @@ module pgo_l1_answer
       answer_t      [      1:0] lane_answer;
       answer_t                  walk_answer;
 
-      source        = '0;
-      walk_chosen   = 1'b0;
-      walk_check    = WALK_LEAF;
-      chosen_req    = '0;
-      chosen_ctx    = '0;
-      chosen_stale  = 1'b0;
-      chosen_lookup = 1'b0;
+      source            = '0;
+      chosen_req        = '0;
+      chosen_ctx        = '0;
+      chosen_stale      = 1'b0;
+      chosen_walk_stale = 1'b0;
+      chosen_walk       = 1'b0;
+      walk_check        = WALK_LEAF;
       for (int s = 0; s < SLOTS; s++) begin
         if (new_select[p][s]) begin
-          source[slot_follow_i[s]?leader_i[s] : SLOT_W'(s)] = 1'b1;
-          chosen_req = chosen_req | req_i[s];
-          chosen_ctx = chosen_ctx | ctx_i[s];
-          chosen_stale = chosen_stale | slot_stale_i[s];
-          chosen_lookup = chosen_lookup | lookup_group_i[s];
+          source[source_i[s]] = 1'b1;
+          chosen_req          = chosen_req | req_i[s];
+          chosen_ctx          = chosen_ctx | ctx_i[s];
+          chosen_stale        = chosen_stale | slot_stale_i[s];
+          chosen_walk_stale   = chosen_walk_stale | walk_stale_i[s];
+          chosen_walk         = chosen_walk | walk_group_i[s];
         end
       end
 
@@ -228,7 +234,7 @@ module pgo_l1_answer
       end
       walk_answer = answer_of(l2_walk_result_i, chosen_req.vaddr, chosen_req.access,
                               chosen_req.hlvx, chosen_ctx, 1'b0);
-      if (!chosen_lookup) begin
+      if (!new_lookup[p]) begin
         new_answer[p] = walk_answer;
       end else if (lane_chosen[1]) begin
         new_answer[p] = lane_answer[1];
@@ -236,24 +242,22 @@ module pgo_l1_answer
         new_answer[p] = lane_answer[0];
       end
 
-      if (chosen_lookup) begin
+      if (new_lookup[p]) begin
         for (int k = 0; k < 2; k++) begin
           if (lane_chosen[k] && (l2_lookup_resp_i[k].status == L2_HIT) && lane_allowed[k]) begin
-            new_valid[p] = 1'b1;
+            new_valid[p] = !chosen_stale;
           end
           if (lane_chosen[k] && lane_allowed[k]) begin
             new_enclave[p] = l2_lookup_resp_i[k].entry.owner;
           end
         end
       end else begin
-        walk_chosen = l2_walk_valid_i && (|(walk_mask_i & slot_walk_i & source));
         walk_check = result_check(l2_walk_result_i, chosen_req.access, chosen_req.hlvx, chosen_ctx);
-        new_valid[p] = walk_chosen;
+        new_valid[p] = chosen_walk && !chosen_walk_stale;
         if (walk_check == WALK_LEAF) begin
           new_enclave[p] = l2_walk_result_i.entry.owner;
         end
       end
-      new_valid[p] = new_valid[p] && !chosen_stale;
     end
   end
 
@@ -292,9 +296,10 @@ module pgo_l1_answer
   always_comb begin
     answered_o = '0;
     for (int p = 0; p < PORTS; p++) begin
+      answer_from_done[p] = done_waiting[p] && !(new_valid[p] && new_lookup[p]);
       answer_enclave_o[p] = answer_from_done[p] ? done_answer[p].enclave : new_enclave[p];
       answer_select[p]    = answer_from_done[p] ? done_select[p] : new_select[p];
-      answer_valid_o[p]   = !port_accept_i[p] && (answer_from_done[p] || new_valid[p]);
+      answer_valid_o[p]   = !port_busy_i[p] && (done_waiting[p] || new_valid[p]);
       if (answer_valid_o[p]) begin
         answered_o = answered_o | answer_select[p];
       end

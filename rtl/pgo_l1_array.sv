@@ -1,10 +1,12 @@
 // Fully associative first-level TLB array
 //
 // Every lookup port compares its page with all entries and keeps only the lowest-index match,
-// so overlapping entries left behind by a partial fence never mix. The context part of the
-// compare and the permission check of each entry are ready before the request arrives. Fills
-// first clear every entry that already hits their page in their context, as the probe
-// registers hold it, and then take the lowest such entry, or else the not-recently-used victim.
+// so overlapping entries left behind by a partial fence never mix. The L2 hits of this cycle,
+// which are written at its end, are compared beside the entries and rank after them. The
+// context part of the compare and the permission check of each entry are ready before the
+// request arrives. Fills first clear every entry that already hits their page in their
+// context, as the probe registers hold it, and then take the lowest such entry, or else the
+// not-recently-used victim.
 // Invalidations and bumps clear their matching entries at the end of the cycle they are taken.
 
 module pgo_l1_array
@@ -30,6 +32,10 @@ module pgo_l1_array
     output logic       [LOOKUPS-1:0]            lookup_hit_o,
     output logic       [LOOKUPS-1:0]            lookup_pass_o,
     output tlb_entry_t [LOOKUPS-1:0]            lookup_entry_o,
+
+    // L2 hits arriving in this cycle
+    input logic       [1:0] arrive_valid_i,
+    input tlb_entry_t [1:0] arrive_entry_i,
 
     // Probes for the fill targets, registered: the page given in one cycle is matched
     // against the array as it stands in the next
@@ -160,18 +166,36 @@ module pgo_l1_array
   // per-entry fan-out. The select is then unused in that cycle.
   always_comb begin
     for (int p = 0; p < LOOKUPS; p++) begin
+      logic [1:0] arrive_match;
+      logic [1:0] arrive_allowed;
+      logic       array_hit;
       for (int i = 0; i < ENTRIES; i++) begin
         lookup_match[p][i] = valid_q[i] && context_q[i][lookup_ctx_i[p].virt] &&
             page_match(entry_q[i], lookup_vpn_i[p]);
         lookup_allowed[p][i] = entry_check(entry_q[i], lookup_access_i[p], lookup_hlvx_i[p],
                                            lookup_ctx_i[p]) == WALK_LEAF;
       end
+      for (int a = 0; a < 2; a++) begin
+        arrive_match[a] = arrive_valid_i[a] &&
+            entry_match(arrive_entry_i[a], lookup_vpn_i[p], lookup_ctx_i[p]);
+        arrive_allowed[a] = entry_check(arrive_entry_i[a], lookup_access_i[p], lookup_hlvx_i[p],
+                                        lookup_ctx_i[p]) == WALK_LEAF;
+      end
+      array_hit         = |lookup_match[p];
       lookup_select[p]  = lowest(lookup_match[p]);
-      lookup_hit_o[p]   = !context_stale && (|lookup_match[p]);
-      lookup_pass_o[p]  = !context_stale && (|(lookup_select[p] & lookup_allowed[p]));
+      lookup_hit_o[p]   = !context_stale && (array_hit || (|arrive_match));
       lookup_entry_o[p] = '0;
       for (int i = 0; i < ENTRIES; i++) begin
         lookup_entry_o[p] = lookup_entry_o[p] | (lookup_select[p][i] ? entry_q[i] : '0);
+      end
+      if (array_hit) begin
+        lookup_pass_o[p] = !context_stale && (|(lookup_select[p] & lookup_allowed[p]));
+      end else if (arrive_match[0]) begin
+        lookup_pass_o[p]  = !context_stale && arrive_allowed[0];
+        lookup_entry_o[p] = arrive_entry_i[0];
+      end else begin
+        lookup_pass_o[p]  = !context_stale && arrive_match[1] && arrive_allowed[1];
+        lookup_entry_o[p] = arrive_entry_i[1];
       end
     end
   end

@@ -1,9 +1,10 @@
 // Fill ports of a first-level TLB
 //
-// The lookup lanes keep their own write ports (both share the itlb's single port, which sees at
-// most one of them in a cycle). A walk completion is written a cycle later from a holding
-// register through a port that no lane claims. Every fill target comes from a probe register
-// that the array loads a cycle ahead, so only the final select waits for the L2.
+// An L2 hit is written at the end of its answer cycle, each lane through its own write port
+// (both share the itlb's single port, which sees at most one of them in a cycle). A walk
+// completion is written a cycle later from a holding register through a port that no lane
+// claims. Every fill target comes from a probe register that the array loads a cycle ahead,
+// in the lookup's compare cycle, so only the final select waits for the L2.
 
 module pgo_l1_fill
   import pgo_pkg::*;
@@ -24,16 +25,13 @@ module pgo_l1_fill
     input logic                  l2_walk_leaf_i,
     input tlb_entry_t            l2_walk_entry_i,
 
-    // Requests shown to the L2 in this cycle, the slots sent in the last cycle, and the slots
-    // a walk completes
-    input logic       [CHANNELS-1:0][ VPN_W-1:0] request_vpn_i,
-    input xlate_ctx_t [CHANNELS-1:0]             request_ctx_i,
-    input logic       [CHANNELS-1:0]             sent_valid_i,
-    input logic       [CHANNELS-1:0][SLOT_W-1:0] sent_slot_i,
-    input logic       [   SLOTS-1:0]             walk_slots_i,
-    input logic       [   SLOTS-1:0][ VPN_W-1:0] slot_vpn_i,
-    input xlate_ctx_t [   SLOTS-1:0]             slot_ctx_i,
-    input logic                                  stale_i,
+    // Lookups of this TLB in their compare cycle, and the slots a walk completes
+    input logic       [      1:0]             compare_mine_i,
+    input logic       [      1:0][SLOT_W-1:0] compare_slot_i,
+    input logic       [SLOTS-1:0]             walk_slots_i,
+    input logic       [SLOTS-1:0][ VPN_W-1:0] slot_vpn_i,
+    input xlate_ctx_t [SLOTS-1:0]             slot_ctx_i,
+    input logic                               stale_i,
 
     // Array probes
     output logic       [PROBES-1:0]            probe_load_o,
@@ -58,19 +56,31 @@ module pgo_l1_fill
   endfunction
 
   // Holding register for walk fills
-  logic                   pending_q;
-  logic       [VPN_W-1:0] pending_vpn_q;
-  xlate_ctx_t             pending_ctx_q;
-  tlb_entry_t             pending_entry_q;
+  logic                                  pending_q;
+  logic       [   VPN_W-1:0]             pending_vpn_q;
+  xlate_ctx_t                            pending_ctx_q;
+  tlb_entry_t                            pending_entry_q;
 
-  // One probe per channel for the request it shows, and one for the holding register
-  logic                   pending_load;
+  // One probe per lookup in its compare cycle, and one for the holding register. The data TLB
+  // gives lane k probe k, and the instruction TLB has at most one lookup in a stage.
+  logic                                  pending_load;
+  logic       [CHANNELS-1:0]             lane_probe_valid_q;
+  logic       [CHANNELS-1:0][SLOT_W-1:0] lane_probe_slot_q;
+  logic       [CHANNELS-1:0]             lane_probe_valid;
+  logic       [CHANNELS-1:0][SLOT_W-1:0] lane_probe_slot;
 
   always_comb begin
     for (int k = 0; k < CHANNELS; k++) begin
+      if (CHANNELS == 1) begin
+        lane_probe_valid[k] = |compare_mine_i;
+        lane_probe_slot[k]  = compare_mine_i[1] ? compare_slot_i[1] : compare_slot_i[0];
+      end else begin
+        lane_probe_valid[k] = compare_mine_i[k];
+        lane_probe_slot[k]  = compare_slot_i[k];
+      end
       probe_load_o[k] = 1'b1;
-      probe_vpn_o[k]  = request_vpn_i[k];
-      probe_ctx_o[k]  = request_ctx_i[k];
+      probe_vpn_o[k]  = slot_vpn_i[lane_probe_slot[k]];
+      probe_ctx_o[k]  = slot_ctx_i[lane_probe_slot[k]];
     end
     probe_load_o[CHANNELS] = pending_load;
     if (pending_load) begin
@@ -82,14 +92,26 @@ module pgo_l1_fill
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_probe_valid_q <= '0;
+    end else begin
+      lane_probe_valid_q <= lane_probe_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lane_probe_slot_q <= lane_probe_slot;
+  end
+
   // Page followed by each probe register in this cycle
   logic       [PROBES-1:0][VPN_W-1:0] held_vpn;
   xlate_ctx_t [PROBES-1:0]            held_ctx;
 
   always_comb begin
     for (int k = 0; k < CHANNELS; k++) begin
-      held_vpn[k] = slot_vpn_i[sent_slot_i[k]];
-      held_ctx[k] = slot_ctx_i[sent_slot_i[k]];
+      held_vpn[k] = slot_vpn_i[lane_probe_slot_q[k]];
+      held_ctx[k] = slot_ctx_i[lane_probe_slot_q[k]];
     end
     held_vpn[CHANNELS] = pending_vpn_q;
     held_ctx[CHANNELS] = pending_ctx_q;
@@ -105,7 +127,8 @@ module pgo_l1_fill
       lane_mine[l]  = l2_lookup_valid_i[l] && (l2_lookup_resp_i[l].dtlb == IS_DTLB);
       lane_probe[l] = '0;
       for (int k = 0; k < CHANNELS; k++) begin
-        if (sent_valid_i[k] && (l2_lookup_resp_i[l].slot == L1_SLOT_W'(sent_slot_i[k]))) begin
+        if (lane_probe_valid_q[k] && (l2_lookup_resp_i[l].slot == L1_SLOT_W'(lane_probe_slot_q[k])))
+        begin
           lane_probe[l][k] = 1'b1;
         end
       end

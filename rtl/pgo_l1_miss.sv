@@ -1,7 +1,7 @@
 // Miss path of a first-level TLB: the miss slots and the fill ports that follow them
 //
-// The slots send misses to the L2 and answer them, and the fill ports write the L2 hits and
-// walk results into the entry array. The slots' sent, walk and page outputs reach only the
+// The slots offer misses to the L2 and answer them, and the fill ports write the L2 hits and
+// walk results into the entry array. The slots' compare, walk and page outputs reach only the
 // fill ports, so the pair has a small boundary, which the mutant miters rely on.
 
 module pgo_l1_miss
@@ -23,9 +23,9 @@ module pgo_l1_miss
     input  xlate_ctx_t  [PORTS-1:0]                alloc_ctx_i,
     input  logic        [PORTS-1:0]                alloc_force_walk_i,
     input  logic        [PORTS-1:0]                alloc_out_of_range_i,
-    input  logic        [PORTS-1:0]                port_accept_i,
     output logic        [PORTS-1:0]                port_slot_free_o,
     output logic        [PORTS-1:0]                port_answer_due_o,
+    input  logic        [PORTS-1:0]                port_busy_i,
     output logic        [PORTS-1:0]                answer_valid_o,
     output xlate_resp_t [PORTS-1:0]                answer_o,
     output logic        [PORTS-1:0][ENCLAVE_W-1:0] answer_enclave_o,
@@ -36,11 +36,16 @@ module pgo_l1_miss
     output logic            [CHANNELS-1:0] l2_req_valid_o,
     input  logic            [CHANNELS-1:0] l2_req_ready_i,
     output l2_req_t         [CHANNELS-1:0] l2_req_o,
+    input  logic            [         1:0] l2_compare_valid_i,
+    input  l2_slot_t        [         1:0] l2_compare_i,
     input  logic            [         1:0] l2_lookup_valid_i,
     input  l2_lookup_resp_t [         1:0] l2_lookup_resp_i,
+    input  logic                           l2_announce_valid_i,
+    input  l2_slots_t                      l2_announce_i,
     input  logic                           l2_walk_valid_i,
     input  l2_walk_resp_t                  l2_walk_resp_i,
-    input  logic                           l2_queue_freed_i,
+    input  logic                           l2_wake_valid_i,
+    input  l2_slot_t                       l2_wake_i,
 
     // Bump and taken invalidation in this cycle
     input logic   bump_valid_i,
@@ -62,11 +67,12 @@ module pgo_l1_miss
 
   localparam int unsigned SLOT_W = $clog2(SLOTS);
 
-  logic       [CHANNELS-1:0]             sent_valid;
-  logic       [CHANNELS-1:0][SLOT_W-1:0] sent_slot;
-  logic       [   SLOTS-1:0]             walk_slots;
-  logic       [   SLOTS-1:0][ VPN_W-1:0] slot_vpn;
-  xlate_ctx_t [   SLOTS-1:0]             slot_ctx;
+  logic       [      1:0]             compare_mine;
+  logic       [      1:0][SLOT_W-1:0] compare_slot;
+  logic       [SLOTS-1:0]             walk_slots;
+  logic                               walk_stale;
+  logic       [SLOTS-1:0][ VPN_W-1:0] slot_vpn;
+  xlate_ctx_t [SLOTS-1:0]             slot_ctx;
 
   // Miss slots
   pgo_l1_slots #(
@@ -82,9 +88,9 @@ module pgo_l1_miss
       .alloc_ctx_i         (alloc_ctx_i),
       .alloc_force_walk_i  (alloc_force_walk_i),
       .alloc_out_of_range_i(alloc_out_of_range_i),
-      .port_accept_i       (port_accept_i),
       .port_slot_free_o    (port_slot_free_o),
       .port_answer_due_o   (port_answer_due_o),
+      .port_busy_i         (port_busy_i),
       .answer_valid_o      (answer_valid_o),
       .answer_o            (answer_o),
       .answer_enclave_o    (answer_enclave_o),
@@ -93,35 +99,33 @@ module pgo_l1_miss
       .l2_req_valid_o      (l2_req_valid_o),
       .l2_req_ready_i      (l2_req_ready_i),
       .l2_req_o            (l2_req_o),
+      .l2_compare_valid_i  (l2_compare_valid_i),
+      .l2_compare_i        (l2_compare_i),
       .l2_lookup_valid_i   (l2_lookup_valid_i),
       .l2_lookup_resp_i    (l2_lookup_resp_i),
+      .l2_announce_valid_i (l2_announce_valid_i),
+      .l2_announce_i       (l2_announce_i),
       .l2_walk_valid_i     (l2_walk_valid_i),
       .l2_walk_resp_i      (l2_walk_resp_i),
-      .l2_queue_freed_i    (l2_queue_freed_i),
+      .l2_wake_valid_i     (l2_wake_valid_i),
+      .l2_wake_i           (l2_wake_i),
       .bump_valid_i        (bump_valid_i),
       .inval_taken_i       (inval_taken_i),
       .inval_i             (inval_i),
       .walk_held_o         (walk_held_o),
-      .sent_valid_o        (sent_valid),
-      .sent_slot_o         (sent_slot),
+      .compare_mine_o      (compare_mine),
+      .compare_slot_o      (compare_slot),
       .walk_slots_o        (walk_slots),
+      .walk_stale_o        (walk_stale),
       .slot_vpn_o          (slot_vpn),
       .slot_ctx_o          (slot_ctx)
   );
 
-  // Fill ports; an install is dropped on any bump or taken invalidation
-  logic                                 stale;
-  logic       [CHANNELS-1:0][VPN_W-1:0] request_vpn;
-  xlate_ctx_t [CHANNELS-1:0]            request_ctx;
+  // Fill ports; an install is dropped on any bump or taken invalidation, and a walk result also
+  // on an invalidation covering it in its announcement cycle
+  logic stale;
 
   assign stale = bump_valid_i || inval_taken_i;
-
-  always_comb begin
-    for (int k = 0; k < CHANNELS; k++) begin
-      request_vpn[k] = l2_req_o[k].vpn;
-      request_ctx[k] = l2_req_o[k].ctx;
-    end
-  end
 
   pgo_l1_fill #(
       .SLOTS   (SLOTS),
@@ -133,13 +137,11 @@ module pgo_l1_miss
       .rst_ni           (rst_ni),
       .l2_lookup_valid_i(l2_lookup_valid_i),
       .l2_lookup_resp_i (l2_lookup_resp_i),
-      .l2_walk_valid_i  (l2_walk_valid_i),
+      .l2_walk_valid_i  (l2_walk_valid_i && !walk_stale),
       .l2_walk_leaf_i   (l2_walk_resp_i.result.status == WALK_LEAF),
       .l2_walk_entry_i  (l2_walk_resp_i.result.entry),
-      .request_vpn_i    (request_vpn),
-      .request_ctx_i    (request_ctx),
-      .sent_valid_i     (sent_valid),
-      .sent_slot_i      (sent_slot),
+      .compare_mine_i   (compare_mine),
+      .compare_slot_i   (compare_slot),
       .walk_slots_i     (walk_slots),
       .slot_vpn_i       (slot_vpn),
       .slot_ctx_i       (slot_ctx),

@@ -1,11 +1,10 @@
 // Miss slots of a first-level TLB
 //
-// A slot holds one missed request with the context captured at its acceptance, sends it to
-// the L2 and turns the L2 answer or walk completion into the response for its own access. A
+// A slot holds one missed request with the context captured at its acceptance, offers it to
+// the L2 and turns the L2 outcome or walk result into the response for its own access. A
 // request whose page and context equal a waiting slot's follows that slot and takes its result.
-// Finished answers that cannot use the response register at once wait in the slot and leave
-// oldest first, one per port and cycle, in cycles in which the port has accepted nothing. A new
-// result is answered at once only by the one slot per port chosen from registered state.
+// The L2 shows a lookup in its compare cycle, so the slot knows a cycle ahead that its answer
+// cycle comes, and the ports drop ready in that cycle. A refused slot waits for its wake-up.
 
 module pgo_l1_slots
   import pgo_pkg::*;
@@ -26,26 +25,31 @@ module pgo_l1_slots
     input  xlate_ctx_t [PORTS-1:0] alloc_ctx_i,
     input  logic       [PORTS-1:0] alloc_force_walk_i,
     input  logic       [PORTS-1:0] alloc_out_of_range_i,
-    input  logic       [PORTS-1:0] port_accept_i,
     output logic       [PORTS-1:0] port_slot_free_o,
     output logic       [PORTS-1:0] port_answer_due_o,
 
     // Answers of missed requests, without the epoch
+    input  logic        [PORTS-1:0]                port_busy_i,
     output logic        [PORTS-1:0]                answer_valid_o,
     output xlate_resp_t [PORTS-1:0]                answer_o,
     output logic        [PORTS-1:0][ENCLAVE_W-1:0] answer_enclave_o,
     output logic        [PORTS-1:0]                answer_log_valid_o,
     output log_record_t [PORTS-1:0]                answer_log_o,
 
-    // L2 requests and answers
+    // L2 offers, lookups in flight, answers, walk results and wake-ups
     output logic            [CHANNELS-1:0] l2_req_valid_o,
     input  logic            [CHANNELS-1:0] l2_req_ready_i,
     output l2_req_t         [CHANNELS-1:0] l2_req_o,
+    input  logic            [         1:0] l2_compare_valid_i,
+    input  l2_slot_t        [         1:0] l2_compare_i,
     input  logic            [         1:0] l2_lookup_valid_i,
     input  l2_lookup_resp_t [         1:0] l2_lookup_resp_i,
+    input  logic                           l2_announce_valid_i,
+    input  l2_slots_t                      l2_announce_i,
     input  logic                           l2_walk_valid_i,
     input  l2_walk_resp_t                  l2_walk_resp_i,
-    input  logic                           l2_queue_freed_i,
+    input  logic                           l2_wake_valid_i,
+    input  l2_slot_t                       l2_wake_i,
 
     // Bump and taken invalidation in this cycle
     input logic   bump_valid_i,
@@ -56,11 +60,12 @@ module pgo_l1_slots
     output logic walk_held_o,
 
     // State for the fill ports
-    output logic       [CHANNELS-1:0]             sent_valid_o,
-    output logic       [CHANNELS-1:0][SLOT_W-1:0] sent_slot_o,
-    output logic       [   SLOTS-1:0]             walk_slots_o,
-    output logic       [   SLOTS-1:0][ VPN_W-1:0] slot_vpn_o,
-    output xlate_ctx_t [   SLOTS-1:0]             slot_ctx_o
+    output logic       [      1:0]             compare_mine_o,
+    output logic       [      1:0][SLOT_W-1:0] compare_slot_o,
+    output logic       [SLOTS-1:0]             walk_slots_o,
+    output logic                               walk_stale_o,
+    output logic       [SLOTS-1:0][ VPN_W-1:0] slot_vpn_o,
+    output xlate_ctx_t [SLOTS-1:0]             slot_ctx_o
 );
 
   typedef enum logic [2:0] {
@@ -70,7 +75,8 @@ module pgo_l1_slots
     SLOT_WALK   = 3'd3,
     SLOT_PARKED = 3'd4,
     SLOT_FOLLOW = 3'd5,
-    SLOT_DONE   = 3'd6
+    SLOT_DONE   = 3'd6,
+    SLOT_ANSWER = 3'd7
   } slot_state_e;
 
   function automatic logic [SLOTS-1:0] lowest(logic [SLOTS-1:0] request);
@@ -95,6 +101,11 @@ module pgo_l1_slots
     return index;
   endfunction
 
+  // Two or more bits set
+  function automatic logic several(logic [SLOTS-1:0] request);
+    return (request & (request - SLOTS'(1'b1))) != '0;
+  endfunction
+
   // Slot state
   slot_state_e  [SLOTS-1:0]             state_q;
   slot_state_e  [SLOTS-1:0]             state_d;
@@ -105,23 +116,32 @@ module pgo_l1_slots
   logic         [SLOTS-1:0]             force_walk_d;
   logic         [SLOTS-1:0]             walked_q;
   logic         [SLOTS-1:0]             walked_d;
+  logic         [SLOTS-1:0]             woken_q;
+  logic         [SLOTS-1:0]             woken_d;
+  logic         [SLOTS-1:0]             held_hit_q;
+  logic         [SLOTS-1:0]             held_hit_d;
   logic         [SLOTS-1:0]             out_of_range_q;
   logic         [SLOTS-1:0][SLOT_W-1:0] leader_q;
   walk_result_t [SLOTS-1:0]             result_q;
   logic         [SLOTS-1:0][ SLOTS-1:0] older_q;
+  logic         [SLOTS-1:0]             stale_q;
   logic                                 turn_q;
 
   logic         [SLOTS-1:0]             slot_free;
   logic         [SLOTS-1:0]             slot_send;
   logic         [SLOTS-1:0]             slot_done;
   logic         [SLOTS-1:0]             slot_walk;
+  logic         [SLOTS-1:0]             slot_answer;
+  logic         [SLOTS-1:0]             slot_follow;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      slot_free[s] = state_q[s] == SLOT_FREE;
-      slot_send[s] = (state_q[s] == SLOT_SEND) && !out_of_range_q[s];
-      slot_done[s] = state_q[s] == SLOT_DONE;
-      slot_walk[s] = state_q[s] == SLOT_WALK;
+      slot_free[s]   = state_q[s] == SLOT_FREE;
+      slot_send[s]   = (state_q[s] == SLOT_SEND) && !out_of_range_q[s];
+      slot_done[s]   = state_q[s] == SLOT_DONE;
+      slot_walk[s]   = state_q[s] == SLOT_WALK;
+      slot_answer[s] = state_q[s] == SLOT_ANSWER;
+      slot_follow[s] = state_q[s] == SLOT_FOLLOW;
     end
   end
 
@@ -135,17 +155,51 @@ module pgo_l1_slots
     end
   end
 
-  // Walk completion mask of this TLB
+  // A walk result sat in the L2's output registers through its announcement cycle, so an
+  // invalidation taken then covers it too
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else begin
+      stale_q <= slot_stale;
+    end
+  end
+
+  // L2 signals of this TLB, per slot
   logic [SLOTS-1:0] walk_mask;
+  logic [SLOTS-1:0] announce_mask;
+  logic [SLOTS-1:0] compare_mask;
+  logic [SLOTS-1:0] wake_mask;
 
   if (IS_DTLB) begin : g_dtlb_mask
     logic unused_itlb_slots;
     assign walk_mask         = l2_walk_resp_i.dtlb_slots;
-    assign unused_itlb_slots = ^l2_walk_resp_i.itlb_slots;
+    assign announce_mask     = l2_announce_valid_i ? l2_announce_i.dtlb_slots : '0;
+    assign unused_itlb_slots = ^{l2_walk_resp_i.itlb_slots, l2_announce_i.itlb_slots};
   end else begin : g_itlb_mask
     logic unused_dtlb_slots;
     assign walk_mask         = l2_walk_resp_i.itlb_slots;
-    assign unused_dtlb_slots = ^l2_walk_resp_i.dtlb_slots;
+    assign announce_mask     = l2_announce_valid_i ? l2_announce_i.itlb_slots : '0;
+    assign unused_dtlb_slots = ^{l2_walk_resp_i.dtlb_slots, l2_announce_i.dtlb_slots};
+  end
+
+  always_comb begin
+    compare_mask = '0;
+    wake_mask    = '0;
+    for (int k = 0; k < 2; k++) begin
+      compare_mine_o[k] = l2_compare_valid_i[k] && (l2_compare_i[k].dtlb == IS_DTLB);
+      compare_slot_o[k] = l2_compare_i[k].slot[SLOT_W-1:0];
+      for (int s = 0; s < SLOTS; s++) begin
+        if (compare_mine_o[k] && (l2_compare_i[k].slot == L1_SLOT_W'(s))) begin
+          compare_mask[s] = 1'b1;
+        end
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (l2_wake_valid_i && (l2_wake_i.dtlb == IS_DTLB) && (l2_wake_i.slot == L1_SLOT_W'(s))) begin
+        wake_mask[s] = 1'b1;
+      end
+    end
   end
 
   // Free slots for the ports
@@ -182,14 +236,16 @@ module pgo_l1_slots
     end
   end
 
-  // Merge onto a waiting slot of the same page and context
+  // Merge onto a waiting slot of the same page and context. A slot in its answer cycle leads
+  // nothing, because its outcome is decided in this cycle.
   logic [PORTS-1:0][SLOTS-1:0] merge_with;
   logic [PORTS-1:0]            merge;
   logic [SLOTS-1:0]            can_lead;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      can_lead[s] = ((state_q[s] == SLOT_SEND) || (state_q[s] == SLOT_PARKED)
+      can_lead[s] = ((state_q[s] == SLOT_SEND) || (state_q[s] == SLOT_LOOKUP)
+                     || (state_q[s] == SLOT_PARKED)
                      || ((state_q[s] == SLOT_WALK) && !(l2_walk_valid_i && walk_mask[s])))
                  && !out_of_range_q[s];
     end
@@ -217,48 +273,56 @@ module pgo_l1_slots
     end
   end
 
-  // Lookup answers and walk completions reaching each slot for its own state
+  // Source slot of each slot's result, a follower taking its leader's
+  logic [SLOTS-1:0][SLOT_W-1:0] source;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      source[s] = slot_follow[s] ? leader_q[s] : SLOT_W'(s);
+    end
+  end
+
+  // Lookup answers reaching each slot in its answer cycle, and walk results
   logic       [SLOTS-1:0] lane_here;
   l2_status_e [SLOTS-1:0] lane_status;
   logic       [SLOTS-1:0] walk_here;
+  logic       [SLOTS-1:0] walk_stale;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       lane_here[s]   = 1'b0;
-      lane_status[s] = L2_QUEUED;
+      lane_status[s] = L2_STALE;
       for (int k = 0; k < 2; k++) begin
         if (l2_lookup_valid_i[k] && (l2_lookup_resp_i[k].dtlb == IS_DTLB)
-            && (l2_lookup_resp_i[k].slot == L1_SLOT_W'(s)) && (state_q[s] == SLOT_LOOKUP)) begin
+            && (l2_lookup_resp_i[k].slot == L1_SLOT_W'(s)) && slot_answer[s]) begin
           lane_here[s]   = 1'b1;
           lane_status[s] = l2_lookup_resp_i[k].status;
         end
       end
-      walk_here[s] = l2_walk_valid_i && walk_mask[s] && slot_walk[s];
+      walk_here[s]  = l2_walk_valid_i && walk_mask[s] && slot_walk[s];
+      walk_stale[s] = slot_stale[s] || stale_q[s];
     end
   end
 
-  // Result of each slot, a follower taking its leader's. The lanes are compared with the
-  // registered source slot, so that no slot multiplexer follows the L2 slot number.
+  // Result of each slot. The lanes are compared with the registered source slot, so that no
+  // slot multiplexer follows the L2 slot number.
   walk_result_t [SLOTS-1:0] result;
   logic         [SLOTS-1:0] result_from_hit;
   logic         [SLOTS-1:0] result_final;
+  logic         [SLOTS-1:0] lookup_group;
+  logic         [SLOTS-1:0] walk_group;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      logic [SLOT_W-1:0] source;
-      logic              source_lookup;
-      logic              source_walk;
-      logic              source_hit;
-      source             = (state_q[s] == SLOT_FOLLOW) ? leader_q[s] : SLOT_W'(s);
-      source_lookup      = state_q[source] == SLOT_LOOKUP;
-      source_walk        = state_q[source] == SLOT_WALK;
+      logic source_hit;
       source_hit         = 1'b0;
-
+      lookup_group[s]    = slot_answer[source[s]];
+      walk_group[s]      = l2_walk_valid_i && walk_mask[source[s]] && slot_walk[source[s]];
       result[s]          = l2_walk_resp_i.result;
       result_from_hit[s] = 1'b0;
       for (int k = 0; k < 2; k++) begin
         if (l2_lookup_valid_i[k] && (l2_lookup_resp_i[k].dtlb == IS_DTLB)
-            && (l2_lookup_resp_i[k].slot == L1_SLOT_W'(source)) && source_lookup) begin
+            && (l2_lookup_resp_i[k].slot == L1_SLOT_W'(source[s])) && lookup_group[s]) begin
           result[s]          = '0;
           result[s].status   = WALK_LEAF;
           result[s].entry    = l2_lookup_resp_i[k].entry;
@@ -266,25 +330,21 @@ module pgo_l1_slots
           source_hit         = l2_lookup_resp_i[k].status == L2_HIT;
         end
       end
-      result_final[s] = !slot_stale[s]
-          && (source_hit || (l2_walk_valid_i && walk_mask[source] && source_walk));
+      result_final[s] = (source_hit && !slot_stale[s]) || (walk_group[s] && !walk_stale[s]);
     end
   end
 
   // A cached entry has no guest physical address, so a denial found on an L2 hit is walked
-  // again before it is reported. Each lane's entry is checked against every slot's request
-  // while the lane's slot number is still being compared.
+  // again before it is reported
   logic [SLOTS-1:0] resend_d;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      logic [SLOT_W-1:0] source;
-      logic              denied;
-      source = (state_q[s] == SLOT_FOLLOW) ? leader_q[s] : SLOT_W'(s);
+      logic denied;
       denied = 1'b0;
       for (int k = 0; k < 2; k++) begin
         if (l2_lookup_valid_i[k] && (l2_lookup_resp_i[k].dtlb == IS_DTLB)
-            && (l2_lookup_resp_i[k].slot == L1_SLOT_W'(source))) begin
+            && (l2_lookup_resp_i[k].slot == L1_SLOT_W'(source[s]))) begin
           denied = entry_check(l2_lookup_resp_i[k].entry, req_q[s].access, req_q[s].hlvx,
                                ctx_q[s]) != WALK_LEAF;
         end
@@ -294,20 +354,7 @@ module pgo_l1_slots
   end
 
   // Answers
-  logic [SLOTS-1:0] slot_follow;
-  logic [SLOTS-1:0] lookup_group;
-  logic [SLOTS-1:0] walk_group;
   logic [SLOTS-1:0] answered;
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      slot_follow[s] = state_q[s] == SLOT_FOLLOW;
-      lookup_group[s] = (state_q[s] == SLOT_LOOKUP)
-                     || (slot_follow[s] && (state_q[leader_q[s]] == SLOT_LOOKUP));
-      walk_group[s]   = (state_q[s] == SLOT_WALK)
-                     || (slot_follow[s] && (state_q[leader_q[s]] == SLOT_WALK));
-    end
-  end
 
   pgo_l1_answer #(
       .SLOTS  (SLOTS),
@@ -315,11 +362,10 @@ module pgo_l1_slots
       .IS_DTLB(IS_DTLB)
   ) u_answer (
       .slot_done_i       (slot_done),
-      .slot_walk_i       (slot_walk),
-      .slot_follow_i     (slot_follow),
+      .held_hit_i        (held_hit_q),
       .lookup_group_i    (lookup_group),
       .walk_group_i      (walk_group),
-      .leader_i          (leader_q),
+      .source_i          (source),
       .port_i            (port_q),
       .older_i           (older_q),
       .req_i             (req_q),
@@ -328,11 +374,10 @@ module pgo_l1_slots
       .done_result_i     (result_q),
       .l2_lookup_valid_i (l2_lookup_valid_i),
       .l2_lookup_resp_i  (l2_lookup_resp_i),
-      .l2_walk_valid_i   (l2_walk_valid_i),
       .l2_walk_result_i  (l2_walk_resp_i.result),
-      .walk_mask_i       (walk_mask),
       .slot_stale_i      (slot_stale),
-      .port_accept_i     (port_accept_i),
+      .walk_stale_i      (walk_stale),
+      .port_busy_i       (port_busy_i),
       .answered_o        (answered),
       .answer_valid_o    (answer_valid_o),
       .answer_o          (answer_o),
@@ -341,75 +386,94 @@ module pgo_l1_slots
       .answer_log_o      (answer_log_o)
   );
 
+  // Ready is dropped in every cycle before one in which a slot of the port can be answered:
+  // its lookup or its leader's is in the compare cycle, a walk result for it is announced, a
+  // range fault is coded, or more than one answer can be due now so that one is left over
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      port_answer_due_o[p] = 1'b0;
+      logic [SLOTS-1:0] port_compare;
+      logic [SLOTS-1:0] port_announce;
+      logic [SLOTS-1:0] port_range;
+      logic [SLOTS-1:0] port_pending;
       for (int s = 0; s < SLOTS; s++) begin
-        if ((port_q[s] == PORT_W'(p)) && ((state_q[s] == SLOT_DONE) || (state_q[s] == SLOT_LOOKUP))) begin
-          port_answer_due_o[p] = 1'b1;
-        end
+        logic mine;
+        mine             = port_q[s] == PORT_W'(p);
+        port_compare[s]  = mine && compare_mask[source[s]] && !slot_free[s];
+        port_announce[s] = mine && announce_mask[source[s]] && !slot_free[s];
+        port_range[s]    = mine && (state_q[s] == SLOT_SEND) && out_of_range_q[s];
+        port_pending[s]  = mine && (slot_done[s] || lookup_group[s] || walk_group[s]);
       end
+      port_answer_due_o[p] = (|port_compare) || (|port_announce) || (|port_range) ||
+          several(port_pending);
     end
   end
 
-
-  // L2 request channels; a request once shown stays until it is taken
-  logic [CHANNELS-1:0]             hold_q;
-  logic [CHANNELS-1:0][SLOT_W-1:0] hold_slot_q;
-  logic [CHANNELS-1:0][ SLOTS-1:0] channel_pick;
-  logic [   SLOTS-1:0]             sent;
-
-  // Picks go round-robin from the slot after the last new pick, so that a sending slot is
-  // shown before SLOTS + CHANNELS - 1 other requests have been sent. The order is kept as a
-  // mask of the slots above that pick, which adds one AND and one select to the search.
-  logic [   SLOTS-1:0]             upper_q;
-  logic [   SLOTS-1:0]             upper_d;
-  logic                            upper_load;
+  // L2 offers. A woken slot goes first, then the others in round-robin order from the slot
+  // after the last one taken. A new miss is offered on its port's channel in the cycle it
+  // misses when no slot waits. Offers never wait for ready, which comes from the L2 grant.
+  logic [CHANNELS-1:0][SLOTS-1:0] channel_pick;
+  logic [CHANNELS-1:0]            channel_new;
+  logic [   SLOTS-1:0]            sent;
+  logic [   PORTS-1:0]            alloc_sent;
+  logic [   SLOTS-1:0]            upper_q;
+  logic [   SLOTS-1:0]            upper_d;
+  logic                           upper_load;
 
   always_comb begin
     logic [SLOTS-1:0] available;
-    available  = slot_send;
+    available = slot_send;
+    for (int k = 0; k < CHANNELS; k++) begin
+      if ((available & woken_q) != '0) begin
+        channel_pick[k] = lowest(available & woken_q);
+      end else begin
+        channel_pick[k] = first_from(available, upper_q);
+      end
+      available = available & ~channel_pick[k];
+      channel_new[k] = (slot_send == '0) && (k < PORTS) && alloc_valid_i[k] && !merge[k]
+                    && !alloc_out_of_range_i[k];
+
+      l2_req_o[k] = '0;
+      if (channel_new[k]) begin
+        l2_req_o[k].vpn        = vpn_of(alloc_req_i[k].vaddr);
+        l2_req_o[k].ctx        = alloc_ctx_i[k];
+        l2_req_o[k].force_walk = alloc_force_walk_i[k];
+        l2_req_o[k].slot       = L1_SLOT_W'(index_of(alloc_slot[k]));
+      end else begin
+        for (int s = 0; s < SLOTS; s++) begin
+          if (channel_pick[k][s]) begin
+            l2_req_o[k].vpn        = vpn_of(req_q[s].vaddr);
+            l2_req_o[k].ctx        = ctx_q[s];
+            l2_req_o[k].force_walk = force_walk_q[s];
+          end
+        end
+        l2_req_o[k].slot = L1_SLOT_W'(index_of(channel_pick[k]));
+      end
+      l2_req_o[k].dtlb  = IS_DTLB;
+      l2_req_valid_o[k] = (|channel_pick[k]) || channel_new[k];
+    end
+  end
+
+  // An offer not taken keeps its place at the head of the round-robin order
+  always_comb begin
+    sent       = '0;
+    alloc_sent = '0;
     upper_d    = upper_q;
     upper_load = 1'b0;
     for (int k = 0; k < CHANNELS; k++) begin
-      if (hold_q[k]) begin
-        available[hold_slot_q[k]] = 1'b0;
-      end
-    end
-    for (int k = 0; k < CHANNELS; k++) begin
-      if (hold_q[k]) begin
-        channel_pick[k] = '0;
-        channel_pick[k][hold_slot_q[k]] = 1'b1;
-      end else begin
-        channel_pick[k] = first_from(available, upper_q);
-        available       = available & ~channel_pick[k];
+      if (l2_req_ready_i[k]) begin
+        sent = sent | channel_pick[k];
+        if (k < PORTS) begin
+          alloc_sent[k] = channel_new[k];
+        end
         if (channel_pick[k] != '0) begin
           upper_d    = ~(channel_pick[k] | (channel_pick[k] - SLOTS'(1'b1)));
           upper_load = 1'b1;
         end
       end
-      l2_req_valid_o[k] = |channel_pick[k];
-
-      l2_req_o[k] = '0;
-      for (int s = 0; s < SLOTS; s++) begin
-        if (channel_pick[k][s]) begin
-          l2_req_o[k].vpn        = vpn_of(req_q[s].vaddr);
-          l2_req_o[k].ctx        = ctx_q[s];
-          l2_req_o[k].force_walk = force_walk_q[s];
-        end
-      end
-      l2_req_o[k].dtlb = IS_DTLB;
-      l2_req_o[k].slot = L1_SLOT_W'(index_of(channel_pick[k]));
     end
-  end
-
-  // Kept apart from the pick so that no valid depends on a ready
-  always_comb begin
-    sent = '0;
-    for (int k = 0; k < CHANNELS; k++) begin
-      if (l2_req_valid_o[k] && l2_req_ready_i[k]) begin
-        sent = sent | channel_pick[k];
-      end
+    if ((channel_pick[0] != '0) && !l2_req_ready_i[0]) begin
+      upper_d    = ~(channel_pick[0] - SLOTS'(1'b1));
+      upper_load = 1'b1;
     end
   end
 
@@ -421,58 +485,50 @@ module pgo_l1_slots
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q       <= '0;
-      hold_slot_q  <= '0;
-      sent_valid_o <= '0;
-    end else begin
-      for (int k = 0; k < CHANNELS; k++) begin
-        hold_q[k]       <= l2_req_valid_o[k] && !l2_req_ready_i[k];
-        sent_valid_o[k] <= l2_req_valid_o[k] && l2_req_ready_i[k];
-        if (l2_req_valid_o[k]) begin
-          hold_slot_q[k] <= index_of(channel_pick[k]);
-        end
-      end
-    end
-  end
-
   // Slot transitions
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       state_d[s]      = state_q[s];
       force_walk_d[s] = force_walk_q[s];
       walked_d[s]     = walked_q[s];
+      woken_d[s]      = woken_q[s];
+      held_hit_d[s]   = held_hit_q[s];
 
       case (state_q[s])
         SLOT_SEND: begin
-          // An out-of-range request is never shown to the L2. Its slot answers the range fault
+          // An out-of-range request is never offered to the L2. Its slot answers the range fault
           // from the registered request, so it takes no L2 lookup and no miss-queue entry.
           if (out_of_range_q[s]) begin
             state_d[s] = SLOT_DONE;
           end else if (sent[s]) begin
             state_d[s] = SLOT_LOOKUP;
+            woken_d[s] = 1'b0;
           end
         end
         SLOT_LOOKUP: begin
-          if (!lane_here[s] || slot_stale[s]) begin
+          if (compare_mask[s]) begin
+            state_d[s] = SLOT_ANSWER;
+          end
+        end
+        SLOT_ANSWER: begin
+          if (!lane_here[s] || (lane_status[s] == L2_STALE)
+              || ((lane_status[s] == L2_HIT) && slot_stale[s])) begin
             state_d[s] = SLOT_SEND;
           end else if (lane_status[s] == L2_QUEUED) begin
             state_d[s] = SLOT_WALK;
           end else if (lane_status[s] == L2_REFUSED) begin
-            state_d[s] = l2_queue_freed_i ? SLOT_SEND : SLOT_PARKED;
-          end else if (lane_status[s] != L2_HIT) begin
-            state_d[s] = SLOT_SEND;
+            state_d[s] = SLOT_PARKED;
           end
         end
         SLOT_WALK: begin
-          if (walk_here[s] && slot_stale[s]) begin
+          if (walk_here[s] && walk_stale[s]) begin
             state_d[s] = SLOT_SEND;
           end
         end
         SLOT_PARKED: begin
-          if (l2_queue_freed_i) begin
+          if (wake_mask[s]) begin
             state_d[s] = SLOT_SEND;
+            woken_d[s] = 1'b1;
           end
         end
         SLOT_DONE: begin
@@ -496,15 +552,24 @@ module pgo_l1_slots
         end else if (answered[s]) begin
           state_d[s] = SLOT_FREE;
         end else begin
-          state_d[s] = SLOT_DONE;
+          state_d[s]    = SLOT_DONE;
+          held_hit_d[s] = result_from_hit[s];
         end
       end
 
       for (int p = 0; p < PORTS; p++) begin
         if (alloc_slot[p][s]) begin
-          state_d[s]      = merge[p] ? SLOT_FOLLOW : SLOT_SEND;
+          if (merge[p]) begin
+            state_d[s] = SLOT_FOLLOW;
+          end else if (alloc_sent[p]) begin
+            state_d[s] = SLOT_LOOKUP;
+          end else begin
+            state_d[s] = SLOT_SEND;
+          end
           force_walk_d[s] = alloc_force_walk_i[p];
           walked_d[s]     = 1'b0;
+          woken_d[s]      = 1'b0;
+          held_hit_d[s]   = 1'b0;
         end
       end
     end
@@ -515,11 +580,15 @@ module pgo_l1_slots
       state_q      <= {SLOTS{SLOT_FREE}};
       force_walk_q <= '0;
       walked_q     <= '0;
+      woken_q      <= '0;
+      held_hit_q   <= '0;
       turn_q       <= 1'b0;
     end else begin
       state_q      <= state_d;
       force_walk_q <= force_walk_d;
       walked_q     <= walked_d;
+      woken_q      <= woken_d;
+      held_hit_q   <= held_hit_d;
       turn_q       <= !turn_q;
     end
   end
@@ -611,8 +680,8 @@ module pgo_l1_slots
   end
 
   assign slot_ctx_o   = ctx_q;
-  assign sent_slot_o  = hold_slot_q;
   assign walk_slots_o = walk_mask & slot_walk;
+  assign walk_stale_o = |(walk_slots_o & walk_stale);
 
   // A walk result waiting in a finished slot keeps a bump from taking effect
   assign walk_held_o  = |(walked_q & slot_done);

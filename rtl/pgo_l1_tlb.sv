@@ -1,9 +1,9 @@
 // First-level TLB with one or two lookup ports
 //
-// A request accepted in cycle t is compared with every entry in t and a hit that passes its
-// permission check is answered from the response register in t+1, where the epoch is read.
-// Everything else takes a miss slot. A port drops ready while one of its slots may answer in
-// the next cycle, so a missed request always finds the response register free.
+// A request accepted in cycle t is compared with every entry and with this cycle's L2 hits in
+// t, and a hit that passes its permission check is answered from the response register in t+1.
+// Everything else takes a miss slot, whose answer goes to the core in the cycle it is decided.
+// A port drops ready in every cycle before one in which a slot may answer, so the two never meet.
 
 module pgo_l1_tlb
   import pgo_pkg::*;
@@ -44,11 +44,16 @@ module pgo_l1_tlb
     output logic            [CHANNELS-1:0] tlb_l2_req_valid_o,
     input  logic            [CHANNELS-1:0] l2_tlb_req_ready_i,
     output l2_req_t         [CHANNELS-1:0] tlb_l2_req_o,
+    input  logic            [         1:0] l2_tlb_compare_valid_i,
+    input  l2_slot_t        [         1:0] l2_tlb_compare_i,
     input  logic            [         1:0] l2_tlb_lookup_valid_i,
     input  l2_lookup_resp_t [         1:0] l2_tlb_lookup_resp_i,
+    input  logic                           l2_tlb_announce_valid_i,
+    input  l2_slots_t                      l2_tlb_announce_i,
     input  logic                           l2_tlb_walk_valid_i,
     input  l2_walk_resp_t                  l2_tlb_walk_resp_i,
-    input  logic                           l2_tlb_queue_freed_i,
+    input  logic                           l2_tlb_wake_valid_i,
+    input  l2_slot_t                       l2_tlb_wake_i,
 
     // Violation log
     output logic        [PORTS-1:0] tlb_fault_log_valid_o,
@@ -94,6 +99,19 @@ module pgo_l1_tlb
     end
   end
 
+  // L2 hits of this cycle, compared with the lookups as entries
+  logic       [1:0] arrive_valid;
+  tlb_entry_t [1:0] arrive_entry;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      arrive_valid[l] = l2_tlb_lookup_valid_i[l] && (l2_tlb_lookup_resp_i[l].dtlb == IS_DTLB)
+                     && (l2_tlb_lookup_resp_i[l].status == L2_HIT) && !epoch_bump_valid_i
+                     && !inval_taken;
+      arrive_entry[l] = l2_tlb_lookup_resp_i[l].entry;
+    end
+  end
+
   // Entry array
   localparam int unsigned PROBES = CHANNELS + 1;
 
@@ -122,6 +140,8 @@ module pgo_l1_tlb
       .lookup_hit_o   (lookup_hit),
       .lookup_pass_o  (lookup_allowed),
       .lookup_entry_o (lookup_entry),
+      .arrive_valid_i (arrive_valid),
+      .arrive_entry_i (arrive_entry),
       .probe_load_i   (probe_load),
       .probe_vpn_i    (probe_vpn),
       .probe_ctx_i    (probe_ctx),
@@ -136,6 +156,7 @@ module pgo_l1_tlb
   );
 
   // Miss slots and fill ports
+  logic        [PORTS-1:0]                resp_valid_q;
   logic        [PORTS-1:0]                slot_free;
   logic        [PORTS-1:0]                answer_due;
   logic        [PORTS-1:0]                answer_valid;
@@ -158,9 +179,9 @@ module pgo_l1_tlb
       .alloc_ctx_i         (lookup_ctx),
       .alloc_force_walk_i  (alloc_force_walk),
       .alloc_out_of_range_i(~lookup_in_range),
-      .port_accept_i       (accept),
       .port_slot_free_o    (slot_free),
       .port_answer_due_o   (answer_due),
+      .port_busy_i         (resp_valid_q),
       .answer_valid_o      (answer_valid),
       .answer_o            (answer),
       .answer_enclave_o    (answer_enclave),
@@ -169,11 +190,16 @@ module pgo_l1_tlb
       .l2_req_valid_o      (tlb_l2_req_valid_o),
       .l2_req_ready_i      (l2_tlb_req_ready_i),
       .l2_req_o            (tlb_l2_req_o),
+      .l2_compare_valid_i  (l2_tlb_compare_valid_i),
+      .l2_compare_i        (l2_tlb_compare_i),
       .l2_lookup_valid_i   (l2_tlb_lookup_valid_i),
       .l2_lookup_resp_i    (l2_tlb_lookup_resp_i),
+      .l2_announce_valid_i (l2_tlb_announce_valid_i),
+      .l2_announce_i       (l2_tlb_announce_i),
       .l2_walk_valid_i     (l2_tlb_walk_valid_i),
       .l2_walk_resp_i      (l2_tlb_walk_resp_i),
-      .l2_queue_freed_i    (l2_tlb_queue_freed_i),
+      .l2_wake_valid_i     (l2_tlb_wake_valid_i),
+      .l2_wake_i           (l2_tlb_wake_i),
       .bump_valid_i        (epoch_bump_valid_i),
       .inval_taken_i       (inval_taken),
       .inval_i             (sdn_inval_i),
@@ -195,31 +221,23 @@ module pgo_l1_tlb
     end
   end
 
-  // Response register and epoch capture
-  logic        [PORTS-1:0] resp_load;
-  xlate_resp_t [PORTS-1:0] resp_d;
-  logic        [PORTS-1:0] resp_valid_q;
-  xlate_resp_t [PORTS-1:0] resp_q;
+  // Response register of the hits, and the response with its epoch capture. A slot answers
+  // only while the register is empty, which the ready rule makes the normal case.
   logic        [PORTS-1:0] log_valid_q;
+  xlate_resp_t [PORTS-1:0] resp_q;
   log_record_t [PORTS-1:0] log_q;
+  logic        [PORTS-1:0] resp_valid;
+  xlate_resp_t [PORTS-1:0] resp;
+  xlate_resp_t [PORTS-1:0] hit_resp;
 
-  // A port that accepted a request answers nothing else in this cycle, so accept rather than
-  // the later hit selects the source
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      resp_load[p] = hit_accept[p] || answer_valid[p];
-      if (accept[p]) begin
-        resp_d[p]                   = '0;
-        resp_d[p].tag               = core_tlb_req_i[p].tag;
-        resp_d[p].paddr             = entry_paddr(lookup_entry[p], core_tlb_req_i[p].vaddr);
-        resp_d[p].key               = lookup_entry[p].key;
-        resp_d[p].pbmt              = lookup_entry[p].pbmt;
-        resp_d[p].epoch_tag.enclave = lookup_entry[p].owner;
-      end else begin
-        resp_d[p]                   = answer[p];
-        resp_d[p].epoch_tag.enclave = answer_enclave[p];
-      end
-      resp_d[p].epoch_tag.epoch = '0;
+      hit_resp[p]                   = '0;
+      hit_resp[p].tag               = core_tlb_req_i[p].tag;
+      hit_resp[p].paddr             = entry_paddr(lookup_entry[p], core_tlb_req_i[p].vaddr);
+      hit_resp[p].key               = lookup_entry[p].key;
+      hit_resp[p].pbmt              = lookup_entry[p].pbmt;
+      hit_resp[p].epoch_tag.enclave = lookup_entry[p].owner;
     end
   end
 
@@ -228,15 +246,15 @@ module pgo_l1_tlb
       resp_valid_q <= '0;
       log_valid_q  <= '0;
     end else begin
-      resp_valid_q <= resp_load;
+      resp_valid_q <= hit_accept;
       log_valid_q  <= answer_log_valid;
     end
   end
 
   for (genvar p = 0; p < PORTS; p++) begin : g_resp
     always_ff @(posedge clk_i) begin
-      if (resp_load[p]) begin
-        resp_q[p] <= resp_d[p];
+      if (hit_accept[p]) begin
+        resp_q[p] <= hit_resp[p];
       end
       if (answer_log_valid[p]) begin
         log_q[p] <= answer_log[p];
@@ -244,19 +262,27 @@ module pgo_l1_tlb
     end
   end
 
-  // The epoch is read in the response cycle from the registered enclave. The epoch unit
-  // returns the epoch as it stood when the entry was read, a cycle earlier, so a bump in
-  // that cycle still names the previous counter.
+  // The epoch is read in the response cycle. For a hit the epoch unit returns the epoch as it
+  // stood when the entry was read, a cycle earlier, so a bump in that cycle still names the
+  // previous counter. A slot answer never follows a bump of its owner by one cycle, because
+  // the bump makes the lookup stale or sends a finished slot back.
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      tlb_epoch_capture_valid_o[p]       = resp_valid_q[p];
-      tlb_epoch_capture_enclave_o[p]     = resp_q[p].epoch_tag.enclave;
-      tlb_core_resp_o[p]                 = resp_q[p];
+      resp_valid[p] = resp_valid_q[p] || answer_valid[p];
+      if (resp_valid_q[p]) begin
+        resp[p] = resp_q[p];
+      end else begin
+        resp[p]                   = answer[p];
+        resp[p].epoch_tag.enclave = answer_enclave[p];
+      end
+      tlb_epoch_capture_valid_o[p]       = resp_valid[p];
+      tlb_epoch_capture_enclave_o[p]     = resp[p].epoch_tag.enclave;
+      tlb_core_resp_o[p]                 = resp[p];
       tlb_core_resp_o[p].epoch_tag.epoch = epoch_tlb_capture_epoch_i[p];
     end
   end
 
-  assign tlb_core_resp_valid_o = resp_valid_q;
+  assign tlb_core_resp_valid_o = resp_valid;
   assign tlb_fault_log_valid_o = log_valid_q;
   assign tlb_fault_log_o       = log_q;
 
