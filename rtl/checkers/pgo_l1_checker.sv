@@ -1,4 +1,5 @@
-// Invariants of a first-level TLB: unique entries, one answer per slot, stable L2 requests,
+// Invariants of a first-level TLB: unique entries, one response per port and cycle, every
+// request answered exactly once, refused misses woken in order and answered within the bound,
 // and lookups and fill probes that agree with the package's match and permission rules
 
 module pgo_l1_checker
@@ -19,16 +20,23 @@ module pgo_l1_checker
     input logic        [PORTS-1:0]                tlb_core_resp_valid_o,
     input xlate_resp_t [PORTS-1:0]                tlb_core_resp_o,
     input logic        [PORTS-1:0]                hit_accept,
+    input xlate_req_t  [PORTS-1:0]                core_tlb_req_i,
     input logic        [PORTS-1:0]                tlb_epoch_capture_valid_o,
     input logic        [PORTS-1:0][ENCLAVE_W-1:0] tlb_epoch_capture_enclave_o,
     input logic        [PORTS-1:0]                tlb_fault_log_valid_o,
 
     input logic            [CHANNELS-1:0] tlb_l2_req_valid_o,
-    input logic            [CHANNELS-1:0] l2_tlb_req_ready_i,
     input l2_req_t         [CHANNELS-1:0] tlb_l2_req_o,
+    input logic            [         1:0] l2_tlb_compare_valid_i,
+    input l2_slot_t        [         1:0] l2_tlb_compare_i,
     input logic            [         1:0] l2_tlb_lookup_valid_i,
     input l2_lookup_resp_t [         1:0] l2_tlb_lookup_resp_i,
+    input logic                           l2_tlb_announce_valid_i,
+    input l2_slots_t                      l2_tlb_announce_i,
     input logic                           l2_tlb_walk_valid_i,
+    input l2_slots_t                      l2_tlb_walk_slots,
+    input logic                           l2_tlb_wake_valid_i,
+    input l2_slot_t                       l2_tlb_wake_i,
     input logic            [   SLOTS-1:0] walk_slots,
     input logic                           epoch_bump_valid_i,
     input logic                           inval_taken,
@@ -38,6 +46,7 @@ module pgo_l1_checker
     input logic       [ENTRIES-1:0]             entry_valid,
     input tlb_entry_t [ENTRIES-1:0]             entry,
     input logic       [  SLOTS-1:0][       2:0] slot_state,
+    input logic       [  SLOTS-1:0][       2:0] slot_state_next,
     input logic       [  SLOTS-1:0][PORT_W-1:0] slot_port,
     input xlate_req_t [  SLOTS-1:0]             slot_req,
     input xlate_ctx_t [  SLOTS-1:0]             slot_ctx,
@@ -50,6 +59,8 @@ module pgo_l1_checker
     input logic       [ PORTS-1:0]              lookup_hit,
     input logic       [ PORTS-1:0]              lookup_allowed,
     input tlb_entry_t [ PORTS-1:0]              lookup_entry,
+    input logic       [       1:0]              arrive_valid,
+    input tlb_entry_t [       1:0]              arrive_entry,
     input logic                                 context_stale,
     input logic       [PROBES-1:0][  VPN_W-1:0] probe_vpn,
     input xlate_ctx_t [PROBES-1:0]              probe_ctx,
@@ -57,7 +68,8 @@ module pgo_l1_checker
     input logic                                 pending,
 
     // Capture path of the slot chosen to answer a new result
-    input logic [PORTS-1:0]            answer_from_done,
+    input logic [PORTS-1:0]            port_busy,
+    input logic [PORTS-1:0]            done_waiting,
     input logic [PORTS-1:0][SLOTS-1:0] new_select,
     input logic [PORTS-1:0]            new_valid,
     input logic [SLOTS-1:0]            result_final,
@@ -67,7 +79,12 @@ module pgo_l1_checker
   localparam logic [2:0] STATE_FREE = 3'd0;
   localparam logic [2:0] STATE_SEND = 3'd1;
   localparam logic [2:0] STATE_LOOKUP = 3'd2;
+  localparam logic [2:0] STATE_PARKED = 3'd4;
   localparam logic [2:0] STATE_DONE = 3'd6;
+  localparam logic [2:0] STATE_ANSWER = 3'd7;
+
+  // Cycles from a wake-up to the answer cycle of the slot's new lookup
+  localparam int unsigned WAKE_LIMIT = 12;
 
   // Identical entries
   logic duplicate;
@@ -106,6 +123,10 @@ module pgo_l1_checker
         reference_hit = reference_hit ||
             (entry_valid[i] && entry_match(entry[i], lookup_vpn[p], lookup_ctx[p]));
       end
+      for (int a = 0; a < 2; a++) begin
+        reference_hit = reference_hit ||
+            (arrive_valid[a] && entry_match(arrive_entry[a], lookup_vpn[p], lookup_ctx[p]));
+      end
     end
     a_lookup_hit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -141,21 +162,18 @@ module pgo_l1_checker
       past_valid_q && ((r < CHANNELS) || pending) |-> (probe_match[r] == reference_match));
   end
 
-  // Slots freed in this cycle, by port
-  logic [SLOTS-1:0][2:0] slot_state_past;
+  // Slots that answer in this cycle, by port
   logic [PORTS-1:0]      hit_past;
   logic [PORTS-1:0][1:0] freed_count;
   logic [PORTS-1:0]      freed_tag_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_state_past <= '0;
-      hit_past        <= '0;
-      past_valid_q    <= 1'b0;
+      hit_past     <= '0;
+      past_valid_q <= 1'b0;
     end else begin
-      slot_state_past <= slot_state;
-      hit_past        <= hit_accept;
-      past_valid_q    <= 1'b1;
+      hit_past     <= hit_accept;
+      past_valid_q <= 1'b1;
     end
   end
 
@@ -164,7 +182,7 @@ module pgo_l1_checker
       freed_count[p]  = '0;
       freed_tag_ok[p] = 1'b1;
       for (int s = 0; s < SLOTS; s++) begin
-        if ((slot_state_past[s] != STATE_FREE) && (slot_state[s] == STATE_FREE)
+        if ((slot_state[s] != STATE_FREE) && (slot_state_next[s] == STATE_FREE)
             && (slot_port[s] == PORT_W'(p))) begin
           freed_count[p] = freed_count[p] + 2'd1;
           freed_tag_ok[p] = freed_tag_ok[p] && tlb_core_resp_valid_o[p]
@@ -174,7 +192,8 @@ module pgo_l1_checker
     end
   end
 
-  // A response comes from exactly one source: last cycle's hit or one slot that has just freed
+  // A response comes from exactly one source, last cycle's hit or one slot that frees now, and
+  // a slot frees only with its response, so nothing is answered twice or lost
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     a_one_source :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -185,6 +204,17 @@ module pgo_l1_checker
       !(hit_past[p] && (freed_count[p] != 2'd0)));
     a_freed_tag :
     assert property (@(posedge clk_i) disable iff (!rst_ni) freed_tag_ok[p]);
+    a_hit_answered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hit_accept[p] |=> tlb_core_resp_valid_o[p] && (tlb_core_resp_o[p].tag == $past(
+        core_tlb_req_i[p].tag
+    )));
+
+    // The ready rule leaves a slot answer no cycle in which a hit holds the port
+    a_port_free_for_answer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(port_busy[p] && (done_waiting[p] || new_valid[p])));
+
     a_capture_response :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       tlb_epoch_capture_valid_o[p] == tlb_core_resp_valid_o[p]);
@@ -194,68 +224,23 @@ module pgo_l1_checker
       |-> (tlb_core_resp_o[p].epoch_tag.enclave == tlb_epoch_capture_enclave_o[p]));
     a_new_valid :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !answer_from_done[p] |-> (new_valid[p] == (|(new_select[p] & result_final & ~resend))));
+      new_valid[p] == (|(new_select[p] & result_final & ~resend)));
     a_log_with_fault :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tlb_fault_log_valid_o[p] |-> tlb_core_resp_valid_o[p] && tlb_core_resp_o[p].fault);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) tlb_fault_log_valid_o[p] |-> $past(
+        tlb_core_resp_valid_o[p] && tlb_core_resp_o[p].fault
+    ));
   end
 
   // Ready is low in reset
   a_ready_reset :
   assert property (@(posedge clk_i) !rst_ni |-> (tlb_core_ready_o == '0));
 
-  // L2 requests hold until taken
+  // L2 offers
   for (genvar k = 0; k < CHANNELS; k++) begin : g_channel
-    a_request_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tlb_l2_req_valid_o[k] && !l2_tlb_req_ready_i[k]
-      |=> tlb_l2_req_valid_o[k] && $stable(
-        tlb_l2_req_o[k]
-    ));
     a_request_owner :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       tlb_l2_req_valid_o[k] |-> (tlb_l2_req_o[k].dtlb == IS_DTLB)
                                && (tlb_l2_req_o[k].slot < L1_SLOT_W'(SLOTS)));
-  end
-
-  // A sending slot is shown before the channels have sent SLOTS + CHANNELS - 1 requests of
-  // other slots. Sends are counted until the slot is shown, and a shown request is then held
-  // on its channel until taken, so the slot goes out with that channel's next send.
-  localparam int unsigned PASS_LIMIT = SLOTS + CHANNELS - 1;
-  localparam int unsigned PASS_W = $clog2(PASS_LIMIT + CHANNELS + 1);
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_send_bound
-    logic              shown;
-    logic [PASS_W-1:0] passes;
-    logic [PASS_W-1:0] passed_q;
-
-    always_comb begin
-      shown  = 1'b0;
-      passes = '0;
-      for (int k = 0; k < CHANNELS; k++) begin
-        if (tlb_l2_req_valid_o[k] && (tlb_l2_req_o[k].slot == L1_SLOT_W'(s))) begin
-          shown = 1'b1;
-        end
-        if (tlb_l2_req_valid_o[k] && l2_tlb_req_ready_i[k]
-            && (tlb_l2_req_o[k].slot != L1_SLOT_W'(s))) begin
-          passes = passes + PASS_W'(1);
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        passed_q <= '0;
-      end else if (slot_state[s] != STATE_SEND) begin
-        passed_q <= '0;
-      end else if (!shown && (passed_q <= PASS_W'(PASS_LIMIT))) begin
-        passed_q <= passed_q + passes;
-      end
-    end
-
-    a_send_bounded :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (slot_state[s] == STATE_SEND) |-> (passed_q <= PASS_W'(PASS_LIMIT)));
   end
 
   // A bump waits until every walk result has been answered, so none meets one in the slots
@@ -263,15 +248,26 @@ module pgo_l1_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     epoch_bump_valid_i |-> !(l2_tlb_walk_valid_i && (|walk_slots)));
 
+  // A walk result reaches the slots announced in the cycle before
+  a_walk_announced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    l2_tlb_walk_valid_i |-> past_valid_q && $past(
+      l2_tlb_announce_valid_i
+  ) && ($past(
+      l2_tlb_announce_i
+  ) == l2_tlb_walk_slots));
+
   // A walk result reaching a walking slot is sent back to the L2 exactly when a bump or an
-  // invalidation covering the slot's context is taken in that cycle
+  // invalidation covering the slot's context is taken in that cycle or in its announcement
+  // cycle
   for (genvar s = 0; s < SLOTS; s++) begin : g_walk_stale
     logic walk_here;
-    logic inval_covered;
     logic covered;
-    assign walk_here     = l2_tlb_walk_valid_i && walk_slots[s];
-    assign inval_covered = inval_taken && inval_covers_ctx(slot_ctx[s], sdn_inval_i);
-    assign covered       = epoch_bump_valid_i || inval_covered;
+    logic covered_q;
+    assign walk_here = l2_tlb_walk_valid_i && walk_slots[s];
+    assign covered = epoch_bump_valid_i || (inval_taken && inval_covers_ctx(
+        slot_ctx[s], sdn_inval_i
+    ));
 
     // The cycle's outcome is registered here, so that both simulators judge the next state alike
     logic sent_back_q;
@@ -279,11 +275,13 @@ module pgo_l1_checker
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        covered_q   <= 1'b0;
         sent_back_q <= 1'b0;
         kept_q      <= 1'b0;
       end else begin
-        sent_back_q <= walk_here && covered;
-        kept_q      <= walk_here && !covered;
+        covered_q   <= covered;
+        sent_back_q <= walk_here && (covered || covered_q);
+        kept_q      <= walk_here && !(covered || covered_q);
       end
     end
 
@@ -295,15 +293,44 @@ module pgo_l1_checker
       kept_q |-> (slot_state[s] == STATE_FREE) || (slot_state[s] == STATE_DONE));
   end
 
-  // Lookup answers reach only slots that wait for one, and every such slot gets one
+  // Lookups in their compare and answer cycles reach only slots that wait for them, and every
+  // slot in its answer cycle gets its answer. The instruction TLB has one channel, so at most
+  // one of its lookups is in each stage.
+  logic [1:0] compare_mine;
+  logic [1:0] lane_mine;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      compare_mine[k] = l2_tlb_compare_valid_i[k] && (l2_tlb_compare_i[k].dtlb == IS_DTLB);
+      lane_mine[k] = l2_tlb_lookup_valid_i[k] && (l2_tlb_lookup_resp_i[k].dtlb == IS_DTLB);
+    end
+  end
+
+  if (CHANNELS == 1) begin : g_one_lane
+    a_one_compare :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(&compare_mine));
+    a_one_lane :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(&lane_mine));
+  end
+
   for (genvar k = 0; k < 2; k++) begin : g_lane
-    a_lane_slot :
+    a_compare_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      l2_tlb_lookup_valid_i[k] && (l2_tlb_lookup_resp_i[k].dtlb == IS_DTLB)
-      |-> (l2_tlb_lookup_resp_i[k].slot < L1_SLOT_W'(SLOTS))
-          && (slot_state[l2_tlb_lookup_resp_i[k].slot[$clog2(
+      compare_mine[k] |-> (l2_tlb_compare_i[k].slot < L1_SLOT_W'(SLOTS))
+                          && (slot_state[l2_tlb_compare_i[k].slot[$clog2(
         SLOTS
     )-1:0]] == STATE_LOOKUP));
+    a_lane_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lane_mine[k] |-> (l2_tlb_lookup_resp_i[k].slot < L1_SLOT_W'(SLOTS))
+                       && (slot_state[l2_tlb_lookup_resp_i[k].slot[$clog2(
+        SLOTS
+    )-1:0]] == STATE_ANSWER));
+    a_no_hit_when_stale :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lane_mine[k] && (epoch_bump_valid_i || (inval_taken && inval_covers_ctx(
+        slot_ctx[l2_tlb_lookup_resp_i[k].slot[$clog2(SLOTS)-1:0]], sdn_inval_i
+    ))) |-> (l2_tlb_lookup_resp_i[k].status != L2_HIT));
   end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
@@ -312,13 +339,108 @@ module pgo_l1_checker
       answered_here = 1'b0;
       for (int k = 0; k < 2; k++) begin
         answered_here = answered_here
-                     || (l2_tlb_lookup_valid_i[k] && (l2_tlb_lookup_resp_i[k].dtlb == IS_DTLB)
-                         && (l2_tlb_lookup_resp_i[k].slot == L1_SLOT_W'(s)));
+                     || (lane_mine[k] && (l2_tlb_lookup_resp_i[k].slot == L1_SLOT_W'(s)));
       end
     end
     a_lookup_answered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (slot_state[s] == STATE_LOOKUP) |-> answered_here);
+      (slot_state[s] == STATE_ANSWER) |-> answered_here);
+  end
+
+  // Refused misses. The checker keeps the number of refused misses of both TLBs that still
+  // wait, from the lanes and the wake-ups that every L1 sees. A slot refused with R misses
+  // ahead of it is woken before more than R other slots are woken, and the answer cycle of its
+  // new lookup comes within WAKE_LIMIT cycles of its wake-up.
+  localparam int unsigned LIST_W = $clog2(L1_SLOTS + 1);
+
+  logic [LIST_W-1:0] waiting_q;
+  logic [       1:0] refused_now;
+  logic              wake_here;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      refused_now[k] = l2_tlb_lookup_valid_i[k] && (l2_tlb_lookup_resp_i[k].status == L2_REFUSED);
+    end
+    wake_here = l2_tlb_wake_valid_i && (l2_tlb_wake_i.dtlb == IS_DTLB);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= waiting_q + LIST_W'(refused_now[0]) + LIST_W'(refused_now[1])
+          - LIST_W'(l2_tlb_wake_valid_i);
+    end
+  end
+
+  a_waiting_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_q <= LIST_W'(L1_SLOTS));
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_refused
+    logic              refused_here;
+    logic              refused_lane_one;
+    logic              woken_here;
+    logic [LIST_W-1:0] ahead_q;
+    logic [LIST_W-1:0] passed_q;
+    logic              wake_wait_q;
+    logic [       3:0] wake_age_q;
+
+    always_comb begin
+      refused_here     = 1'b0;
+      refused_lane_one = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        if (lane_mine[k] && refused_now[k] && (l2_tlb_lookup_resp_i[k].slot == L1_SLOT_W'(s))) begin
+          refused_here     = 1'b1;
+          refused_lane_one = k == 1;
+        end
+      end
+      woken_here = wake_here && (l2_tlb_wake_i.slot == L1_SLOT_W'(s));
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ahead_q     <= '0;
+        passed_q    <= '0;
+        wake_wait_q <= 1'b0;
+        wake_age_q  <= '0;
+      end else begin
+        if (refused_here) begin
+          ahead_q  <= waiting_q - LIST_W'(l2_tlb_wake_valid_i)
+              + LIST_W'(refused_lane_one && refused_now[0]);
+          passed_q <= '0;
+        end else if ((slot_state[s] == STATE_PARKED) && l2_tlb_wake_valid_i && !woken_here) begin
+          passed_q <= passed_q + LIST_W'(1);
+        end
+        if (woken_here) begin
+          wake_wait_q <= 1'b1;
+          wake_age_q  <= '0;
+        end else if ((slot_state[s] == STATE_ANSWER) || (slot_state[s] == STATE_FREE)) begin
+          wake_wait_q <= 1'b0;
+        end else if (wake_wait_q) begin
+          wake_age_q <= wake_age_q + 4'd1;
+        end
+      end
+    end
+
+    a_woken_parked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      woken_here |-> (slot_state[s] == STATE_PARKED));
+    a_woken_in_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (slot_state[s] == STATE_PARKED) |-> (passed_q <= ahead_q));
+    logic offered;
+    always_comb begin
+      offered = 1'b0;
+      for (int k = 0; k < CHANNELS; k++) begin
+        offered = offered || (tlb_l2_req_valid_o[k] && (tlb_l2_req_o[k].slot == L1_SLOT_W'(s)));
+      end
+    end
+
+    a_woken_offered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) woken_here |=> offered);
+    a_woken_answered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wake_wait_q |-> (wake_age_q < 4'(WAKE_LIMIT)));
   end
 
 endmodule
@@ -336,15 +458,22 @@ bind pgo_l1_tlb pgo_l1_checker #(
     .tlb_core_resp_valid_o      (tlb_core_resp_valid_o),
     .tlb_core_resp_o            (tlb_core_resp_o),
     .hit_accept                 (hit_accept),
+    .core_tlb_req_i             (core_tlb_req_i),
     .tlb_epoch_capture_valid_o  (tlb_epoch_capture_valid_o),
     .tlb_epoch_capture_enclave_o(tlb_epoch_capture_enclave_o),
     .tlb_fault_log_valid_o      (tlb_fault_log_valid_o),
     .tlb_l2_req_valid_o         (tlb_l2_req_valid_o),
-    .l2_tlb_req_ready_i         (l2_tlb_req_ready_i),
     .tlb_l2_req_o               (tlb_l2_req_o),
+    .l2_tlb_compare_valid_i     (l2_tlb_compare_valid_i),
+    .l2_tlb_compare_i           (l2_tlb_compare_i),
     .l2_tlb_lookup_valid_i      (l2_tlb_lookup_valid_i),
     .l2_tlb_lookup_resp_i       (l2_tlb_lookup_resp_i),
+    .l2_tlb_announce_valid_i    (l2_tlb_announce_valid_i),
+    .l2_tlb_announce_i          (l2_tlb_announce_i),
     .l2_tlb_walk_valid_i        (l2_tlb_walk_valid_i),
+    .l2_tlb_walk_slots          ({l2_tlb_walk_resp_i.itlb_slots, l2_tlb_walk_resp_i.dtlb_slots}),
+    .l2_tlb_wake_valid_i        (l2_tlb_wake_valid_i),
+    .l2_tlb_wake_i              (l2_tlb_wake_i),
     .walk_slots                 (u_miss.walk_slots),
     .epoch_bump_valid_i         (epoch_bump_valid_i),
     .inval_taken                (inval_taken),
@@ -352,6 +481,7 @@ bind pgo_l1_tlb pgo_l1_checker #(
     .entry_valid                (u_array.valid_q),
     .entry                      (u_array.entry_q),
     .slot_state                 (u_miss.u_slots.state_q),
+    .slot_state_next            (u_miss.u_slots.state_d),
     .slot_port                  (u_miss.u_slots.port_q),
     .slot_req                   (u_miss.u_slots.req_q),
     .slot_ctx                   (u_miss.u_slots.ctx_q),
@@ -362,12 +492,15 @@ bind pgo_l1_tlb pgo_l1_checker #(
     .lookup_hit                 (lookup_hit),
     .lookup_allowed             (lookup_allowed),
     .lookup_entry               (lookup_entry),
+    .arrive_valid               (arrive_valid),
+    .arrive_entry               (arrive_entry),
     .context_stale              (u_array.context_stale),
     .probe_vpn                  (probe_vpn),
     .probe_ctx                  (probe_ctx),
     .probe_match                (u_array.probe_q),
     .pending                    (u_miss.u_fill.pending_q),
-    .answer_from_done           (u_miss.u_slots.u_answer.answer_from_done),
+    .port_busy                  (resp_valid_q),
+    .done_waiting               (u_miss.u_slots.u_answer.done_waiting),
     .new_select                 (u_miss.u_slots.u_answer.new_select),
     .new_valid                  (u_miss.u_slots.u_answer.new_valid),
     .result_final               (u_miss.u_slots.result_final),
