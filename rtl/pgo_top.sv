@@ -158,11 +158,16 @@ module pgo_top
   logic [2:0]            tlb_l2_req_valid;
   logic [2:0]            l2_tlb_req_ready;
   l2_req_t [2:0]         tlb_l2_req;
+  logic [1:0]            l2_tlb_compare_valid;
+  l2_slot_t [1:0]        l2_tlb_compare;
   logic [1:0]            l2_tlb_lookup_valid;
   l2_lookup_resp_t [1:0] l2_tlb_lookup_resp;
+  logic                  l2_tlb_announce_valid;
+  l2_slots_t             l2_tlb_announce;
   logic                  l2_tlb_walk_valid;
   l2_walk_resp_t         l2_tlb_walk_resp;
-  logic                  l2_tlb_queue_freed;
+  logic                  l2_tlb_wake_valid;
+  l2_slot_t              l2_tlb_wake;
 
   // Violation log records: fetch, load, store
   logic [2:0]            tlb_fault_log_valid;
@@ -261,11 +266,16 @@ module pgo_top
     .itlb_l2_req_valid_o       (tlb_l2_req_valid[0]),
     .l2_itlb_req_ready_i       (l2_tlb_req_ready[0]),
     .itlb_l2_req_o             (tlb_l2_req[0]),
+    .l2_tlb_compare_valid_i    (l2_tlb_compare_valid),
+    .l2_tlb_compare_i          (l2_tlb_compare),
     .l2_tlb_lookup_valid_i     (l2_tlb_lookup_valid),
     .l2_tlb_lookup_resp_i      (l2_tlb_lookup_resp),
+    .l2_tlb_announce_valid_i   (l2_tlb_announce_valid),
+    .l2_tlb_announce_i         (l2_tlb_announce),
     .l2_tlb_walk_valid_i       (l2_tlb_walk_valid),
     .l2_tlb_walk_resp_i        (l2_tlb_walk_resp),
-    .l2_tlb_queue_freed_i      (l2_tlb_queue_freed),
+    .l2_tlb_wake_valid_i       (l2_tlb_wake_valid),
+    .l2_tlb_wake_i             (l2_tlb_wake),
     .itlb_fault_log_valid_o    (tlb_fault_log_valid[0]),
     .itlb_fault_log_o          (tlb_fault_log[0]),
     .itlb_epoch_busy_o         (tlb_epoch_busy[0])
@@ -298,11 +308,16 @@ module pgo_top
     .dtlb_l2_req_valid_o         (tlb_l2_req_valid[2:1]),
     .l2_dtlb_req_ready_i         (l2_tlb_req_ready[2:1]),
     .dtlb_l2_req_o               (tlb_l2_req[2:1]),
+    .l2_tlb_compare_valid_i      (l2_tlb_compare_valid),
+    .l2_tlb_compare_i            (l2_tlb_compare),
     .l2_tlb_lookup_valid_i       (l2_tlb_lookup_valid),
     .l2_tlb_lookup_resp_i        (l2_tlb_lookup_resp),
+    .l2_tlb_announce_valid_i     (l2_tlb_announce_valid),
+    .l2_tlb_announce_i           (l2_tlb_announce),
     .l2_tlb_walk_valid_i         (l2_tlb_walk_valid),
     .l2_tlb_walk_resp_i          (l2_tlb_walk_resp),
-    .l2_tlb_queue_freed_i        (l2_tlb_queue_freed),
+    .l2_tlb_wake_valid_i         (l2_tlb_wake_valid),
+    .l2_tlb_wake_i               (l2_tlb_wake),
     .dtlb_fault_log_valid_o      (tlb_fault_log_valid[2:1]),
     .dtlb_fault_log_o            (tlb_fault_log[2:1]),
     .dtlb_epoch_busy_o           (tlb_epoch_busy[1])
@@ -315,11 +330,16 @@ module pgo_top
     .tlb_l2_req_valid_i   (tlb_l2_req_valid),
     .l2_tlb_req_ready_o   (l2_tlb_req_ready),
     .tlb_l2_req_i         (tlb_l2_req),
-    .l2_tlb_lookup_valid_o(l2_tlb_lookup_valid),
-    .l2_tlb_lookup_resp_o (l2_tlb_lookup_resp),
-    .l2_tlb_walk_valid_o  (l2_tlb_walk_valid),
-    .l2_tlb_walk_resp_o   (l2_tlb_walk_resp),
-    .l2_tlb_queue_freed_o (l2_tlb_queue_freed),
+    .l2_tlb_compare_valid_o (l2_tlb_compare_valid),
+    .l2_tlb_compare_o       (l2_tlb_compare),
+    .l2_tlb_lookup_valid_o  (l2_tlb_lookup_valid),
+    .l2_tlb_lookup_resp_o   (l2_tlb_lookup_resp),
+    .l2_tlb_announce_valid_o(l2_tlb_announce_valid),
+    .l2_tlb_announce_o      (l2_tlb_announce),
+    .l2_tlb_walk_valid_o    (l2_tlb_walk_valid),
+    .l2_tlb_walk_resp_o     (l2_tlb_walk_resp),
+    .l2_tlb_wake_valid_o    (l2_tlb_wake_valid),
+    .l2_tlb_wake_o          (l2_tlb_wake),
     .l2_ptw_walk_valid_o  (l2_ptw_walk_valid),
     .ptw_l2_walk_ready_i  (ptw_l2_walk_ready),
     .l2_ptw_walk_req_o    (l2_ptw_walk_req),
