@@ -295,7 +295,7 @@ module pgo_l2tlb_checker
       end
       for (int position = 0; position < L1_SLOTS; position++) begin
         // The head that is woken in this cycle leaves the list at its end
-        if (mq_kept_entries[index] && (32'(position) < 32'(order_count_q))
+        if (mq_kept_entries[index] && (position < 32'(order_count_q))
             && !(l2_tlb_wake_valid_o && (position == 0)) && (order_q[position] == mq_kept[index])) begin
           kept_listed[index] = 1'b1;
         end
