@@ -200,6 +200,7 @@ class Harness:
         self.inval_taken_cycle = None
         self.busy_cycles = 0
         self.wakes = 0
+        self.wake_log = []
         self.errors = []
         self.counts = {"hit": 0, "queued": 0, "full": 0, "walks": 0, "merge": 0, "stale": 0, "dropped": 0,
                        "bump": 0, "inval": 0, "completion": 0}
@@ -444,6 +445,7 @@ class Harness:
     def check_wake(self, key):
         slot = self.slot(key["dtlb"], key["slot"])
         self.wakes += 1
+        self.wake_log.append((self.cycle, slot.key))
         if slot.state != "parked":
             self.fail(f"slot {slot.key} woken in state {slot.state}")
             return
@@ -1693,3 +1695,217 @@ async def victim_page_in_fill_cycle(dut):
     answer = h.slot(1, 1).answers[first]
     assert answer[1] == "queued", f"evicted page {pages[victim]:#x} (index {victim}) answered {answer[1]}"
     h.summary()
+
+
+# Refused misses, lanes that meet on the last free entry, and lookups in flight
+async def hold_walks(h, slots, ctx):
+    """Keep one walk per given slot queued, on pages not asked for before, with the walker holding
+    them all."""
+    h.walker_hold = True
+    base = 0x6000000 + h.cycle * 0x10000
+    for number, (dtlb, index) in enumerate(slots):
+        vpn = base + number * 0x1000 + 0x3
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+        h.request(dtlb, index, vpn, ctx)
+    await h.run(12)
+    assert h.mq.open_count() == len(slots), f"{h.mq.open_count()} walks open"
+
+
+@cocotb.test()
+async def refused_misses_served_in_order(dut):
+    """Full queue, then a fetch on P, a load on P and a store on Q refused in that order: the kept
+    entries go to them in that order, the load joins the fetch's walk and passes its entry to the
+    store, and the queue is empty at the end."""
+    h = Harness(dut, 91)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    ctx = CONTEXTS[0]
+    await hold_walks(h, [(1, index) for index in range(2, 8)] + [(0, 2), (0, 3)], ctx)
+    page_p = 0x7100005
+    page_q = 0x7200009
+    for vpn in (page_p, page_q):
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+    for dtlb, index, vpn in ((0, 0, page_p), (1, 0, page_p), (1, 1, page_q)):
+        h.request(dtlb, index, vpn, ctx)
+        await h.run(6)
+        assert h.slot(dtlb, index).state == "parked", f"slot {(dtlb, index)} was not refused"
+
+    # The held walks finish one a cycle, 30 cycles after they start
+    merges = h.counts["merge"]
+    h.walk_delay = (30, 30)
+    h.walker_hold = False
+    await h.settle()
+    woken = [key for _, key in h.wake_log]
+    assert woken == [(0, 0), (1, 0), (1, 1)], f"woken in the order {woken}"
+    assert h.counts["merge"] == merges + 1, "the load did not join the fetch's walk"
+    for key in ((0, 0), (1, 0), (1, 1)):
+        assert [answer[1] for answer in h.slot(*key).answers] == ["full", "queued", "walk"], \
+            f"slot {key} answers {[answer[1] for answer in h.slot(*key).answers]}"
+    await h.run(10)
+    free = str(dut.u_missq.free.value)
+    assert free == "1" * MISS_QUEUE_DEPTH, f"miss-queue entries still taken: free {free}"
+    h.summary()
+
+
+async def two_lanes(h, ctx, pages, gap):
+    """Fetch slot 0 and load slot 0 miss on the given pages, gap cycles apart, with one entry free."""
+    await h.run(20)
+    await hold_walks(h, [(1, index) for index in range(1, 8)], ctx)
+    for vpn in pages:
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+    first = (h.counts["walks"], h.counts["merge"])
+    h.request(0, 0, pages[0], ctx)
+    await h.run(gap)
+    h.request(1, 0, pages[1], ctx)
+    await h.run(8)
+    kinds = (h.slot(0, 0).answers[-1][1], h.slot(1, 0).answers[-1][1])
+    lanes = {h.slot(0, 0).address_cycle, h.slot(1, 0).address_cycle}
+    h.walk_delay = (5, 20)
+    h.walker_hold = False
+    await h.settle()
+    return kinds, len(lanes), h.counts["merge"] - first[1]
+
+
+@cocotb.test()
+async def one_free_entry_two_lanes(dut):
+    """One free entry, two lanes missing on one page or on two pages, in one answer cycle and in
+    consecutive ones: one page gives a walk and a join, two pages a walk and a refusal."""
+    h = Harness(dut, 92)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    ctx = CONTEXTS[2]
+    cases = (("one page, one cycle", (0x7300011, 0x7300011), 0, ("queued", "queued"), 1, 1),
+             ("two pages, one cycle", (0x7400012, 0x7500013), 0, ("queued", "full"), 1, 0),
+             ("one page, consecutive", (0x7600014, 0x7600014), 1, ("queued", "queued"), 2, 1),
+             ("two pages, consecutive", (0x7700015, 0x7800016), 1, ("queued", "full"), 2, 0))
+    for name, pages, gap, expected, cycles, merges in cases:
+        kinds, address_cycles, merged = await two_lanes(h, ctx, pages, gap)
+        dut._log.info("%s: %s in %d address cycles, %d joins", name, kinds, address_cycles, merged)
+        assert address_cycles == cycles, f"{name}: lookups in {address_cycles} address cycles"
+        assert kinds == expected, f"{name}: answers {kinds}"
+        assert merged == merges, f"{name}: {merged} joins"
+        for key in ((0, 0), (1, 0)):
+            assert h.slot(*key).answers[-1][1] == "walk", f"{name}: slot {key} not answered by a walk"
+    h.summary()
+
+
+@cocotb.test()
+async def refused_slots_leave_ports_to_fills(dut):
+    """The queue kept full by slow walks while all three channels miss in sets flagged for 64 KiB
+    entries, so that every lookup needs both ports: every access is answered."""
+    h = Harness(dut, 93)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    ctx = CONTEXTS[0]
+    rng = random.Random(93)
+    flagged = []
+    for number in range(16):
+        set_large = 0x20 + number * 9
+        large_vpn = (rng.randrange(1 << 10) << 12) | (set_large << 4)
+        h.tables.force_size(ctx, large_vpn, PageSize.SIZE_64K, PageSize.SIZE_64K)
+        flagged.append((set_large, large_vpn))
+    await fill_pages(h, [(vpn, ctx) for _, vpn in flagged])
+    for round_number, latency in enumerate(((40, 60), (200, 220))):
+        queue = []
+        for number in range(240):
+            set_large = flagged[number % len(flagged)][0]
+            vpn = vpn_in_set(rng, ((set_large & 0xF) << 4) | rng.randrange(16), set_large)
+            vpn |= (round_number * 240 + number + 1) << 24
+            h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+            queue.append(vpn)
+        h.walk_delay = latency
+        start = h.counts["full"]
+        for _ in range(600):
+            for slot in h.itlb + h.dtlb:
+                if slot.state == "idle" and queue:
+                    h.request(slot.dtlb, slot.index, queue.pop(), ctx)
+            await h.step()
+        await h.settle(limit=20000)
+        refused = h.counts["full"] - start
+        dut._log.info("walk latency %s: %d refusals, %d wake-ups", latency, refused, h.wakes)
+        assert refused >= 12, f"only {refused} refusals, the queue was not kept full"
+    h.summary()
+
+
+async def resident_lookup(h, ctx, vpn, event, offset):
+    """Look a resident page up with a bump or an invalidation in the cycle offset after the
+    lookup's address cycle, and give the answer's kind."""
+    mark = len(h.trace)
+    marked = len(h.slot(1, 5).answers)
+    h.request(1, 5, vpn, ctx, channel=1)
+    await h.step()
+    taken = h.slot(1, 5).accept_cycle
+    assert taken == h.cycle, "the lookup was not taken at once"
+    for _ in range(offset):
+        await h.step()
+    if event == "bump":
+        h.bump_next = 1
+    else:
+        h.inval_pending = event
+    await h.run(4)
+    assert h.inval_pending is None, "the invalidation was not taken"
+    first = next((item for item in h.trace[mark:] if item.slot == (1, 5)), None)
+    assert first is not None and first.grant == taken + 1, "the lookup was not granted at once"
+    await h.settle()
+    await h.run(300, until=lambda: not int(h.dut.l2_sdn_inval_busy_o.value))
+    return first.kind, len(h.slot(1, 5).answers) > marked
+
+
+@cocotb.test()
+async def lookup_stale_by_cycle(dut):
+    """A bump or a covering fence in the address, compare or answer cycle of a lookup makes it
+    stale, and a fence of another ASID in any of them changes nothing."""
+    h = Harness(dut, 94)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    ctx = CONTEXTS[0]
+    covering = {"virt": 0, "g_stage": 0, "addr_valid": 0, "vpn": 0, "asid_valid": 1,
+                "asid": ctx.asid, "vmid_valid": 0, "vmid": 0}
+    other = dict(covering, asid=ctx.asid + 4)
+    for number, (name, event, expected) in enumerate((("bump", "bump", "dropped"),
+                                                       ("covering fence", covering, "dropped"),
+                                                       ("fence of another ASID", other, "hit"))):
+        for offset, cycle in enumerate(("address", "compare", "answer")):
+            vpn = 0x7900000 + number * 0x100 + offset
+            h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+            await fill_pages(h, [(vpn, ctx)])
+            kind, answered = await resident_lookup(h, ctx, vpn, event, offset)
+            dut._log.info("%s in the %s cycle: %s", name, cycle, kind)
+            assert kind == expected, f"{name} in the {cycle} cycle answered {kind}"
+            assert answered, f"{name} in the {cycle} cycle: the request was never answered"
+    h.summary()
+
+
+@cocotb.test()
+async def miss_in_announcement_cycle(dut):
+    """A miss of a walking page whose answer cycle is the walk's completion cycle joins it, and one
+    whose answer cycle is the announcement cycle starts a walk of its own; both are answered."""
+    h = Harness(dut, 95)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    ctx = CONTEXTS[0]
+    for number, (name, answer_offset, joins) in enumerate((("completion cycle", 0, 1),
+                                                           ("announcement cycle", 1, 0))):
+        vpn = 0x7A00000 + number * 0x1000 + 0x21
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+        h.walk_delay = (1000, 1000)
+        h.request(1, 0, vpn, ctx)
+        await h.run(2)
+        completion = h.cycle + 12
+        await walk_due_at(h, vpn, ctx, completion)
+        h.walk_delay = (20, 20)
+        # Offered and taken three cycles before its answer cycle
+        while h.cycle < completion + answer_offset - 4:
+            await h.step()
+        merges, walks = h.counts["merge"], h.counts["walks"]
+        h.request(0, 0, vpn, ctx)
+        await h.run(4)
+        answer = h.slot(0, 0).answers[-1]
+        assert answer[0] == completion + answer_offset, \
+            f"{name}: answered in cycle {answer[0]}, completion in {completion}"
+        await h.settle()
+        assert h.counts["merge"] - merges == joins, f"{name}: {h.counts['merge'] - merges} joins"
+        assert h.counts["walks"] - walks == 1 - joins, f"{name}: {h.counts['walks'] - walks} new walks"
+        assert h.slot(0, 0).answers[-1][1] == "walk", f"{name}: the fetch was not answered by a walk"
+    h.summary()
+
