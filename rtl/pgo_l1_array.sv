@@ -213,8 +213,10 @@ module pgo_l1_array
 
   // Two victims, chosen a cycle ahead from registered state and held in registers, so that
   // the fill targets wait only for the probe results. Entries used in the last cycle are not
-  // yet in the recency bits, and the victims held now may be written in this cycle, so both
-  // are kept out of the next choice. The first and second choice of each of the three pools
+  // yet in the recency bits. The victims held now are kept out of the next choice only in a
+  // cycle with a fill, which may write them. Excluding them in every cycle would make the
+  // choice alternate when two entries are free, and a fill in the other phase would then evict
+  // a valid entry. The first and second choice of each of the three pools
   // (free, not recent, not just used) are found side by side and selected afterwards.
   logic [ENTRIES-1:0]              victim_first_q;
   logic [ENTRIES-1:0]              victim_second_q;
@@ -248,7 +250,7 @@ module pgo_l1_array
     logic [1:0][ENTRIES-1:0] idle_pick;
     logic [ENTRIES-1:0] free_second;
     logic [ENTRIES-1:0] old_second;
-    held      = victim_first_q | victim_second_q;
+    held      = (|write_load_i) ? (victim_first_q | victim_second_q) : '0;
     free_pool = ~valid_q & ~held;
     old_pool  = ~(recent_q | touched_q | held);
     idle_pool = ~(touched_q | held);
