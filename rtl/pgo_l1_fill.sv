@@ -79,8 +79,8 @@ module pgo_l1_fill
         lane_probe_slot[k]  = compare_slot_i[k];
       end
       probe_load_o[k] = 1'b1;
-      probe_vpn_o[k]  = slot_vpn_i[lane_probe_slot[k]];
-      probe_ctx_o[k]  = slot_ctx_i[lane_probe_slot[k]];
+      probe_vpn_o[k]  = lane_probe_valid[k] ? slot_vpn_i[lane_probe_slot[k]] : '0;
+      probe_ctx_o[k]  = lane_probe_valid[k] ? slot_ctx_i[lane_probe_slot[k]] : '0;
     end
     probe_load_o[CHANNELS] = pending_load;
     if (pending_load) begin
