@@ -47,6 +47,7 @@ module pgo_l1_checker
     input tlb_entry_t [ENTRIES-1:0]             entry,
     input logic       [  SLOTS-1:0][       2:0] slot_state,
     input logic       [  SLOTS-1:0][       2:0] slot_state_next,
+    input logic       [  SLOTS-1:0]             slot_woken,
     input logic       [  SLOTS-1:0][PORT_W-1:0] slot_port,
     input xlate_req_t [  SLOTS-1:0]             slot_req,
     input xlate_ctx_t [  SLOTS-1:0]             slot_ctx,
@@ -428,16 +429,21 @@ module pgo_l1_checker
     a_woken_in_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (slot_state[s] == STATE_PARKED) |-> (passed_q <= ahead_q));
+    // Two woken slots of one channel go one after the other
     logic offered;
+    logic crowded;
     always_comb begin
       offered = 1'b0;
+      crowded = 1'b1;
       for (int k = 0; k < CHANNELS; k++) begin
         offered = offered || (tlb_l2_req_valid_o[k] && (tlb_l2_req_o[k].slot == L1_SLOT_W'(s)));
+        crowded = crowded && tlb_l2_req_valid_o[k] &&
+            slot_woken[tlb_l2_req_o[k].slot[$clog2(SLOTS)-1:0]];
       end
     end
 
     a_woken_offered :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) woken_here |=> offered);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) woken_here |=> offered || crowded);
     a_woken_answered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       wake_wait_q |-> (wake_age_q < 4'(WAKE_LIMIT)));
@@ -482,6 +488,7 @@ bind pgo_l1_tlb pgo_l1_checker #(
     .entry                      (u_array.entry_q),
     .slot_state                 (u_miss.u_slots.state_q),
     .slot_state_next            (u_miss.u_slots.state_d),
+    .slot_woken                 (u_miss.u_slots.woken_q),
     .slot_port                  (u_miss.u_slots.port_q),
     .slot_req                   (u_miss.u_slots.req_q),
     .slot_ctx                   (u_miss.u_slots.ctx_q),
