@@ -1,6 +1,6 @@
 # Unbounded, by k-induction of depth 3 over the harness's invariants: the live entries and the
-# open L1 slots agree, live entries ask for different pages, and the walk and forward
-# registers name the entries they belong to.
+# open L1 slots agree, live entries ask for different pages, the walk and announcement
+# registers name the entries they belong to, and the refused slots and the queue's list agree.
 [options]
 mode prove
 depth 3

@@ -1,4 +1,4 @@
-# Unbounded: k-induction, since each lane is loaded from the channel that it grants
+# Unbounded: k-induction, since each lane is loaded from the channel register that it grants
 [options]
 mode prove
 depth 4
@@ -7,7 +7,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang --top pgo_l2_lanes_formal --blackboxed-module pgo_l2_array --blackboxed-module pgo_l2_super --blackboxed-module pgo_l2_sweep pgo_pkg.sv pgo_l2_pkg.sv pgo_ram_2p.sv pgo_l2_array.sv pgo_l2_super.sv pgo_l2_sweep.sv pgo_l2_missq.sv pgo_l2tlb.sv pgo_l2_lanes_formal.sv
+read_slang --top pgo_l2_lanes_formal --blackboxed-module pgo_l2_array --blackboxed-module pgo_l2_super --blackboxed-module pgo_l2_sweep pgo_pkg.sv pgo_l2_pkg.sv pgo_ram_2p.sv pgo_l2_array.sv pgo_l2_super.sv pgo_l2_sweep.sv pgo_l2_missq.sv pgo_l2_issue.sv pgo_l2tlb.sv pgo_l2_lanes_formal.sv
 hierarchy -top pgo_l2_lanes_formal
 cutpoint -blackbox
 prep -top pgo_l2_lanes_formal
@@ -20,5 +20,6 @@ prep -top pgo_l2_lanes_formal
 ../../rtl/pgo_l2_super.sv
 ../../rtl/pgo_l2_sweep.sv
 ../../rtl/pgo_l2_missq.sv
+../../rtl/pgo_l2_issue.sv
 ../../rtl/pgo_l2tlb.sv
 pgo_l2_lanes_formal.sv
