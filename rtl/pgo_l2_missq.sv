@@ -84,16 +84,17 @@ module pgo_l2_missq
     return index;
   endfunction
 
-  // Entries that free in this cycle may be taken in it
+  // Entries that free in this cycle may be taken in it. A written or dropped fill clears the
+  // entry's fill flag and frees it in the next cycle, so that the fill port decision, which
+  // follows the lookup grant and the sweep, stays off the lanes' decisions.
   logic [MISS_QUEUE_DEPTH-1:0] free;
   logic [MISS_QUEUE_DEPTH-1:0] release_now;
   logic [MISS_QUEUE_DEPTH-1:0] available;
 
   always_comb begin
     for (int index = 0; index < MISS_QUEUE_DEPTH; index++) begin
-      free[index] = state_q[index] == MQ_FREE;
-      release_now[index] = (state_q[index] == MQ_DONE)
-          && (!fill_q[index] || fill_release_i[index] || stale_i);
+      free[index]        = state_q[index] == MQ_FREE;
+      release_now[index] = (state_q[index] == MQ_DONE) && !fill_q[index];
     end
     available = free | release_now;
   end
@@ -291,7 +292,9 @@ module pgo_l2_missq
       for (int index = 0; index < MISS_QUEUE_DEPTH; index++) begin
         if (release_now[index]) begin
           state_q[index] <= MQ_FREE;
-          fill_q[index]  <= 1'b0;
+        end
+        if (fill_release_i[index] || stale_i) begin
+          fill_q[index] <= 1'b0;
         end
         if (completion && (completion_index == MQ_INDEX_W'(index))) begin
           state_q[index] <= MQ_DONE;
