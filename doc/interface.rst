@@ -190,16 +190,21 @@ A port is ready when all of these hold:
 * a miss slot is free (four for the fetch port, eight shared by load and
   store),
 * fewer than 235 responses are counted as outstanding,
-* the port will not answer a missed request in the next cycle.
+* no answer to a missed request of the port can be due in the next cycle.
 
 Requests accepted before the count reached 235 are still answered, which
 can take the count up to 255 (twelve miss slots, three response registers,
 three requests accepted in the last cycle and one cycle in which a response
 is not yet counted) but never past it.
 
+``ready`` depends on the block's registers alone and never on ``valid`` or
+the request of the same cycle. A port gives at most one response a cycle.
 The last rule keeps a hit and a miss answer from meeting in one response
-cycle. The core must accept that ``ready`` drops for one cycle before each
-answer to a missed request.
+cycle, so ``ready`` is low in the cycle before every answer to a missed
+request. It can also be low in a cycle that no answer follows, for example
+when an L2 lookup of one of the port's misses finds no entry. Answers to
+missed requests that could go out in one cycle go out one a cycle, each with
+``ready`` low in the cycle before it.
 
 Responses
 ~~~~~~~~~
@@ -208,8 +213,26 @@ Responses have no ready, so the core accepts every response. A request
 accepted in cycle t that hits in its first-level TLB and passes its permission
 check is answered in cycle t+1. Any other request is answered later. Responses
 to missed requests come in any order relative to other responses of the same
-port, and requests waiting on one page are answered one a cycle in the order
-in which they arrived.
+port, and requests of one port waiting on one page are answered one a cycle
+in the order in which they arrived.
+
+A request that misses in its first-level TLB is looked up in the L2 TLB in
+three cycles, the address, compare and answer cycles. A miss that hits in the
+L2 is answered in its answer cycle, ahead of the port's other answers, or in
+the next cycle when an older request of the same port hits in the L2 with
+the same answer cycle. When its L2 lookup is granted at once, the address
+cycle is t+1 and the answer cycle t+3, so an L2 hit is answered in t+3. Up
+to two lookups start a cycle, and only one when a lookup must also probe for
+64 KiB pages, so with the fetch, load and store ports missing in one cycle
+the last answer can come in t+5 (see `Targets`_). A request of the same page
+and context accepted in the answer cycle, or in any later cycle, hits in the
+first-level TLB and is answered in the next cycle, unless a bump, an
+invalidation or a context CSR write comes between. A lookup in flight when a
+bump takes effect, or when an invalidation that covers the request's context
+is taken, is made again, which costs at least four cycles. The same holds
+for an answer that waits in the block for its response cycle, and for a walk
+result in the two cycles before it reaches the request. A context CSR write
+does not change a miss in flight.
 
 .. list-table::
    :header-rows: 1
@@ -255,6 +278,25 @@ The key index always comes from the data page's ownership entry, never from a
 PTE field. The physical address is the host physical page of the largest page
 that the block installed for the request, with the low bits from the virtual
 address.
+
+Full miss queue
+~~~~~~~~~~~~~~~
+
+The L2 TLB holds up to eight walks, and a miss of a page and context that no
+walk holds needs a free one. A miss that finds none is refused and waits in
+its miss slot. Refused misses are served in the order in which they were
+refused, across the three ports. While any refused miss waits, every new miss
+that needs a walk is refused too, and each walk that finishes and frees its
+place is kept for the oldest refused miss, which is then looked up again. A
+miss that no longer needs the kept place when it is looked up again (it now
+hits in the L2, or a walk for its page and context has started meanwhile)
+passes the place on to the next refused miss.
+
+A refused miss therefore waits for at most R + 1 walks to free their places,
+where R is the number of misses refused before it that still wait, and its
+new lookup is answered at most 12 cycles after the place is kept for it. A
+lookup made again after a bump or an invalidation counts as a new miss. The
+order is cleared only by a reset.
 
 Faults
 ~~~~~~
@@ -354,8 +396,9 @@ that such an entry yields is checked again when it is used. When E is not
 the host, the bump also makes stale every walk and completion whose
 requester is E. A stale walk finishes its outstanding read, installs nothing
 and restarts from the root. An L2 hit on its way into an L1 when a bump takes
-effect is dropped, and the request is looked up again. A host bump restarts
-no walk.
+effect is dropped, and the request is looked up again, also when the answer
+is held in the first-level TLB waiting for its response cycle. A host bump
+restarts no walk.
 
 A bump does not take effect at once. It first waits until every ownership
 check in progress at this instance has been answered and every walk result
@@ -486,8 +529,9 @@ request order.
 
 A fence makes stale the walks and completions in flight whose context it
 covers by its kind, ASID, VMID and V, with the address ignored, and clears
-walk-cache entries by the same rule. An L2 hit on its way into an L1 may be
-dropped by any fence and is then looked up again. Walks of other contexts run
+walk-cache entries by the same rule. An L2 hit on its way into an L1, or held
+there for its response cycle, is dropped by a fence that covers its context
+and is then looked up again. Walks of other contexts run
 on, so a stream of fences for other address spaces cannot keep a walk from
 finishing. A walk that a fence makes stale restarts and answers its misses
 from the new walk.
@@ -942,6 +986,31 @@ Requests that meet
      - refused with PSLVERR, the running one is unaffected
    * - a context CSR write with misses queued
      - the queued misses keep the context of their own requests
+   * - a context CSR write in the address, compare or answer cycle of an L2
+       lookup
+     - no effect on the lookup or its answer. A request accepted in the
+       cycle after the write misses in its first-level TLB, also for the
+       page that is being answered.
+   * - a bump, or an invalidation that covers the request's context, in the
+       address, compare or answer cycle of an L2 lookup
+     - the lookup is made again after the event, and its answer is valid
+       after the event
+   * - an invalidation that does not cover the request's context, in any
+       cycle of an L2 lookup
+     - no effect on the lookup
+   * - an L2 lookup while a fence's probe or sweep runs
+     - the lookup does not hit an entry that the fence covers
+   * - a bump or a covering invalidation while a missed request's answer
+       waits for its response cycle
+     - the answer is dropped and the request is looked up again
+   * - a reset in the address, compare or answer cycle of an L2 lookup
+     - the request is lost with the core's own reset and never answered
+   * - the fetch, load and store ports missing in one cycle
+     - up to two L2 lookups start a cycle, and every miss that hits in the
+       L2 is answered by t+5
+   * - a miss while refused misses wait
+     - refused too, even when a place in the L2 is free, and served after
+       them
    * - two walks for one page and context
      - the second joins the first, and one walk answers both
    * - an ownership-register write during a walk

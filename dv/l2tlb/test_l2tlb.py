@@ -10,17 +10,22 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from model import Context, FaultKind, PageSize
 from model.constants import MISS_QUEUE_DEPTH, L2Status
-from model.packing import (INVAL, L2_LOOKUP_RESP, L2_REQ, L2_WALK_RESP, TLB_ENTRY, WALK_REQ, WALK_RESP,
-                           WALK_RESULT, pack, unpack, width)
-from model.units import MissQueueView, TlbView, bump_covers_entry, entry_matches, inval_covers_entry
+from model.packing import (INVAL, L2_LOOKUP_RESP, L2_REQ, L2_SLOT, L2_SLOTS, L2_WALK_RESP, TLB_ENTRY,
+                           WALK_REQ, WALK_RESP, WALK_RESULT, pack, unpack, width)
+from model.units import (MissQueueView, QueuedWalk, TlbView, bump_covers_entry, entry_matches,
+                         inval_covers_context, inval_covers_entry)
 
 ITLB_SLOTS = 4
 DTLB_SLOTS = 8
 REQ_W = width(L2_REQ)
 LOOKUP_W = width(L2_LOOKUP_RESP)
-# L2 hit target: an L1 miss in cycle t is refilled by the end of t+4, and its L2
-# request is valid in t+1, so the answer comes at most 3 cycles after the request.
-HIT_LATENCY = 3
+SLOT_W = width(L2_SLOT)
+# L2 hit target: an L1 miss in cycle t is offered to the L2 in t and answered by t+5.
+HIT_LATENCY = 5
+# A lone lookup offered in t has its address cycle in t+1 and its answer in t+3.
+LONE_LATENCY = 3
+# A woken slot's lookup has its answer cycle at most this many cycles after the wake-up.
+WAKE_BOUND = 12
 
 
 def make_ctx(enclave, virt, asid, vmid=0, s1_mode=1, g_mode=0, priv=0):
@@ -142,6 +147,7 @@ class Slot:
         self.dtlb = dtlb
         self.index = index
         self.state = "idle"      # idle, send, sent, waiting, parked
+        self.woken = None        # cycle of the wake-up that the current request answers
         self.vpn = 0
         self.ctx = None
         self.force = False
@@ -149,6 +155,8 @@ class Slot:
         self.grant_channel = None
         self.first_valid = None  # cycle in which the current request was first offered
         self.accept_cycle = None
+        self.address_cycle = None
+        self.lane = None
         self.answers = []        # (cycle, kind, latency, entry or result)
 
     @property
@@ -183,15 +191,18 @@ class Harness:
         self.walk_ready_share = 1.0
         self.walk_delay = (4, 30)
         self.walker_hold = False
+        self.announce_expect = None
         self.forward_expect = None
+        self.stale_cycles = {}          # cycle: the invalidation taken then, or None for a bump
         self.prev_walk = None
         self.bump_next = None
         self.inval_pending = None
         self.inval_taken_cycle = None
         self.busy_cycles = 0
-        self.freed_pulses = 0
+        self.wakes = 0
+        self.wake_log = []
         self.errors = []
-        self.counts = {"hit": 0, "queued": 0, "full": 0, "walks": 0, "merge": 0, "stale": 0,
+        self.counts = {"hit": 0, "queued": 0, "full": 0, "walks": 0, "merge": 0, "stale": 0, "dropped": 0,
                        "bump": 0, "inval": 0, "completion": 0}
         self.max_latency = 0
         self.trace = []
@@ -209,6 +220,7 @@ class Harness:
         slot.vpn, slot.ctx, slot.force, slot.channel = vpn, ctx, force, channel
         slot.state = "send"
         slot.first_valid = None
+        slot.woken = None
 
     def idle(self):
         return all(s.state == "idle" for s in self.itlb + self.dtlb)
@@ -252,7 +264,7 @@ class Harness:
             busy = [(s.key, s.state) for s in self.itlb + self.dtlb if s.state != "idle"]
             walks = [(walk.vpn, walk.state, walk.index, sorted(walk.slots)) for walk in self.mq.walks]
             for name in ("tlb_l2_req_valid_i", "l2_tlb_req_ready_o", "wait_q", "fill_state_q", "fill_sram",
-                         "needs_ports", "flag", "pointer_q", "running_q"):
+                         "channel_valid", "flag", "running_q"):
                 self.dut._log.info("%s = %s", name, getattr(self.dut, name).value)
             raise AssertionError(f"traffic did not drain: slots {busy} walks {walks} "
                                  f"pending {len(self.walk_pending)} errors {self.errors[:3]}")
@@ -263,15 +275,15 @@ class Harness:
         await FallingEdge(dut.clk_i)
         self.cycle += 1
 
-        # Channels: itlb slots on channel 0, dtlb slots on channels 1 and 2
+        # Channels: itlb slots on channel 0, dtlb slots on channels 1 and 2, woken slots first
         for channel in range(3):
             if self.channel_slot[channel] is None:
                 pool = self.itlb if channel == 0 else self.dtlb
-                for slot in pool:
-                    if (slot.state == "send" and slot not in self.channel_slot
-                            and slot.channel in (None, channel)):
-                        self.channel_slot[channel] = slot
-                        break
+                ready = [slot for slot in pool if slot.state == "send" and slot not in self.channel_slot
+                         and slot.channel in (None, channel)]
+                ready.sort(key=lambda slot: slot.woken is None)
+                if ready:
+                    self.channel_slot[channel] = ready[0]
         valid = 0
         payload = 0
         for channel, slot in enumerate(self.channel_slot):
@@ -318,39 +330,54 @@ class Harness:
         stale = bump is not None or inval_taken
         if stale:
             self.counts["stale"] += 1
-        if ready & ~valid:
-            self.fail(f"ready {ready:03b} without valid {valid:03b}")
+            self.stale_cycles[self.cycle] = None if bump is not None else self.inval_pending
         if busy and inval_ready:
             self.fail("invalidation ready while busy")
         self.busy_cycles += busy
 
-        # Lookup answers (issued in the previous cycle)
+        # Wake-ups, seen before this cycle's answers, which the woken slots are not among
+        if int(dut.l2_tlb_wake_valid_o.value):
+            key = unpack(L2_SLOT, int(dut.l2_tlb_wake_o.value))
+            self.check_wake(key)
+
+        # Lookups in their compare cycle
+        compare_valid = int(dut.l2_tlb_compare_valid_o.value)
+        for lane in range(2):
+            if compare_valid >> lane & 1:
+                key = unpack(L2_SLOT, field_bits(dut.l2_tlb_compare_o, lane * SLOT_W, SLOT_W))
+                self.check_compare(key, lane)
+
+        # Lookup answers, two cycles after their address cycle
         lane_valid = int(dut.l2_tlb_lookup_valid_o.value)
         for lane in range(2):
             if lane_valid >> lane & 1:
                 resp = unpack(L2_LOOKUP_RESP, field_bits(dut.l2_tlb_lookup_resp_o, lane * LOOKUP_W, LOOKUP_W))
-                self.check_answer(resp, stale, lane)
+                self.check_answer(resp, lane)
 
-        # Walk completion forwarded from the previous cycle
+        # Walk results: announced in the cycle after the completion, given in the cycle after that
+        announce_valid = int(dut.l2_tlb_announce_valid_o.value)
         walk_valid = int(dut.l2_tlb_walk_valid_o.value)
         if self.forward_expect is not None:
             entry, result = self.forward_expect
             self.forward_expect = None
             if not walk_valid:
-                self.fail("walk completion not forwarded in the next cycle")
+                self.fail("walk result not given in the cycle after its announcement")
             else:
                 resp = unpack(L2_WALK_RESP, int(dut.l2_tlb_walk_resp_o.value))
                 self.check_forward(resp, entry, result, stale)
         elif walk_valid:
-            self.fail("walk completion forwarded without a walk result")
-
-        if int(dut.l2_tlb_queue_freed_o.value):
-            self.freed_pulses += 1
-            self.mq.freed()
-            for slot in self.itlb + self.dtlb:
-                if slot.state == "parked":
-                    slot.state = "send"
-                    slot.first_valid = None
+            self.fail("walk result given without an announcement")
+        if self.announce_expect is not None:
+            entry, result = self.announce_expect
+            self.announce_expect = None
+            if not announce_valid:
+                self.fail("walk completion not announced in the next cycle")
+            else:
+                masks = unpack(L2_SLOTS, int(dut.l2_tlb_announce_o.value))
+                self.check_masks(masks, entry, "announcement")
+                self.forward_expect = (entry, result)
+        elif announce_valid:
+            self.fail("walk result announced without a completion")
 
         # Completion sent this cycle
         if completion is not None:
@@ -363,7 +390,7 @@ class Harness:
                 self.completion_cycles.append((self.cycle, walk.vpn, walk.ctx))
                 if result["status"] == FaultKind.NONE:
                     self.view.fill(result["entry"])
-                self.forward_expect = (walk, result)
+                self.announce_expect = (walk, result)
 
         # Walk request handshake
         walk_valid_req = int(dut.l2_ptw_walk_valid_o.value)
@@ -376,12 +403,13 @@ class Harness:
         if req is not None and walk_ready:
             self.take_walk(req)
 
-        # Requests taken this cycle
+        # Requests taken into the channel registers this cycle
         for channel in range(3):
             slot = self.channel_slot[channel]
             if slot is not None and ready >> channel & 1:
                 slot.state = "sent"
                 slot.accept_cycle = self.cycle
+                slot.address_cycle = None
                 slot.grant_channel = channel
                 self.channel_slot[channel] = None
 
@@ -398,24 +426,65 @@ class Harness:
             self.inval_pending = None
             self.inval_taken_cycle = self.cycle
 
-    def check_answer(self, resp, stale, lane=0):
-        slot = self.slot(resp["dtlb"], resp["slot"])
-        if slot.state != "sent":
-            self.fail(f"answer for slot {slot.key} in state {slot.state}")
+    def check_compare(self, key, lane):
+        slot = self.slot(key["dtlb"], key["slot"])
+        if slot.state != "sent" or slot.address_cycle is not None:
+            self.fail(f"slot {slot.key} compared in state {slot.state}")
             return
-        if slot.accept_cycle != self.cycle - 1:
-            self.fail(f"slot {slot.key} answered {self.cycle - slot.accept_cycle} cycles after it was taken")
+        if slot.accept_cycle > self.cycle - 2:
+            self.fail(f"slot {slot.key} compared {self.cycle - slot.accept_cycle} cycles after it was taken")
+        slot.address_cycle = self.cycle - 1
+        slot.lane = lane
+
+    def check_masks(self, masks, walk, what):
+        itlb = {(0, i) for i in range(ITLB_SLOTS) if masks["itlb_slots"] >> i & 1}
+        dtlb = {(1, i) for i in range(DTLB_SLOTS) if masks["dtlb_slots"] >> i & 1}
+        if itlb | dtlb != walk.slots:
+            self.fail(f"{what} masks {sorted(itlb | dtlb)} expected {sorted(walk.slots)}")
+
+    def check_wake(self, key):
+        slot = self.slot(key["dtlb"], key["slot"])
+        self.wakes += 1
+        self.wake_log.append((self.cycle, slot.key))
+        if slot.state != "parked":
+            self.fail(f"slot {slot.key} woken in state {slot.state}")
+            return
+        problem = self.mq.wake(slot.key)
+        if problem is not None:
+            self.fail(f"wake-up of slot {slot.key}: {problem}")
+        slot.state = "send"
+        slot.first_valid = None
+        slot.woken = self.cycle
+
+    def check_answer(self, resp, lane=0):
+        slot = self.slot(resp["dtlb"], resp["slot"])
+        if slot.state != "sent" or slot.address_cycle is None:
+            self.fail(f"answer for slot {slot.key} in state {slot.state} before its compare cycle")
+            return
+        if slot.address_cycle != self.cycle - 2 or slot.lane != lane:
+            self.fail(f"slot {slot.key} answered on lane {lane} {self.cycle - slot.address_cycle} cycles "
+                      f"after its address cycle, compared on lane {slot.lane}")
         latency = self.cycle - slot.first_valid
-        kind = {L2Status.HIT: "hit", L2Status.QUEUED: "queued", L2Status.QUEUE_FULL: "full"}.get(
-            resp["status"], "bad")
-        self.trace.append(Lookup(slot.accept_cycle, slot.grant_channel, lane, slot.key, slot.vpn,
-                                 slot.ctx, "dropped" if stale else kind,
-                                 resp["entry"] if kind == "hit" else None))
-        if stale:
+        stale = any(cycle in self.stale_cycles and (self.stale_cycles[cycle] is None
+                                                    or inval_covers_context(slot.ctx, self.stale_cycles[cycle]))
+                    for cycle in range(self.cycle - 2, self.cycle + 1))
+        status = resp["status"]
+        kind = {L2Status.HIT: "hit", L2Status.QUEUED: "queued", L2Status.REFUSED: "full",
+                L2Status.STALE: "dropped"}.get(status, "bad")
+        self.trace.append(Lookup(slot.address_cycle, slot.grant_channel, lane, slot.key, slot.vpn,
+                                 slot.ctx, kind, resp["entry"] if kind == "hit" else None))
+        if slot.woken is not None and self.cycle - slot.woken > WAKE_BOUND:
+            self.fail(f"woken slot {slot.key} answered {self.cycle - slot.woken} cycles after its wake-up")
+        if stale != (status == L2Status.STALE):
+            self.fail(f"slot {slot.key} answered {kind} with a bump or covering invalidation "
+                      f"{'in' if stale else 'outside'} its three cycles")
+        slot.woken = None
+        if status == L2Status.STALE:
+            self.counts["dropped"] += 1
+            self.mq.pass_on(slot.key)
             slot.state = "send"
             slot.first_valid = None
             return
-        status = resp["status"]
         if status == L2Status.HIT:
             entry = resp["entry"]
             self.counts["hit"] += 1
@@ -426,22 +495,27 @@ class Harness:
                 self.fail(f"slot {slot.key} hit an entry that does not match vpn {slot.vpn:#x}")
             elif self.view.check_hit(entry, slot.vpn, slot.ctx) is not None:
                 self.fail(f"slot {slot.key} hit an entry that is not valid: {entry}")
+            self.mq.pass_on(slot.key)
             slot.answers.append((self.cycle, "hit", latency, entry))
             slot.state = "idle"
         elif status == L2Status.QUEUED:
             self.counts["queued"] += 1
-            if self.mq.open_walk(slot.vpn, slot.ctx) is None and self.mq.open_count() >= MISS_QUEUE_DEPTH:
-                self.fail(f"slot {slot.key} queued with {self.mq.open_count()} walks open")
-            _, joined = self.mq.miss(slot.vpn, slot.ctx, slot.key)
+            try:
+                _, joined = self.mq.miss(slot.vpn, slot.ctx, slot.key)
+            except ValueError as error:
+                self.fail(f"slot {slot.key} queued: {error}")
+                joined = False
+                self.mq.walks.append(QueuedWalk((slot.vpn, slot.ctx), slot.vpn, slot.ctx, {slot.key}))
             if joined:
                 self.counts["merge"] += 1
             slot.answers.append((self.cycle, "queued", latency, None))
             slot.state = "waiting"
-        elif status == L2Status.QUEUE_FULL:
+        elif status == L2Status.REFUSED:
             self.counts["full"] += 1
-            reason = self.mq.may_refuse(slot.vpn, slot.ctx)
+            reason = self.mq.may_refuse(slot.vpn, slot.ctx, slot.key)
             if reason is not None:
                 self.fail(f"slot {slot.key} refused although {reason}")
+            self.mq.refuse(slot.key)
             slot.answers.append((self.cycle, "full", latency, None))
             slot.state = "parked"
         else:
@@ -461,10 +535,7 @@ class Harness:
         self.walk_pending.sort(key=lambda item: item[0])
 
     def check_forward(self, resp, entry, result, stale):
-        itlb = {(0, i) for i in range(ITLB_SLOTS) if resp["itlb_slots"] >> i & 1}
-        dtlb = {(1, i) for i in range(DTLB_SLOTS) if resp["dtlb_slots"] >> i & 1}
-        if itlb | dtlb != entry.slots:
-            self.fail(f"completion masks {sorted(itlb | dtlb)} expected {sorted(entry.slots)}")
+        self.check_masks(resp, entry, "completion")
         if pack(WALK_RESULT, resp["result"]) != pack(WALK_RESULT, result):
             self.fail("completion result differs from the walker's")
         self.mq.forwarded(entry)
@@ -581,11 +652,11 @@ async def hit_latency_queue_full(dut):
         assert answer[2] <= HIT_LATENCY, f"hit after {answer[2]} cycles with the queue full"
     assert h.slot(0, 0).state == "parked"
 
-    # Walks complete, entries free, and the parked slot resends after the freed pulse
+    # Walks complete, a freed entry is kept for the refused slot, and the slot resends when woken
     h.walker_hold = False
     h.walk_delay = (5, 20)
     await h.settle()
-    assert h.freed_pulses > 0
+    assert h.wakes > 0
     assert h.slot(0, 0).answers[-1][1] == "walk"
     h.summary()
 
@@ -836,10 +907,10 @@ async def fill_beside_lone_lookups(dut):
     refill = h.slot(0, 0).answers[-1]
     assert refill[1] == "hit", f"the filled page answered {refill[1]} beside the lookups"
 
-    # A lone one-probe lookup is arbitrated in the cycle it is offered and answered in the next
+    # A lone one-probe lookup is granted in the cycle after it is offered and answered two cycles later
     hits = [answer for slot in h.itlb for answer in slot.answers if answer[1] == "hit"]
     assert len(hits) > 30, f"only {len(hits)} hits"
-    late = [(cycle, latency) for cycle, _, latency, _ in hits if latency != 1]
+    late = [(cycle, latency) for cycle, _, latency, _ in hits if latency != LONE_LATENCY]
     assert not late, f"lookups held beside the fill, (cycle, latency): {late[:4]}"
     await h.settle()
     h.summary()
@@ -1548,24 +1619,30 @@ async def superpage_random_overflow(dut):
     h.summary()
 
 
-# Superpage requests granted in the cycle of a superpage fill
+# Superpage requests whose address cycle is the cycle of a superpage fill
 async def step_until_completion(h, limit=400):
-    start = h.counts["completion"]
+    """Step until the next step is the cycle of a walk completion."""
     for _ in range(limit):
-        await h.step()
-        if h.counts["completion"] > start:
+        if any(item[0] <= h.cycle + 1 for item in h.walk_pending):
             return
+        await h.step()
     raise AssertionError("no walk completion")
 
 
 async def grant_in_fill_cycle(h, slots):
-    """Step once and check that the superpage fill and the grant of every given slot fell in it."""
+    """Step through the completion cycle, in which the given slots are taken, and the fill cycle
+    after it, and check that the fill and the address cycle of every given slot fell together."""
     await h.step()
-    fill = int(h.dut.super_fill_valid.value)
     ready = int(h.dut.l2_tlb_req_ready_o.value)
     taken = [h.slot(*key).accept_cycle == h.cycle for key in slots]
+    assert all(taken), f"requests not taken in the completion cycle: ready {ready:03b}"
+    await h.step()
+    fill = int(h.dut.super_fill_valid.value)
+    fill_cycle = h.cycle
     assert fill == 1, "no superpage fill in the probe cycle"
-    assert all(taken), f"requests not granted in the fill cycle: ready {ready:03b}"
+    await h.step()
+    granted = [h.slot(*key).address_cycle == fill_cycle for key in slots]
+    assert all(granted), "requests not granted in the fill cycle"
 
 
 @cocotb.test()
@@ -1618,3 +1695,217 @@ async def victim_page_in_fill_cycle(dut):
     answer = h.slot(1, 1).answers[first]
     assert answer[1] == "queued", f"evicted page {pages[victim]:#x} (index {victim}) answered {answer[1]}"
     h.summary()
+
+
+# Refused misses, lanes that meet on the last free entry, and lookups in flight
+async def hold_walks(h, slots, ctx):
+    """Keep one walk per given slot queued, on pages not asked for before, with the walker holding
+    them all."""
+    h.walker_hold = True
+    base = 0x6000000 + h.cycle * 0x10000
+    for number, (dtlb, index) in enumerate(slots):
+        vpn = base + number * 0x1000 + 0x3
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+        h.request(dtlb, index, vpn, ctx)
+    await h.run(12)
+    assert h.mq.open_count() == len(slots), f"{h.mq.open_count()} walks open"
+
+
+@cocotb.test()
+async def refused_misses_served_in_order(dut):
+    """Full queue, then a fetch on P, a load on P and a store on Q refused in that order: the kept
+    entries go to them in that order, the load joins the fetch's walk and passes its entry to the
+    store, and the queue is empty at the end."""
+    h = Harness(dut, 91)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    ctx = CONTEXTS[0]
+    await hold_walks(h, [(1, index) for index in range(2, 8)] + [(0, 2), (0, 3)], ctx)
+    page_p = 0x7100005
+    page_q = 0x7200009
+    for vpn in (page_p, page_q):
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+    for dtlb, index, vpn in ((0, 0, page_p), (1, 0, page_p), (1, 1, page_q)):
+        h.request(dtlb, index, vpn, ctx)
+        await h.run(6)
+        assert h.slot(dtlb, index).state == "parked", f"slot {(dtlb, index)} was not refused"
+
+    # The held walks finish one a cycle, 30 cycles after they start
+    merges = h.counts["merge"]
+    h.walk_delay = (30, 30)
+    h.walker_hold = False
+    await h.settle()
+    woken = [key for _, key in h.wake_log]
+    assert woken == [(0, 0), (1, 0), (1, 1)], f"woken in the order {woken}"
+    assert h.counts["merge"] == merges + 1, "the load did not join the fetch's walk"
+    for key in ((0, 0), (1, 0), (1, 1)):
+        assert [answer[1] for answer in h.slot(*key).answers] == ["full", "queued", "walk"], \
+            f"slot {key} answers {[answer[1] for answer in h.slot(*key).answers]}"
+    await h.run(10)
+    free = str(dut.u_missq.free.value)
+    assert free == "1" * MISS_QUEUE_DEPTH, f"miss-queue entries still taken: free {free}"
+    h.summary()
+
+
+async def two_lanes(h, ctx, pages, gap):
+    """Fetch slot 0 and load slot 0 miss on the given pages, gap cycles apart, with one entry free."""
+    await h.run(20)
+    await hold_walks(h, [(1, index) for index in range(1, 8)], ctx)
+    for vpn in pages:
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+    first = (h.counts["walks"], h.counts["merge"])
+    h.request(0, 0, pages[0], ctx)
+    await h.run(gap)
+    h.request(1, 0, pages[1], ctx)
+    await h.run(8)
+    kinds = (h.slot(0, 0).answers[-1][1], h.slot(1, 0).answers[-1][1])
+    lanes = {h.slot(0, 0).address_cycle, h.slot(1, 0).address_cycle}
+    h.walk_delay = (5, 20)
+    h.walker_hold = False
+    await h.settle()
+    return kinds, len(lanes), h.counts["merge"] - first[1]
+
+
+@cocotb.test()
+async def one_free_entry_two_lanes(dut):
+    """One free entry, two lanes missing on one page or on two pages, in one answer cycle and in
+    consecutive ones: one page gives a walk and a join, two pages a walk and a refusal."""
+    h = Harness(dut, 92)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    ctx = CONTEXTS[2]
+    cases = (("one page, one cycle", (0x7300011, 0x7300011), 0, ("queued", "queued"), 1, 1),
+             ("two pages, one cycle", (0x7400012, 0x7500013), 0, ("queued", "full"), 1, 0),
+             ("one page, consecutive", (0x7600014, 0x7600014), 1, ("queued", "queued"), 2, 1),
+             ("two pages, consecutive", (0x7700015, 0x7800016), 1, ("queued", "full"), 2, 0))
+    for name, pages, gap, expected, cycles, merges in cases:
+        kinds, address_cycles, merged = await two_lanes(h, ctx, pages, gap)
+        dut._log.info("%s: %s in %d address cycles, %d joins", name, kinds, address_cycles, merged)
+        assert address_cycles == cycles, f"{name}: lookups in {address_cycles} address cycles"
+        assert kinds == expected, f"{name}: answers {kinds}"
+        assert merged == merges, f"{name}: {merged} joins"
+        for key in ((0, 0), (1, 0)):
+            assert h.slot(*key).answers[-1][1] == "walk", f"{name}: slot {key} not answered by a walk"
+    h.summary()
+
+
+@cocotb.test()
+async def refused_slots_leave_ports_to_fills(dut):
+    """The queue kept full by slow walks while all three channels miss in sets flagged for 64 KiB
+    entries, so that every lookup needs both ports: every access is answered."""
+    h = Harness(dut, 93)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    ctx = CONTEXTS[0]
+    rng = random.Random(93)
+    flagged = []
+    for number in range(16):
+        set_large = 0x20 + number * 9
+        large_vpn = (rng.randrange(1 << 10) << 12) | (set_large << 4)
+        h.tables.force_size(ctx, large_vpn, PageSize.SIZE_64K, PageSize.SIZE_64K)
+        flagged.append((set_large, large_vpn))
+    await fill_pages(h, [(vpn, ctx) for _, vpn in flagged])
+    for round_number, latency in enumerate(((40, 60), (200, 220))):
+        queue = []
+        for number in range(240):
+            set_large = flagged[number % len(flagged)][0]
+            vpn = vpn_in_set(rng, ((set_large & 0xF) << 4) | rng.randrange(16), set_large)
+            vpn |= (round_number * 240 + number + 1) << 24
+            h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+            queue.append(vpn)
+        h.walk_delay = latency
+        start = h.counts["full"]
+        for _ in range(600):
+            for slot in h.itlb + h.dtlb:
+                if slot.state == "idle" and queue:
+                    h.request(slot.dtlb, slot.index, queue.pop(), ctx)
+            await h.step()
+        await h.settle(limit=20000)
+        refused = h.counts["full"] - start
+        dut._log.info("walk latency %s: %d refusals, %d wake-ups", latency, refused, h.wakes)
+        assert refused >= 12, f"only {refused} refusals, the queue was not kept full"
+    h.summary()
+
+
+async def resident_lookup(h, ctx, vpn, event, offset):
+    """Look a resident page up with a bump or an invalidation in the cycle offset after the
+    lookup's address cycle, and give the answer's kind."""
+    mark = len(h.trace)
+    marked = len(h.slot(1, 5).answers)
+    h.request(1, 5, vpn, ctx, channel=1)
+    await h.step()
+    taken = h.slot(1, 5).accept_cycle
+    assert taken == h.cycle, "the lookup was not taken at once"
+    for _ in range(offset):
+        await h.step()
+    if event == "bump":
+        h.bump_next = 1
+    else:
+        h.inval_pending = event
+    await h.run(4)
+    assert h.inval_pending is None, "the invalidation was not taken"
+    first = next((item for item in h.trace[mark:] if item.slot == (1, 5)), None)
+    assert first is not None and first.grant == taken + 1, "the lookup was not granted at once"
+    await h.settle()
+    await h.run(300, until=lambda: not int(h.dut.l2_sdn_inval_busy_o.value))
+    return first.kind, len(h.slot(1, 5).answers) > marked
+
+
+@cocotb.test()
+async def lookup_stale_by_cycle(dut):
+    """A bump or a covering fence in the address, compare or answer cycle of a lookup makes it
+    stale, and a fence of another ASID in any of them changes nothing."""
+    h = Harness(dut, 94)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    ctx = CONTEXTS[0]
+    covering = {"virt": 0, "g_stage": 0, "addr_valid": 0, "vpn": 0, "asid_valid": 1,
+                "asid": ctx.asid, "vmid_valid": 0, "vmid": 0}
+    other = dict(covering, asid=ctx.asid + 4)
+    for number, (name, event, expected) in enumerate((("bump", "bump", "dropped"),
+                                                       ("covering fence", covering, "dropped"),
+                                                       ("fence of another ASID", other, "hit"))):
+        for offset, cycle in enumerate(("address", "compare", "answer")):
+            vpn = 0x7900000 + number * 0x100 + offset
+            h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+            await fill_pages(h, [(vpn, ctx)])
+            kind, answered = await resident_lookup(h, ctx, vpn, event, offset)
+            dut._log.info("%s in the %s cycle: %s", name, cycle, kind)
+            assert kind == expected, f"{name} in the {cycle} cycle answered {kind}"
+            assert answered, f"{name} in the {cycle} cycle: the request was never answered"
+    h.summary()
+
+
+@cocotb.test()
+async def miss_in_announcement_cycle(dut):
+    """A miss of a walking page whose answer cycle is the walk's completion cycle joins it, and one
+    whose answer cycle is the announcement cycle starts a walk of its own; both are answered."""
+    h = Harness(dut, 95)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    ctx = CONTEXTS[0]
+    for number, (name, answer_offset, joins) in enumerate((("completion cycle", 0, 1),
+                                                           ("announcement cycle", 1, 0))):
+        vpn = 0x7A00000 + number * 0x1000 + 0x21
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+        h.walk_delay = (1000, 1000)
+        h.request(1, 0, vpn, ctx)
+        await h.run(2)
+        completion = h.cycle + 12
+        await walk_due_at(h, vpn, ctx, completion)
+        h.walk_delay = (20, 20)
+        # Offered and taken three cycles before its answer cycle
+        while h.cycle < completion + answer_offset - 4:
+            await h.step()
+        merges, walks = h.counts["merge"], h.counts["walks"]
+        h.request(0, 0, vpn, ctx)
+        await h.run(4)
+        answer = h.slot(0, 0).answers[-1]
+        assert answer[0] == completion + answer_offset, \
+            f"{name}: answered in cycle {answer[0]}, completion in {completion}"
+        await h.settle()
+        assert h.counts["merge"] - merges == joins, f"{name}: {h.counts['merge'] - merges} joins"
+        assert h.counts["walks"] - walks == 1 - joins, f"{name}: {h.counts['walks'] - walks} new walks"
+        assert h.slot(0, 0).answers[-1][1] == "walk", f"{name}: the fetch was not answered by a walk"
+    h.summary()
+
