@@ -326,7 +326,8 @@ bench whose file list binds them.
      - A bump drops every held answer that came from an L2 hit, and a taken
        invalidation drops every held answer whose slot context it covers.
        The slots are looked up again.
-     - top: l2_lookup_across_bump, l2_lookup_across_fence; the L1 checker
+     - top: l2_held_answers_across_bump, l2_lookup_across_bump,
+       l2_lookup_across_fence; the L1 checker
    * - L2R-2
      - A fetch misses on page P and joins walk W in the cycle of W's
        announcement, which was registered without it, so the fetch waits
@@ -363,7 +364,9 @@ bench whose file list binds them.
      - An L2 hit goes out in its answer cycle ahead of held answers and walk
        results. Two L2 hits of one port in one answer cycle go out in two
        cycles, the older first.
-     - top: l2_hit_target, l2_answer_cycle_hits
+     - top: l2_hit_target, l2_answer_cycle_hits, l2_hit_beside_walk_answers
+       (an L2 hit whose answer cycle falls among four answers of one walk
+       is answered in t+3)
    * - L2R-6
      - Every invalidation made every lookup in its three cycles stale, so a
        loop of Svinval probes every two or three cycles kept every L1 miss of

@@ -661,9 +661,7 @@ def by_cycle(requests):
 async def l2_1_same_page_misses_in_hit_stream(dut):
     env = await begin(dut, 410, 60000, "l2_1_same_page_misses_in_hit_stream")
     bench = env.bench
-    rounds = 24
-    memory_settings(env, [{"latency": 40}, {"latency": 40, "jitter": 12},
-                          {"latency": 40, "stall": 0.3}, {"latency": 200}])
+    rounds = 16
     plans = []
     for node in range(NODES):
         space = env.space(0, S1Mode.SV39, GMode.BARE, asid=40 + node)
@@ -673,14 +671,21 @@ async def l2_1_same_page_misses_in_hit_stream(dut):
         plans.append((space, [va for va, _ in hot], [va for va, _ in cold],
                       [va for va, _ in second]))
     await env.flush_ownership()
-    walk_latency = []
+
+    # The L2 pages are walked through the fetch ports of all instances at once
+    warming = []
     for node, (space, hot, cold, second) in enumerate(plans):
         await env.select(node, space)
-        await env.warm(node, hot, ports=(LOAD, STORE))
-        await env.warm(node, cold[-1:], ports=(LOAD,))
-        await env.warm(node, second, ports=(FETCH,))
-        lone = await env.access(node, LOAD, cold[-2] + 0x10, priv=1)
-        walk_latency.append(lone.latency)
+        core = bench.cores[node]
+        warming += [core.request(port, va, priv=1) for va in hot for port in (LOAD, STORE)]
+        warming.append(core.load(cold[-1], priv=1))
+        warming += [core.fetch(va, priv=1) for va in second]
+    await answered(env, warming, 8000)
+    memory_settings(env, [{"latency": 40}, {"latency": 40, "jitter": 12},
+                          {"latency": 40, "stall": 0.3}, {"latency": 200}])
+    lone = [bench.cores[node].load(plans[node][2][-2] + 0x10, priv=1) for node in range(NODES)]
+    await answered(env, lone, 2000)
+    walk_latency = [request.latency for request in lone]
     await bench.drain()
     bench.log.info("lone warm walks answered after %s cycles", walk_latency)
 

@@ -2559,9 +2559,10 @@ async def l2_3_two_lanes_one_free_entry(dut):
     await translated(env, node, LOAD, targets[-1] + 0x800)
     await bench.drain()
 
-    # Seven stores walk distinct pages with their leaf reads held, so the miss queue has
-    # one free entry. Then fetch and load miss, on one page or on two, in one cycle or in
-    # consecutive cycles. On one page both must be answered from one walk.
+    # Three fetches and four stores walk distinct pages with their leaf reads held, so the
+    # miss queue has one free entry and each TLB has slots left. Then fetch and load miss,
+    # on one page or on two, in one cycle or in consecutive cycles. On one page both must
+    # be answered from one walk.
     problems = []
     for index, (name, same_page, gap) in enumerate(cases):
         held = fillers[7 * index:7 * index + 7]
@@ -2570,10 +2571,11 @@ async def l2_3_two_lanes_one_free_entry(dut):
         leaves = {leaf_address(space, va) for va in held}
         read.hold = lambda item, leaves=leaves: item["addr"] & ~7 in leaves
         mark = len(read.log)
-        stores = [core.store(va + 0x10) for va in held]
+        stores = [core.request(FETCH if position < 3 else STORE, va + 0x10)
+                  for position, va in enumerate(held)]
         await bench.wait_for(lambda: len(read.held) == 4 and all(
             request.accept_cycle is not None for request in stores), 1000,
-            f"{name}: four held leaf reads and seven stores accepted")
+            f"{name}: four held leaf reads and seven misses accepted")
         await bench.cycles(20)
         start = bench.cycle + 2
         pair = [core.fetch(first_va + 0x20, at_cycle=start),
