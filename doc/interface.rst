@@ -187,8 +187,10 @@ Ready
 
 A port is ready when all of these hold:
 
-* a miss slot is free (four for the fetch port, eight shared by load and
-  store),
+* a miss slot is free for the port (four for the fetch port, eight shared by
+  load and store). When exactly one of the eight is free, the load and store
+  ports take turns for it cycle by cycle, the load port in the first cycle
+  after reset, so each of them counts it only in every other cycle,
 * fewer than 235 responses are counted as outstanding,
 * no answer to a missed request of the port can be due in the next cycle.
 
