@@ -12,10 +12,11 @@
 module pgo_l1_array
   import pgo_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 32,
-    parameter int unsigned LOOKUPS = 1,
-    parameter int unsigned WRITES  = 1,
-    parameter int unsigned PROBES  = 1
+    parameter int unsigned ENTRIES  = 32,
+    parameter int unsigned LOOKUPS  = 1,
+    parameter int unsigned WRITES   = 1,
+    parameter int unsigned PROBES   = 1,
+    parameter int unsigned ARRIVALS = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,9 +34,9 @@ module pgo_l1_array
     output logic       [LOOKUPS-1:0]            lookup_pass_o,
     output tlb_entry_t [LOOKUPS-1:0]            lookup_entry_o,
 
-    // L2 hits arriving in this cycle
-    input logic       [1:0] arrive_valid_i,
-    input tlb_entry_t [1:0] arrive_entry_i,
+    // Entries written at the end of this cycle: the L2 hits and the waiting walk fill
+    input logic       [ARRIVALS-1:0] arrive_valid_i,
+    input tlb_entry_t [ARRIVALS-1:0] arrive_entry_i,
 
     // Probes for the fill targets, registered: the page given in one cycle is matched
     // against the array as it stands in the next
@@ -166,22 +167,24 @@ module pgo_l1_array
   // per-entry fan-out. The select is then unused in that cycle.
   always_comb begin
     for (int p = 0; p < LOOKUPS; p++) begin
-      logic [1:0] arrive_match;
-      logic [1:0] arrive_allowed;
-      logic       array_hit;
+      logic [ARRIVALS-1:0] arrive_match;
+      logic [ARRIVALS-1:0] arrive_allowed;
+      logic [ARRIVALS-1:0] arrive_select;
+      logic                array_hit;
       for (int i = 0; i < ENTRIES; i++) begin
         lookup_match[p][i] = valid_q[i] && context_q[i][lookup_ctx_i[p].virt] &&
             page_match(entry_q[i], lookup_vpn_i[p]);
         lookup_allowed[p][i] = entry_check(entry_q[i], lookup_access_i[p], lookup_hlvx_i[p],
                                            lookup_ctx_i[p]) == WALK_LEAF;
       end
-      for (int a = 0; a < 2; a++) begin
+      for (int a = 0; a < ARRIVALS; a++) begin
         arrive_match[a] = arrive_valid_i[a] &&
             entry_match(arrive_entry_i[a], lookup_vpn_i[p], lookup_ctx_i[p]);
         arrive_allowed[a] = entry_check(arrive_entry_i[a], lookup_access_i[p], lookup_hlvx_i[p],
                                         lookup_ctx_i[p]) == WALK_LEAF;
       end
       array_hit         = |lookup_match[p];
+      arrive_select     = arrive_match & (~arrive_match + ARRIVALS'(1));
       lookup_select[p]  = lowest(lookup_match[p]);
       lookup_hit_o[p]   = !context_stale && (array_hit || (|arrive_match));
       lookup_entry_o[p] = '0;
@@ -190,12 +193,11 @@ module pgo_l1_array
       end
       if (array_hit) begin
         lookup_pass_o[p] = !context_stale && (|(lookup_select[p] & lookup_allowed[p]));
-      end else if (arrive_match[0]) begin
-        lookup_pass_o[p]  = !context_stale && arrive_allowed[0];
-        lookup_entry_o[p] = arrive_entry_i[0];
       end else begin
-        lookup_pass_o[p]  = !context_stale && arrive_match[1] && arrive_allowed[1];
-        lookup_entry_o[p] = arrive_entry_i[1];
+        lookup_pass_o[p] = !context_stale && (|(arrive_select & arrive_allowed));
+        for (int a = 0; a < ARRIVALS; a++) begin
+          lookup_entry_o[p] = lookup_entry_o[p] | (arrive_select[a] ? arrive_entry_i[a] : '0);
+        end
       end
     end
   end

@@ -38,6 +38,10 @@ module pgo_l1_fill
     output logic       [PROBES-1:0][VPN_W-1:0] probe_vpn_o,
     output xlate_ctx_t [PROBES-1:0]            probe_ctx_o,
 
+    // Walk fill waiting in the holding register
+    output logic       pending_valid_o,
+    output tlb_entry_t pending_entry_o,
+
     output logic       [WRITES-1:0]             write_load_o,
     output logic       [WRITES-1:0]             write_valid_o,
     output tlb_entry_t [WRITES-1:0]             write_entry_o,
@@ -223,6 +227,10 @@ module pgo_l1_fill
       pending_q <= 1'b0;
     end
   end
+
+  // The waiting fill for the lookups of this cycle
+  assign pending_valid_o = pending_q;
+  assign pending_entry_o = pending_entry_q;
 
   always_ff @(posedge clk_i) begin
     if (pending_load) begin

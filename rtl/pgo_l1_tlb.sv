@@ -99,11 +99,17 @@ module pgo_l1_tlb
     end
   end
 
-  // L2 hits of this cycle, compared with the lookups as entries
-  logic       [1:0] arrive_valid;
-  tlb_entry_t [1:0] arrive_entry;
+  // L2 hits of this cycle and the walk fill waiting to be written, compared with the lookups
+  // as entries. A walk answer leaves a cycle before its fill is written, so a request of its
+  // page in the next cycle must still hit.
+  logic             pending_valid;
+  tlb_entry_t       pending_entry;
+  logic       [2:0] arrive_valid;
+  tlb_entry_t [2:0] arrive_entry;
 
   always_comb begin
+    arrive_valid[2] = pending_valid && !epoch_bump_valid_i && !inval_taken;
+    arrive_entry[2] = pending_entry;
     for (int l = 0; l < 2; l++) begin
       arrive_valid[l] = l2_tlb_lookup_valid_i[l] && (l2_tlb_lookup_resp_i[l].dtlb == IS_DTLB)
                      && (l2_tlb_lookup_resp_i[l].status == L2_HIT) && !epoch_bump_valid_i
@@ -207,6 +213,8 @@ module pgo_l1_tlb
       .probe_load_o        (probe_load),
       .probe_vpn_o         (probe_vpn),
       .probe_ctx_o         (probe_ctx),
+      .pending_valid_o     (pending_valid),
+      .pending_entry_o     (pending_entry),
       .write_load_o        (write_load),
       .write_valid_o       (write_valid),
       .write_entry_o       (write_entry),

@@ -60,8 +60,8 @@ module pgo_l1_checker
     input logic       [ PORTS-1:0]              lookup_hit,
     input logic       [ PORTS-1:0]              lookup_allowed,
     input tlb_entry_t [ PORTS-1:0]              lookup_entry,
-    input logic       [       1:0]              arrive_valid,
-    input tlb_entry_t [       1:0]              arrive_entry,
+    input logic       [       2:0]              arrive_valid,
+    input tlb_entry_t [       2:0]              arrive_entry,
     input logic                                 context_stale,
     input logic       [PROBES-1:0][  VPN_W-1:0] probe_vpn,
     input xlate_ctx_t [PROBES-1:0]              probe_ctx,
@@ -124,7 +124,7 @@ module pgo_l1_checker
         reference_hit = reference_hit ||
             (entry_valid[i] && entry_match(entry[i], lookup_vpn[p], lookup_ctx[p]));
       end
-      for (int a = 0; a < 2; a++) begin
+      for (int a = 0; a < 3; a++) begin
         reference_hit = reference_hit ||
             (arrive_valid[a] && entry_match(arrive_entry[a], lookup_vpn[p], lookup_ctx[p]));
       end
