@@ -20,9 +20,12 @@ module pgo_l2_array
     output logic       [   L2_PORTS-1:0][L2_SET_W-1:0] port_set_o,
     output logic       [   L2_PORTS-1:0][ L2_WAYS-1:0] port_valid_o,
     output tlb_entry_t [   L2_PORTS-1:0][ L2_WAYS-1:0] port_entry_o,
-    // 64 KiB markers of the sets that the channels would probe
+    // 64 KiB markers of the sets that the channels would probe, and the 64 KiB entries
+    // written in the previous cycle, which the markers show only from the next cycle
     input  logic       [L2_CHANNELS-1:0][L2_SET_W-1:0] flag_set_i,
     output logic       [L2_CHANNELS-1:0]               flag_o,
+    output logic       [   L2_PORTS-1:0]               large_written_o,
+    output logic       [   L2_PORTS-1:0][L2_SET_W-1:0] large_written_set_o,
     // Fill slot of one set
     input  logic       [   L2_SET_W-1:0]               query_set_i,
     output logic       [    L2_WAYS-1:0]               query_valid_o,
@@ -153,6 +156,13 @@ module pgo_l2_array
           flag_o[channel] = 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < L2_PORTS; port++) begin
+      large_written_o[port]     = written_q[port] && written_large_q[port];
+      large_written_set_o[port] = written_set_q[port];
     end
   end
 

@@ -16,9 +16,9 @@ module pgo_l2_issue
     // 64 KiB flags of the offered sets
     output logic       [L2_CHANNELS-1:0][    L2_SET_W-1:0] flag_set_o,
     input  logic       [L2_CHANNELS-1:0]                   flag_i,
-    // 64 KiB entries written in this cycle
-    input  logic       [   L2_PORTS-1:0]                   large_write_i,
-    input  logic       [   L2_PORTS-1:0][    L2_SET_W-1:0] large_write_set_i,
+    // 64 KiB entries written in the previous cycle
+    input  logic       [   L2_PORTS-1:0]                   large_written_i,
+    input  logic       [   L2_PORTS-1:0][    L2_SET_W-1:0] large_written_set_i,
     // Grant
     input  logic                                           hold_i,
     output logic       [L2_CHANNELS-1:0]                   channel_valid_o,
@@ -40,7 +40,6 @@ module pgo_l2_issue
   logic                           running_q;
   logic    [L2_CHANNELS-1:0]      valid_q;
   l2_req_t [L2_CHANNELS-1:0]      req_q;
-  logic    [L2_CHANNELS-1:0]      flag_q;
   logic    [  CHANNEL_W-1:0]      pointer_q;
   logic    [L2_CHANNELS-1:0]      grant;
   logic    [L2_CHANNELS-1:0]      take;
@@ -60,21 +59,42 @@ module pgo_l2_issue
     end
   end
 
-  // Flags: a 64 KiB entry written while a request waits must still be probed
-  logic [L2_CHANNELS-1:0] flag_next;
+  // Flags. An offer's flag is registered whether or not the offer is taken, and the register
+  // that applies is picked in the next cycle, so that the grant does not reach the flags. A
+  // 64 KiB entry written while a request waits is ORed in from the array's written-entry
+  // registers one cycle after the write, so a lookup granted in the cycle right after the
+  // write may probe for 4 KiB only and walk again.
+  logic [L2_CHANNELS-1:0] taken_q;
+  logic [L2_CHANNELS-1:0] offer_flag_q;
+  logic [L2_CHANNELS-1:0] held_flag_q;
+  logic [L2_CHANNELS-1:0] flag;
+  logic [L2_CHANNELS-1:0] held_flag_next;
 
   always_comb begin
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-      logic [L2_SET_W-1:0] large_set;
-      large_set = take[channel] ? tlb_l2_req_i[channel].vpn[4+:L2_SET_W]
-                                : req_q[channel].vpn[4+:L2_SET_W];
-      flag_next[channel] = take[channel] ? flag_i[channel] : flag_q[channel];
+      flag[channel]           = taken_q[channel] ? offer_flag_q[channel] : held_flag_q[channel];
+      held_flag_next[channel] = flag[channel];
       for (int port = 0; port < L2_PORTS; port++) begin
-        if (large_write_i[port] && (large_write_set_i[port] == large_set)) begin
-          flag_next[channel] = 1'b1;
+        if (large_written_i[port]
+            && (large_written_set_i[port] == req_q[channel].vpn[4+:L2_SET_W])) begin
+          held_flag_next[channel] = 1'b1;
         end
       end
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= take;
+    end
+  end
+
+  // Flags are qualified by valid_q
+  always_ff @(posedge clk_i) begin
+    offer_flag_q <= flag_i;
+    held_flag_q  <= held_flag_next;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -93,7 +113,6 @@ module pgo_l2_issue
       if (take[channel]) begin
         req_q[channel] <= tlb_l2_req_i[channel];
       end
-      flag_q[channel] <= flag_next[channel];
     end
   end
 
@@ -102,7 +121,7 @@ module pgo_l2_issue
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
       if (req_q[channel].force_walk) begin
         needs_ports[channel] = 2'd0;
-      end else if (flag_q[channel]
+      end else if (flag[channel]
                    && (req_q[channel].vpn[4+:L2_SET_W] != req_q[channel].vpn[0+:L2_SET_W])) begin
         needs_ports[channel] = 2'd2;
       end else begin

@@ -145,7 +145,11 @@ module pgo_l2_missq
       end
     end
 
+    // An entry that lane 0's woken slot passes on is free for lane 1 when nothing is listed
     left = available;
+    if ((lane_kept[0] != '0) && !lane_new[0]) begin
+      left = left | lane_kept[0];
+    end
     if (lane_new[0]) begin
       left[lane_index[0]] = 1'b0;
     end
@@ -170,7 +174,7 @@ module pgo_l2_missq
     end
   end
 
-  // Keep a free or passed-on entry for the oldest refused slot, one a cycle
+  // Keep a free, freeing or passed-on entry for the oldest refused slot, one a cycle
   logic [MISS_QUEUE_DEPTH-1:0] passed;
   logic [MISS_QUEUE_DEPTH-1:0] keep_candidates;
   logic                        keep;
@@ -183,7 +187,7 @@ module pgo_l2_missq
         passed = passed | lane_kept[lane];
       end
     end
-    keep_candidates = free | passed;
+    keep_candidates = free | release_now | passed;
     keep            = list_busy && (keep_candidates != '0);
     keep_index      = lowest_index(keep_candidates);
   end

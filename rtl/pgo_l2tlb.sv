@@ -117,40 +117,34 @@ module pgo_l2tlb
   logic       [   L2_PORTS-1:0][    L2_SET_W-1:0] port_lookup_set;
   logic       [   L2_PORTS-1:0][       VPN_W-1:0] port_vpn;
   xlate_ctx_t [   L2_PORTS-1:0]                   port_ctx;
-  logic       [   L2_PORTS-1:0]                   large_write;
+  logic       [   L2_PORTS-1:0]                   large_written;
+  logic       [   L2_PORTS-1:0][    L2_SET_W-1:0] large_written_set;
 
   assign issue_hold = !running_q || (wait_q == WAIT_LIMIT);
 
-  always_comb begin
-    for (int port = 0; port < L2_PORTS; port++) begin
-      large_write[port] = array_enable[port] && array_write[port]
-          && (array_entry[port].size == SIZE_64K);
-    end
-  end
-
   pgo_l2_issue u_issue (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .tlb_l2_req_valid_i(tlb_l2_req_valid_i),
-      .l2_tlb_req_ready_o(l2_tlb_req_ready_o),
-      .tlb_l2_req_i      (tlb_l2_req_i),
-      .flag_set_o        (flag_set),
-      .flag_i            (flag),
-      .large_write_i     (large_write),
-      .large_write_set_i (array_set),
-      .hold_i            (issue_hold),
-      .channel_valid_o   (channel_valid),
-      .channel_req_o     (channel_req),
-      .lane_use_o        (lane_use),
-      .lane_channel_o    (lane_channel),
-      .lane_large_o      (lane_large),
-      .lane_port_small_o (lane_port_small),
-      .lane_port_large_o (lane_port_large),
-      .lane_req_o        (lane_req),
-      .port_lookup_o     (port_lookup),
-      .port_lookup_set_o (port_lookup_set),
-      .port_vpn_o        (port_vpn),
-      .port_ctx_o        (port_ctx)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .tlb_l2_req_valid_i (tlb_l2_req_valid_i),
+      .l2_tlb_req_ready_o (l2_tlb_req_ready_o),
+      .tlb_l2_req_i       (tlb_l2_req_i),
+      .flag_set_o         (flag_set),
+      .flag_i             (flag),
+      .large_written_i    (large_written),
+      .large_written_set_i(large_written_set),
+      .hold_i             (issue_hold),
+      .channel_valid_o    (channel_valid),
+      .channel_req_o      (channel_req),
+      .lane_use_o         (lane_use),
+      .lane_channel_o     (lane_channel),
+      .lane_large_o       (lane_large),
+      .lane_port_small_o  (lane_port_small),
+      .lane_port_large_o  (lane_port_large),
+      .lane_req_o         (lane_req),
+      .port_lookup_o      (port_lookup),
+      .port_lookup_set_o  (port_lookup_set),
+      .port_vpn_o         (port_vpn),
+      .port_ctx_o         (port_ctx)
   );
 
   // Compare stage registers
@@ -589,28 +583,30 @@ module pgo_l2tlb
   end
 
   pgo_l2_array u_array (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .port_enable_i (array_enable),
-      .port_write_i  (array_write),
-      .port_set_i    (array_set),
-      .port_way_i    (array_way),
-      .port_entry_i  (array_entry),
-      .port_set_o    (read_set),
-      .port_valid_o  (read_valid),
-      .port_entry_o  (read_entry),
-      .flag_set_i    (flag_set),
-      .flag_o        (flag),
-      .query_set_i   (query_set),
-      .query_valid_o (query_valid),
-      .query_victim_o(query_victim),
-      .touch_valid_i (touch_valid),
-      .touch_set_i   (touch_set),
-      .touch_way_i   (touch_way),
-      .bump_valid_i  (epoch_bump_valid_i),
-      .bump_i        (epoch_bump_i),
-      .flush_i       (flush),
-      .sweep_clear_i (sweep_clear)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .port_enable_i      (array_enable),
+      .port_write_i       (array_write),
+      .port_set_i         (array_set),
+      .port_way_i         (array_way),
+      .port_entry_i       (array_entry),
+      .port_set_o         (read_set),
+      .port_valid_o       (read_valid),
+      .port_entry_o       (read_entry),
+      .flag_set_i         (flag_set),
+      .flag_o             (flag),
+      .large_written_o    (large_written),
+      .large_written_set_o(large_written_set),
+      .query_set_i        (query_set),
+      .query_valid_o      (query_valid),
+      .query_victim_o     (query_victim),
+      .touch_valid_i      (touch_valid),
+      .touch_set_i        (touch_set),
+      .touch_way_i        (touch_way),
+      .bump_valid_i       (epoch_bump_valid_i),
+      .bump_i             (epoch_bump_i),
+      .flush_i            (flush),
+      .sweep_clear_i      (sweep_clear)
   );
 
   pgo_l2_sweep u_sweep (
