@@ -410,7 +410,6 @@ module pgo_l2tlb
 
   // SRAM fills: read the set, compare, then write the matching way or a victim
   fill_state_e                  fill_state_q;
-  logic        [MQ_INDEX_W-1:0] fill_index_q;
   logic        [  L2_SET_W-1:0] fill_set_q;
   logic                         fill_clash;
   logic        [    PORT_W-1:0] fill_port_q;
@@ -434,7 +433,17 @@ module pgo_l2tlb
     end
   end
 
-  assign fill_current = fill_entry[(fill_state_q==FILL_IDLE)?fill_pick : fill_index_q];
+  // The entry is copied at the read, and its miss-queue entry freed then, so that a fill that
+  // waits for a port holds no entry that a walk could use
+  tlb_entry_t fill_hold_q;
+
+  always_ff @(posedge clk_i) begin
+    if (fill_read) begin
+      fill_hold_q <= fill_entry[fill_pick];
+    end
+  end
+
+  assign fill_current = (fill_state_q == FILL_IDLE) ? fill_entry[fill_pick] : fill_hold_q;
   assign fill_set = (fill_state_q == FILL_IDLE) ? set_of(
       fill_current.vpn[L2_SET_W+3:0], fill_current.size
   ) : fill_set_q;
@@ -504,8 +513,8 @@ module pgo_l2tlb
 
   always_comb begin
     fill_release = '0;
-    if (fill_write) begin
-      fill_release[fill_index_q] = 1'b1;
+    if (fill_read) begin
+      fill_release[fill_pick] = 1'b1;
     end
     if (super_fill_valid) begin
       fill_release[super_index] = 1'b1;
@@ -517,7 +526,6 @@ module pgo_l2tlb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_state_q <= FILL_IDLE;
-      fill_index_q <= '0;
       fill_set_q   <= '0;
       fill_port_q  <= '0;
       fill_same_q  <= '0;
@@ -528,7 +536,6 @@ module pgo_l2tlb
         FILL_IDLE: begin
           if (fill_read) begin
             fill_state_q <= FILL_COMPARE;
-            fill_index_q <= fill_pick;
             fill_set_q   <= fill_set;
             fill_port_q  <= fill_port;
           end
