@@ -133,6 +133,7 @@ module pgo_l1_slots
   logic         [SLOTS-1:0]             slot_walk;
   logic         [SLOTS-1:0]             slot_answer;
   logic         [SLOTS-1:0]             slot_follow;
+  logic         [SLOTS-1:0]             slot_woken;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -199,6 +200,13 @@ module pgo_l1_slots
       if (l2_wake_valid_i && (l2_wake_i.dtlb == IS_DTLB) && (l2_wake_i.slot == L1_SLOT_W'(s))) begin
         wake_mask[s] = 1'b1;
       end
+    end
+  end
+
+  // A refused slot woken in this cycle is offered at once
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_woken[s] = wake_mask[s] && (state_q[s] == SLOT_PARKED);
     end
   end
 
@@ -408,8 +416,8 @@ module pgo_l1_slots
     end
   end
 
-  // L2 offers. A woken slot goes first, then the others in round-robin order from the slot
-  // after the last one taken. A new miss is offered on its port's channel in the cycle it
+  // L2 offers. A woken slot goes first, from its wake-up cycle on, then the others in
+  // round-robin order from the slot after the last one taken. A new miss is offered on its port's channel in the cycle it
   // misses when no slot waits. Offers never wait for ready, which comes from the L2 grant.
   logic [CHANNELS-1:0][SLOTS-1:0] channel_pick;
   logic [CHANNELS-1:0]            channel_new;
@@ -421,15 +429,15 @@ module pgo_l1_slots
 
   always_comb begin
     logic [SLOTS-1:0] available;
-    available = slot_send;
+    available = slot_send | slot_woken;
     for (int k = 0; k < CHANNELS; k++) begin
-      if ((available & woken_q) != '0) begin
-        channel_pick[k] = lowest(available & woken_q);
+      if ((available & (woken_q | slot_woken)) != '0) begin
+        channel_pick[k] = lowest(available & (woken_q | slot_woken));
       end else begin
         channel_pick[k] = first_from(available, upper_q);
       end
       available = available & ~channel_pick[k];
-      channel_new[k] = (slot_send == '0) && (k < PORTS) && alloc_valid_i[k] && !merge[k]
+      channel_new[k] = ((slot_send | slot_woken) == '0) && (k < PORTS) && alloc_valid_i[k] && !merge[k]
                     && !alloc_out_of_range_i[k];
 
       l2_req_o[k] = '0;
@@ -526,7 +534,9 @@ module pgo_l1_slots
           end
         end
         SLOT_PARKED: begin
-          if (wake_mask[s]) begin
+          if (sent[s]) begin
+            state_d[s] = SLOT_LOOKUP;
+          end else if (wake_mask[s]) begin
             state_d[s] = SLOT_SEND;
             woken_d[s] = 1'b1;
           end

@@ -438,12 +438,14 @@ module pgo_l1_checker
       for (int k = 0; k < CHANNELS; k++) begin
         offered = offered || (tlb_l2_req_valid_o[k] && (tlb_l2_req_o[k].slot == L1_SLOT_W'(s)));
         crowded = crowded && tlb_l2_req_valid_o[k] &&
-            slot_woken[tlb_l2_req_o[k].slot[$clog2(SLOTS)-1:0]];
+            (slot_woken[tlb_l2_req_o[k].slot[$clog2(SLOTS)-1:0]] ||
+             (wake_here && (l2_tlb_wake_i.slot == tlb_l2_req_o[k].slot)));
       end
     end
 
     a_woken_offered :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) woken_here |=> offered || crowded);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      woken_here && !offered |=> offered || crowded);
     a_woken_answered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       wake_wait_q |-> (wake_age_q < 4'(WAKE_LIMIT)));
