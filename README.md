@@ -87,7 +87,7 @@ runs the table of deliberate one-line RTL faults in `dv/mutants/mutants.tsv`
 against copies of the RTL. `make model` runs the Murphi models of the
 shootdown protocol and the epoch pipeline, `make iss` the QEMU cross-check
 of the reference model, `make synth` synthesizes the full design, and
-`make mutant-equiv` and `make mutant-proofs` prove the equivalent mutants,
+`make mutant-equiv` proves the equivalent mutants,
 `make pnr` lays out each unit at both corners and proves each routed netlist
 equal to its RTL, and `make gate` runs the synthesized netlist from unknown
 state through reset and one top-level test, all outside CI. QEMU stands in for Spike, for which the
@@ -122,7 +122,7 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 3f91082 | `make gate` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 96.9% of lines and 97.9% of branches, no exclusions, 23 of 23 cover points | `make coverage` |
 | Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons | `make coverage` |
-| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 30 rows: 23 killed, 5 proved equivalent, 2 waived | `make mutants`, `make mutant-equiv`, `make mutant-proofs` |
+| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 30 rows: 23 killed, 5 proved equivalent, 2 waived | `make mutants`, `make mutant-equiv` |
 | Protocol models | no error | no error (2,330,729 and 6,524 states) | `make model` |
 | Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness bounded at 14 | `make formal` |
 | Reference model against QEMU | agree | 729 of 733 accesses agree, 4 are QEMU departures from the privileged specification | `make iss` |
