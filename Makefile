@@ -3,7 +3,6 @@
 include tools/tools.mk
 include tools/synth.mk
 include tools/equiv.mk
-include tools/equiv_l1.mk
 include pnr/units.mk
 include tools/pnr.mk
 include tools/gate.mk
