@@ -2,7 +2,7 @@
 // queued or walking entry with the same page and context, takes a free entry, or is refused
 // and listed. While refused slots are listed, free entries are kept for them in the order of
 // refusal and each slot is woken in turn. A completion is announced to the L1s in the next
-// cycle and delivered in the one after, and the entry stays until its fill is written.
+// cycle and delivered in the one after, and the entry stays until its fill has read its set.
 
 module pgo_l2_missq
   import pgo_pkg::*;
