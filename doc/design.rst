@@ -182,12 +182,11 @@ is why a request enters a channel register of the L2 one cycle ahead of its
 address cycle, and why the 64 KiB flag is read then. The L1 offers a new miss
 in the cycle it misses, from the request and context it is capturing into
 the slot, so the channel register costs no cycle. A 64 KiB entry written
-while a request waits in a channel register is ORed into that request's
-registered flag from the array's written-entry registers, one cycle after
-the write, which keeps the grant and the fill off the flag registers. A
-lookup granted in the cycle right after such a write can therefore probe for
-4 KiB only and miss the new entry, which costs a walk whose fill overwrites
-the entry. A flag that is cleared meanwhile only costs a second probe.
+while a request is offered or waits in a channel register is ORed into that
+request's flag from the array's written-entry registers in the next cycle,
+which is the first in which the lookup can read the new entry. The grant and
+the fill thus never reach the flag registers. A flag that is cleared
+meanwhile only costs a second probe.
 
 In the worst case the fetch, load and store ports all miss in cycle t, and
 every lookup needs both probes. The example below has the three lookups hit

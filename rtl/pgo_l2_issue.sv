@@ -61,23 +61,20 @@ module pgo_l2_issue
 
   // Flags. An offer's flag is registered whether or not the offer is taken, and the register
   // that applies is picked in the next cycle, so that the grant does not reach the flags. A
-  // 64 KiB entry written while a request waits is ORed in from the array's written-entry
-  // registers one cycle after the write, so a lookup granted in the cycle right after the
-  // write may probe for 4 KiB only and walk again.
+  // 64 KiB entry written in the previous cycle is ORed in from the array's written-entry
+  // registers, because the flags it reads show it only from the next cycle.
   logic [L2_CHANNELS-1:0] taken_q;
   logic [L2_CHANNELS-1:0] offer_flag_q;
   logic [L2_CHANNELS-1:0] held_flag_q;
   logic [L2_CHANNELS-1:0] flag;
-  logic [L2_CHANNELS-1:0] held_flag_next;
 
   always_comb begin
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-      flag[channel]           = taken_q[channel] ? offer_flag_q[channel] : held_flag_q[channel];
-      held_flag_next[channel] = flag[channel];
+      flag[channel] = taken_q[channel] ? offer_flag_q[channel] : held_flag_q[channel];
       for (int port = 0; port < L2_PORTS; port++) begin
         if (large_written_i[port]
             && (large_written_set_i[port] == req_q[channel].vpn[4+:L2_SET_W])) begin
-          held_flag_next[channel] = 1'b1;
+          flag[channel] = 1'b1;
         end
       end
     end
@@ -94,7 +91,7 @@ module pgo_l2_issue
   // Flags are qualified by valid_q
   always_ff @(posedge clk_i) begin
     offer_flag_q <= flag_i;
-    held_flag_q  <= held_flag_next;
+    held_flag_q  <= flag;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
