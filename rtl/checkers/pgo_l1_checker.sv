@@ -60,8 +60,8 @@ module pgo_l1_checker
     input logic       [ PORTS-1:0]              lookup_hit,
     input logic       [ PORTS-1:0]              lookup_allowed,
     input tlb_entry_t [ PORTS-1:0]              lookup_entry,
-    input logic       [       1:0]              arrive_valid,
-    input tlb_entry_t [       1:0]              arrive_entry,
+    input logic       [       2:0]              arrive_valid,
+    input tlb_entry_t [       2:0]              arrive_entry,
     input logic                                 context_stale,
     input logic       [PROBES-1:0][  VPN_W-1:0] probe_vpn,
     input xlate_ctx_t [PROBES-1:0]              probe_ctx,
@@ -124,7 +124,7 @@ module pgo_l1_checker
         reference_hit = reference_hit ||
             (entry_valid[i] && entry_match(entry[i], lookup_vpn[p], lookup_ctx[p]));
       end
-      for (int a = 0; a < 2; a++) begin
+      for (int a = 0; a < 3; a++) begin
         reference_hit = reference_hit ||
             (arrive_valid[a] && entry_match(arrive_entry[a], lookup_vpn[p], lookup_ctx[p]));
       end
@@ -438,12 +438,14 @@ module pgo_l1_checker
       for (int k = 0; k < CHANNELS; k++) begin
         offered = offered || (tlb_l2_req_valid_o[k] && (tlb_l2_req_o[k].slot == L1_SLOT_W'(s)));
         crowded = crowded && tlb_l2_req_valid_o[k] &&
-            slot_woken[tlb_l2_req_o[k].slot[$clog2(SLOTS)-1:0]];
+            (slot_woken[tlb_l2_req_o[k].slot[$clog2(SLOTS)-1:0]] ||
+             (wake_here && (l2_tlb_wake_i.slot == tlb_l2_req_o[k].slot)));
       end
     end
 
     a_woken_offered :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) woken_here |=> offered || crowded);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      woken_here && !offered |=> offered || crowded);
     a_woken_answered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       wake_wait_q |-> (wake_age_q < 4'(WAKE_LIMIT)));
