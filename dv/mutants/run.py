@@ -13,6 +13,8 @@ from pathlib import Path
 TABLE = Path("dv/mutants/mutants.tsv")
 KNOWN = Path("dv/known_issues.txt")
 BUILD = Path("build/mutants")
+TESTED = Path("build/test")
+SOURCES = ("Makefile", "rtl", "dv", "include", "tools")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 
 
@@ -84,6 +86,28 @@ def run_test(root, bench, testcase, timeout):
     return "ran", "", failed
 
 
+def newest_source():
+    """Time of the newest file that a simulation reads, the mutant table aside."""
+    newest = 0.0
+    for name in SOURCES:
+        top = Path(name)
+        for path in [top] if top.is_file() else top.rglob("*"):
+            if path.is_file() and "__pycache__" not in path.parts and path.parent != TABLE.parent:
+                newest = max(newest, path.stat().st_mtime)
+    return newest
+
+
+def passed_in_make_test(test, newest):
+    """Whether make test ran this test after the last source change and it passed there."""
+    bench, testcase = split_test(test)
+    outcome_file = TESTED / bench / "tests" / testcase / "outcome.json"
+    if not outcome_file.exists() or outcome_file.stat().st_mtime <= newest:
+        return False
+    outcome = json.loads(outcome_file.read_text())
+    states = [state for _, (state, _) in outcome["tests"].items()]
+    return testcase in outcome["tests"] and all(state == "pass" for state in states)
+
+
 def run_baseline(test, timeout):
     """Run a test on an unmutated copy, so that a kill is counted only where the test passes."""
     bench, testcase = split_test(test)
@@ -103,6 +127,8 @@ def run_mutant(row, timeout):
     root, where = make_copy(row)
     if root is None:
         return "line gone", f"{row['file']} no longer holds the old line"
+    if row["status"].startswith("equivalent"):
+        return "not run", f"proved equivalent outside CI ({where})"
 
     status, detail, failed = run_test(root, bench, testcase, timeout)
     if status != "ran":
@@ -135,8 +161,16 @@ def main():
     if not chosen:
         sys.exit(f"no mutant rows for {' '.join(args.units) or 'any unit'} in {TABLE}")
 
-    # Every test also runs on the unmutated design, and a kill counts only where it passes there
-    tests = sorted({row["test"] for row in chosen if row["test"].count(":") == 1})
+    # A kill counts only where the test passes on the unmutated design. A test that make test
+    # passed after the last source change is taken from there, and the others run here.
+    # Proved equivalent rows are checked for their line but not run, because they cannot die.
+    tests = sorted({row["test"] for row in chosen if row["test"].count(":") == 1
+                    and not row["status"].startswith("equivalent")})
+    newest = newest_source()
+    tested = [test for test in tests if passed_in_make_test(test, newest)]
+    tests = [test for test in tests if test not in tested]
+    print(f"baseline: {len(tested)} tests passed in make test after the last source change, "
+          f"{len(tests)} run here")
     with ThreadPoolExecutor(args.jobs) as pool:
         baseline_runs = [pool.submit(run_baseline, test, args.timeout) for test in tests]
         mutant_runs = [pool.submit(run_mutant, row, args.timeout) for row in chosen]
