@@ -3,7 +3,13 @@
 COVERAGE_DIR := build/coverage
 COVERAGE_JOBS ?= $(shell nproc)
 COVERAGE_TARGET ?= 90
-COVERAGE_BENCHES ?= $(patsubst dv/%/bench.mk,%,$(wildcard dv/*/bench.mk))
+
+# Coverage is measured on the top-level, system and unit benches only. Rerunning every bench on
+# Verilator took most of the CI time, and this subset holds the line and branch targets, every
+# cover point and every covergroup bin without the corner, progress and stress benches, which
+# make test still runs. COVERAGE_BENCHES set to every bench measures them all. The largest bench
+# is named first, so that its build and tests start first.
+COVERAGE_BENCHES ?= top system l2tlb ptw sdn
 coverage_bench_dir = $(COVERAGE_DIR)/$(BENCH_NAME)
 
 # The generated code of the coverage builds is compiled at -O1, which compiles in well under
