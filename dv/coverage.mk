@@ -4,12 +4,14 @@ COVERAGE_DIR := build/coverage
 COVERAGE_JOBS ?= $(shell nproc)
 COVERAGE_TARGET ?= 90
 
-# Coverage is measured on the top-level, system and unit benches only. Rerunning every bench on
-# Verilator took most of the CI time, and this subset holds the line and branch targets, every
-# cover point and every covergroup bin without the corner, progress and stress benches, which
-# make test still runs. COVERAGE_BENCHES set to every bench measures them all. The largest bench
-# is named first, so that its build and tests start first.
-COVERAGE_BENCHES ?= top system l2tlb ptw sdn
+# Coverage is measured on a subset of the benches, because rerunning every bench on Verilator
+# took most of the CI time. The top-level, system and unit benches hold the line and branch
+# targets and every covergroup bin without the corner, progress and stress benches, and progress
+# is kept for one cover point, an invalidation that drops a waiting fill, which no other bench of
+# the subset reaches and its test waiting_fill_dropped_by_bump_and_fence does. Corner and stress
+# still run in make test, and COVERAGE_BENCHES can name them. The largest bench comes first, so
+# that its tests start first.
+COVERAGE_BENCHES ?= top system progress l2tlb ptw sdn
 coverage_bench_dir = $(COVERAGE_DIR)/$(BENCH_NAME)
 
 # The generated code of the coverage builds is compiled at -O1, which compiles in well under
