@@ -91,11 +91,14 @@ L1 that receives an L2 hit in a bump cycle, or in the cycle of an
 invalidation that covers the slot, drops it and sends the slot to the L2
 again.
 
-We keep walks moving under a stream of bumps by making a bump wait for a
-quiet moment instead of cutting work short. ``pgo_epoch`` raises
-``epoch_hold`` while a bump waits, and ``pgo_own`` then takes no new
-check. Five busy signals, each driven from flops, say where checked work is
-still on its way:
+We keep walks moving under a stream of bumps without making a bump wait for
+memory. A bump waits only for the results already checked to reach the core,
+and the ownership checks still in progress are marked and judged when they
+end (see Ownership checks). ``pgo_epoch`` raises ``epoch_hold`` while a bump
+waits, and ``pgo_own`` then launches no check in its first pass, new or
+replayed, so no check ends during the wait except those already in its
+pipeline and those sent again. Five busy signals, each driven from flops, say
+where checked work is still on its way:
 
 .. list-table::
    :header-rows: 1
@@ -104,7 +107,8 @@ still on its way:
    * - signal
      - high while
    * - ``own_epoch_busy``
-     - a check accepted by ``pgo_own`` has not been answered
+     - a check is in the checker's two pipeline stages or its answer
+       register, or a check sent again is in progress
    * - ``ptw_epoch_busy``
      - a completion slot holds a result for the miss queue
    * - ``l2_epoch_busy``
@@ -114,8 +118,9 @@ still on its way:
 
 A result moving from one unit to the next raises the next unit's busy in the
 cycle after the handshake, so there is no gap. Once the hold has been seen for
-a cycle and every busy is low, the bump takes effect. No table read is then in
-flight, and nothing checked before the bump is still on its way to the core.
+a cycle and every busy is low, the bump takes effect. Nothing checked before
+the bump is then on its way to the core, and every check in progress is
+parked in the checker, where the bump marks it.
 
 A bump that would wrap an epoch while its previous counter is non-zero is
 parked in a per-enclave bit and frees the bump path, so bumps of other
@@ -274,8 +279,34 @@ uniform region answers for 2 MiB, a region with a page table for 4 KiB, and
 with checking disabled the answer covers any size. Descriptors and page-entry
 words are cached, and up to four table reads are in flight. A read that
 misses the cache merges onto a read in flight for the same word unless that
-read is stale. Reads go stale only on a write to the ownership registers,
-because a bump waits until no check is in progress.
+read is stale or marked. Reads go stale on a write to the ownership
+registers, and then neither fill the cache nor feed a check.
+
+Each of the eight check slots holds a 64-bit mark, one bit per enclave, and
+each table read a marked bit. The bump broadcast sets the bumped enclave's bit
+in every slot in its first pass that is not free, and marks every read in
+flight. A marked read still feeds the slots that wait on it but fills nothing
+and takes no merge. The pipeline is empty in the broadcast cycle, because the
+hold stops launches two cycles ahead of it, so a mark never changes under a
+check in the pipeline.
+
+The discard is decided in the second stage, where the answer is formed. The
+slot's mark, masked of the host bit for a table-page check, is indexed by the
+requester and by the owner of the entry used, and either hit discards the
+check. The slot then goes back to the start with nothing carried and its mark
+cleared, in a pass state that says it was discarded. Such a slot is replayed
+only while the hold is low, and from its launch on it is a check sent again,
+which raises ``own_epoch_busy`` and is never judged again. A slot passes
+through three pass states in all, first pass, discarded and sent again, and
+returns to the first when it is freed.
+
+For example, a data-page check of enclave 7 reads a uniform descriptor from
+the cache, which names enclave 5 as owner in shared-read, and then waits for
+nothing. A bump of enclave 5 between the descriptor lookup and the answer is
+impossible, since both happen in the pipeline, but a bump of 5 while the same
+check waits on its descriptor read sets bit 5, and the check is then
+discarded when the descriptor arrives and sent again. A bump of enclave 9
+instead sets bit 9, and the check stands.
 
 The ownership proof (``make formal``) is bounded at 14 cycles from reset, and
 we have not reached an inductive proof, because the invariants over the cache

@@ -357,16 +357,18 @@ and restarts from the root. An L2 hit on its way into an L1 when a bump takes
 effect is dropped, and the request is looked up again. A host bump restarts
 no walk.
 
-A bump does not take effect at once. It first waits until every ownership
-check in progress at this instance has been answered and every walk result
-checked before the wait has been answered to the core, and no new check
-starts while it waits. Other work goes on, and results already checked keep
-moving. So no ownership-table read is in flight when a bump takes effect,
-and every translation given out after a bump was checked against the table
-after it, with the tag of the current epoch. A walk that ends in a
-fault while a bump waits is held back until the bump has taken effect, so
-only work that started before the wait can keep it waiting. How long the
-wait can last is given under Bump wait below.
+A bump does not take effect at once. It first waits until every walk result
+whose checks have finished has been answered to the core, and meanwhile no
+ownership check starts and none ends, except a check that was already sent
+again or was already in the checker's pipeline (see `Bump wait`_). Other work
+goes on, and results already checked keep moving. A check still in progress
+is not waited for. It is marked with the bumped enclave, and when it ends it
+is discarded and sent again if what it read may predate a change that the
+bump stands for (see `Ownership checks across a bump`_). So every translation given out after a bump was checked
+against table entries that no later bump has made stale, and carries the tag
+of the current epoch. A walk that ends in a fault while a bump waits is held
+back until the bump has taken effect. How long the wait can last is given
+under `Bump wait`_.
 
 A walk of a non-host requester that a host bump leaves running may have
 checked a host table page that has changed hands since. The translation it
@@ -393,6 +395,57 @@ still has to count is left out of the previous counter when the bump's
 waiting starts, so a shootdown never completes while such an access is on
 its way to the core.
 
+Ownership checks across a bump
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A check is in progress from the cycle in which the instance's ownership
+checker accepts it until it is answered, and it reads a region descriptor and, for a region
+with a page table, a word of page entries, each from the ownership cache or
+from memory. Every check in progress carries a mark, the set of enclaves
+bumped at this instance while it runs. A bump that takes effect flushes the
+ownership cache and adds its enclave to the mark of every check in progress.
+A table read in flight at that moment is marked too. Its data never fills the
+cache and no later check merges onto it, but the checks already waiting on it
+take its data.
+
+When a marked check ends, it is discarded if an enclave in its mark is
+
+* the requester of the walk, or
+* the owner named by the page entry that the check used (the entry of a
+  uniform descriptor, or the page's entry in a word of page entries), when
+  that entry is owned.
+
+For a check of a page-table page, stage 1 or G-stage, the host in the mark is
+ignored, so a host bump never discards a table-page check. A discarded check
+answers nothing. It is sent again from the start through the flushed cache,
+and the walk gets the answer of the check sent again. A free entry, an
+invalid or reserved descriptor, a page at or beyond OWN_LIMIT, a read
+answered with an error and a check made with checking disabled name no
+enclave.
+
+A marked check that is not discarded stands. Software follows every change of
+an owned entry with a bump of the owner that the entry named before the
+change (see `Ownership table`_), so an entry that names no bumped enclave has
+not changed since it was read, or has changed only from free, and the answer
+was right when the entry was read.
+
+A check is discarded at most once. A check sent again is never marked,
+because no bump takes effect while it is in progress (see `Bump wait`_), and
+its answer always stands. A discarded check that is due to be sent while a
+bump waits is held until that bump has taken effect, so all its reads follow
+the bump and the bump does not wait for it. A write to the ownership
+registers sends every check in flight back to the start (see `Monitor
+registers`_). That is not a discard, and the check keeps its mark and its
+single discard.
+
+Seen from the ports, the answer of a walk's ownership check therefore comes
+from the table as it stood at some cycle between the start of the check and
+its answer, and never from an entry that names an enclave, or that belongs to
+a requester, that was bumped at this instance after the entry was read and
+before the answer (the host excepted for table pages). A check that found an
+owner that was not bumped answers from that entry even if the answer comes
+after the bump.
+
 Bump wait
 ~~~~~~~~~
 
@@ -401,22 +454,76 @@ ways. If a bump of the same enclave is already waiting or parked, the new one
 joins it, so the epoch rises once for both. If the bump would take the epoch
 into 0 or 128 while the previous counter is not zero, it is parked for its
 enclave. Otherwise it enters a one-entry wait. From the cycle after it enters,
-no new ownership check starts. It takes effect two cycles after entering at
-the earliest, once every check accepted earlier has been answered, every
-ownership-table read has returned and every walk result checked earlier has
-been answered to the core. Fences are carried out while a bump waits.
+no ownership check starts and no check in its first pass takes another step,
+so only the checks already in the checker's pipeline end, within three
+cycles, and their results are waited for. It takes
+effect two cycles after entering at the earliest, once every walk result
+checked earlier has been answered to the core and no check sent again is in
+progress. Fences are carried out while a bump waits.
 
-With L the longest read latency of the memory, from the address handshake to
-the data, the wait lasts at most 7(L + 16) + 160 cycles. That covers eight
-checks in progress with two reads each, four reads at a time, and the last
-result's way to the core. The four walkers hold at most four reads, so a
-table read never waits for a read ID. With one check in progress, as is
-usual, the wait is at most 2(L + 16) + 32 cycles. A write to the ownership
+The wait depends on memory in one case only, a check sent again that is still
+in progress. With S such checks in progress when the bump enters the wait
+(at most eight, one per check slot of the ownership checker) and L the
+longest read latency of the memory, from the address handshake to the data,
+the wait lasts at most the cycles below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - checks sent again, S
+     - bump wait in cycles
+   * - 0
+     - 32
+   * - 1 to 4
+     - 3(L + 16) + 32
+   * - 5 to 8
+     - (2S + 1)(L + 16) + 32
+
+The 32 cycles cover the results checked before the wait on their way to the
+core. A table read takes at most L + 16 cycles from the check's miss to its
+data reaching the check, and a check sent again needs at most two. The four
+table reads in flight when the wait begins end within L + 16 cycles, and no
+check in its first pass starts a read during the wait, so after that up to
+four checks sent again each have a read slot free, and more of them share the
+four. The four walkers hold at most four reads, so a table read never waits
+for a read ID. At a 40-cycle memory one check sent again gives a bound of 200
+cycles.
+
+The wait runs from the cycle in which the bump enters it to its broadcast
+cycle. At the monitor port, an EPOCH_BUMP write that finds no bump waiting or
+parked ahead of it therefore completes with at most the bump wait plus two
+wait states.
+
+A check is sent again only when a bump discards it, and it is waited for only
+by a bump that enters the wait before it has finished. So the wait for memory
+needs two bumps within the time of one check, the first of them an enclave
+that the check's requester or entry names. A write to the ownership
 registers during the wait restarts the checks in flight, and the bound then
-counts from that write. Bumps queued behind the first keep new checks out, so
+counts from that write. Bumps queued behind the first keep checks out, so
 each takes effect two or three cycles after the one before. A parked bump
 enters the wait once its previous counter reads zero, ahead of new bumps and
 lowest enclave first.
+
+Take a 40-cycle memory and an empty ownership cache. In cycle 0 the
+completion slot of a walk of enclave 5 at instance 1 starts the check of its
+data page, a page with an entry in a word of page entries. In cycle 1 the
+monitor writes SHOOTDOWN enc=5 at instance 0, and the last access of
+enclave 5 outstanding at instance 1 retires in cycle 6. The command reaches
+instance 1 a few cycles after the write, and the bump there enters the wait
+with no checked result on its way and no check sent again, so it takes effect
+two cycles later, adds enclave 5 to the check's mark and moves the counter.
+Instance 1 acknowledges once its previous counter reads zero. DONE reads 1
+within 48 cycles of the write, and when the access retires after that bump,
+within 8 cycles of its token. The check
+still needs its descriptor and its word, about two reads of L + 16 cycles.
+When it ends near cycle 100, the page's entry either names enclave 5 (or the
+requester is enclave 5) and the check is discarded and sent again, or it
+names another owner and the check stands. In the first case the walk ends
+near cycle 200 with the answer of the entry as the monitor rewrote it, a
+denial or a translation with the new key index, and in the second case near
+cycle 100 with the old entry's answer. A second bump at instance 1 between
+cycles 100 and 200 waits for the check sent again, up to 200 cycles.
 
 EPOCH_BUMP holds ``apb_pready_o`` low until the bump that serves it takes
 effect, and completes in that bump's broadcast cycle, so a translation
@@ -447,12 +554,20 @@ wait. Once the access retires, the parked bit reads 0 and, within the bump
 wait, the epoch of enclave 5 becomes 128.
 
 A shootdown's part acknowledges once its bump has taken effect and the
-enclave's previous counter has then read zero. Meanwhile SD_STATUS reads busy
-with done and timeout clear, and the timeout keeps counting, so SD_TIMEOUT
-must exceed the wait plus the time that old accesses take to retire. The
-shootdown targets of the requirements hold when no ownership check is in
-progress at any instance when the bump arrives. A check in progress adds up
-to the wait above (see Targets).
+enclave's previous counter has then read zero with no bump of the enclave
+waiting or parked at the instance. Meanwhile SD_STATUS reads busy with done
+and timeout clear, and the timeout keeps counting, so SD_TIMEOUT must exceed
+the wait plus the time that old accesses take to retire. Checks in progress
+do not hold the part back, so the shootdown targets hold with checks in
+progress at any instance, except that a bump which finds a check sent again
+adds up to the bump wait above (see `Targets`_).
+
+Each EPOCH_BUMP of the enclave written while a part waits holds that part
+until its own bump has taken effect, so a stream of them delays DONE for as
+long as it lasts and never hangs it. Once the last of them has completed,
+DONE reads 1 within 48 cycles of that completion, or within 8 cycles of the
+last retire token that the shootdown waited for if that comes later, plus
+the bump wait of any check sent again.
 
 Fences
 ------
@@ -748,7 +863,11 @@ private to the host with key 0, so only the host translates.
 
 Software changes an entry in memory, then issues SHOOTDOWN for the enclave.
 A change that takes rights away also bumps the previous owner, the host
-included.
+included. The checks in progress rely on this (see `Ownership checks across a
+bump`_): every change of an owned entry, its state and key index included,
+must be followed at every instance by a bump of the owner that the entry
+named before the change, and only an entry that was free may be given out
+without one.
 
 Violation log
 -------------
@@ -922,9 +1041,17 @@ Requests that meet
        walk. Walks of other contexts run on. The fence is done once the
        arrays are clear.
    * - a bump with walks in flight
-     - the bump waits for the ownership checks in progress and the checked
-       results. Walks whose requester is the bumped enclave (never the host)
-       then restart. Walks of other requesters run on.
+     - the bump waits for the checked results only. The ownership checks in
+       progress are marked, and each is discarded and sent again when it
+       ends if its requester or its entry names the bumped enclave. Walks
+       whose requester is the bumped enclave (never the host) then restart.
+       Walks of other requesters run on.
+   * - two bumps within one ownership check
+     - if the first bump's enclave is the check's requester or the owner
+       named by its entry, the check is discarded when it ends and sent
+       again, and a second bump that comes while the check sent again is in
+       progress waits for it. Otherwise the check is marked with both
+       enclaves, and neither bump waits for it.
    * - a bump that must wait for the wrap, and a bump of another enclave
      - the first is parked until its previous counter drains, and the second
        takes effect meanwhile
@@ -976,12 +1103,12 @@ before layout.
        page hitting in the walk caches and the ownership words not cached
    * - idle shootdown
      - four instances, nothing outstanding: DONE within 48 cycles of the APB
-       write to SHOOTDOWN, an epoch wrap included. We read "nothing
-       outstanding" as no access and no ownership check in progress at any
-       instance, because a check in progress holds the bump for up to the
-       bump wait.
+       write to SHOOTDOWN, an epoch wrap included, also with walks and
+       ownership checks in progress at every instance. The one exception is
+       a bump that finds a check that an earlier bump already sent again,
+       which adds up to the bump wait and is measured on its own.
    * - shootdown with traffic
-     - DONE within 8 cycles of the last retire token that it waited for, with
-       no ownership check in progress when the bump arrives
+     - DONE within 8 cycles of the last retire token that it waited for, also
+       with ownership checks in progress, with the same exception
    * - clock
      - 80 MHz at the slow corner

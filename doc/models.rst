@@ -20,15 +20,20 @@ whether an L2 hit arrives, whether the walk reaches its check or the check
 ends, whether a finished slot answers, whether a bump or a shootdown's bump is
 requested, and which accesses retire on the three token channels.
 
-A waiting bump holds off new ownership checks, so a walk that reaches its data
-page while a bump is requested or in its broadcast cycle waits in the slot. The
-bump is taken only when no check is in progress and no checked result is still
-in the slot on its way to the core. A result from an L2 hit is not checked, so
-it does not hold up a bump, and one that has not left when the bump takes
-effect is looked up again. A bump into epoch 0 or 128 with old accesses
-outstanding waits as before. With one enclave this is the same as the parked
-bump of the design, and other enclaves' bumps passing a parked one are checked
-by the epoch proof instead (see Formal proofs).
+A waiting bump holds off ownership checks, so a walk that reaches its data
+page while a bump is requested or in its broadcast cycle waits in the slot,
+and a check in its first pass does not end meanwhile. The bump is taken once
+no checked result is still in the slot on its way to the core and no check
+that was sent again is in progress. A check in its first pass is not waited
+for. The bump's broadcast marks it, and a marked check is discarded when it
+ends and sent again, once. Every check in the model names the enclave,
+because a check that names no bumped enclave stands, and its translation
+belongs to another enclave whose counters the model does not hold. A result
+from an L2 hit is not checked, so it does not hold up a bump, and one that has
+not left when the bump takes effect is looked up again. A bump into epoch 0 or
+128 with old accesses outstanding waits as before. With one enclave this is
+the same as the parked bump of the design, and other enclaves' bumps passing a
+parked one are checked by the epoch proof instead (see Formal proofs).
 
 Ghost fields tell the model what is old. An access, response or slot answer
 is fresh until a bump passes it, and everything in flight at the end of a
@@ -39,10 +44,14 @@ shootdown's broadcast cycle is doomed. The model checks the following:
 - a response's tag is the epoch as it stood in the cycle the entry was read
 - no token takes a counter below zero, and the core never holds more accesses
   than the outstanding limit allows
-- a walk that a bump met never starts its check or installs, and no entry
-  from before a shootdown's bump survives it
-- a bump never takes effect while a check is in progress or while a checked
-  result has not yet been given to the core
+- a walk that a bump met never starts its check or installs, no check that
+  ran across a shootdown's bump is answered unless it was sent again after
+  that bump, and no entry from before a shootdown's bump survives it
+- a bump never takes effect while a checked result has not yet been given to
+  the core
+- a waiting bump is held up for at most one cycle by anything but a checked
+  result, a check sent again or its previous counter, so it never waits for a
+  check in its first pass
 - once the ring node has seen prev-zero after a shootdown's bump, nothing
   doomed is left at the core, in a response register or in the slot
 - every shootdown can still complete from every reachable state
@@ -79,21 +88,37 @@ Results
      - time
      - result
    * - as committed
-     - 6,524
-     - 9 s
+     - 7,168
+     - 11 s
      - no error
-   * - bump ready ignores the checks in progress and the checked result
-     - 373
+   * - a bump marks no check, so none is discarded
+     - 1,586
      - 1 s
-     - bump takes effect during an ownership check
-   * - no hold on new checks while a bump waits
-     - 42
-     - under 1 s
-     - bump takes effect during an ownership check
-   * - bump ready ignores the checked result in the slot
-     - 594
+     - a check from before the bump is answered
+   * - a bump does not wait for a check sent again
+     - 1,282
      - 1 s
      - bump takes effect before a checked result reaches the core
+   * - a bump waits for every check in progress, as before
+     - 1,970
+     - 1 s
+     - a bump waits for an ownership read
+   * - a check in its first pass may end while a bump waits
+     - 558
+     - under 1 s
+     - bump takes effect before a checked result reaches the core
+   * - bump ready ignores the checked result in the slot
+     - 1,240
+     - 1 s
+     - bump takes effect before a checked result reaches the core
+   * - no hold on new checks while a bump waits
+     - 7,248
+     - 16 s
+     - no error
+   * - wait bound of 0 cycles instead of 1
+     - 214
+     - under 1 s
+     - a bump waits for an ownership read
    * - epoch modulus 8
      - 24,322
      - 18 s
@@ -126,10 +151,20 @@ Results
 ``make model`` runs the first row. The other rows were run by hand on copies
 of the model with one constant or one line changed, to see that each rule is
 needed and that the checks can fail, and no make target repeats them. The
-three rows on the bump wait were run on the model as committed, and the rows
-from epoch modulus 8 down on the model before the bump wait and the check
-were added, and have not been repeated since. A failing run stops at its first
-error, so its state count varies with thread timing.
+constants MARK_CHECKS, WAIT_FOR_RESENT, WAIT_FOR_CHECKS and WAIT_BOUND give
+the second, third, fourth and last of the rows on the bump wait. The rows on
+the bump wait were run on the model as committed, and the rows from epoch
+modulus 8 down on the model before the bump wait and the check were added,
+and have not been repeated since. A failing run stops at its first error, so
+its state count varies with thread timing. The row without the wait for a
+check sent again was run on one thread. Its check sent again ends in the
+cycle in which the bump is taken, and the result is still in the slot at the
+broadcast.
+
+Holding new checks off during the wait is not needed in the model, because a
+check started then cannot end before the bump takes effect and is marked by
+it. The design holds both, since its checker would answer a new check from
+the cache within three cycles, and in the model both rules come to the same.
 
 What the model found
 ~~~~~~~~~~~~~~~~~~~~
@@ -168,6 +203,14 @@ Decisions
   the next cycle, to keep the tag compare off the input path. The model
   applies a token in the cycle that it is sent, which covers the design,
   because the core in the model may retire an access in any later cycle.
+- A bump waits for a check sent again rather than marking it a second time,
+  so a check is discarded at most once and a stream of bumps cannot keep it
+  from ending. The wait needs two bumps within one check, and the
+  specification bounds it in cycles of memory latency.
+- A discarded check is sent again at once when no bump waits. When one does,
+  the check stays back until that bump has taken effect, so that the bump does
+  not wait for it. The model sends it at once, since its first pass cannot
+  end while a bump waits.
 - The outstanding limit compares the counters alone. Up to two responses
   being counted and two requests taken in the same cycle can still be added,
   which sets the model's core capacity at the limit plus three. In the
@@ -320,7 +363,7 @@ announcement is sent again. Dropping the pending command and acknowledgment
 of the announcing node is not needed once acknowledgments count only after
 the command is home, and it is kept because it costs little.
 
-The bump wait for ownership checks and the parked bump at a wrap leave the
+The bump wait and the parked bump at a wrap leave the
 node's behaviour on the ring as the model has it. A part still acknowledges
 only once its bump has taken effect and the previous counter is zero, and a
 part whose bump must wait stays in its bump phase. The model takes a bump in

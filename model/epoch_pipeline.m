@@ -6,12 +6,15 @@
 -- check of its data page, up to five accesses outstanding at the core with
 -- three token channels, and the bump requester of the ring node with one
 -- shootdown at a time. A waiting bump holds off new ownership checks and is
--- taken only once no check is in progress and no checked result is still on
--- its way to the core. Left out: a second
--- enclave (its flops are separate, and a bump of another enclave only adds
--- to the running total), fault responses, invalidations, merged slots, the
--- L2 queue-full path, the ring itself (in the ring-and-epoch model), and
--- epochs and counters wider than the sizes below.
+-- taken once no checked result is still on its way to the core and no check
+-- that was sent again is in progress. A check in progress when a bump takes
+-- effect is marked, and a marked check is discarded and sent again once.
+-- Every check names the enclave, because a check that names no bumped
+-- enclave stands and its translation is not counted under this enclave. Left
+-- out: a second enclave (its flops are separate, and a bump of another
+-- enclave only adds to the running total), fault responses, invalidations,
+-- merged slots, the L2 queue-full path, the ring itself (in the
+-- ring-and-epoch model), and epochs and counters wider than the sizes below.
 
 const
   EPOCHS: 4;          -- epoch modulus, 256 in the design
@@ -23,6 +26,10 @@ const
   HALF_WRAP: true;    -- false: only a bump into epoch 0 waits
   FORCE_PREV_ZERO: true;  -- prev-zero reads 0 in a broadcast cycle and with
                           -- a capture into the previous counter
+  MARK_CHECKS: true;      -- false: a bump marks no check and none is discarded
+  WAIT_FOR_RESENT: true;  -- false: a bump does not wait for a check sent again
+  WAIT_FOR_CHECKS: false; -- true: a bump waits for every check in progress
+  WAIT_BOUND: 1;          -- cycles a bump may wait for anything else
 
 type
   epoch_t: 0..EPOCHS-1;
@@ -59,6 +66,8 @@ type
   slot_t: record
     state: slot_state_t;
     stale: boolean;       -- SLOT_WALK: a bump met the walk
+    marked: boolean;      -- SLOT_CHECK: a bump took effect during the check
+    resent: boolean;      -- SLOT_CHECK: the check was discarded once
     fresh: boolean;       -- SLOT_DONE
     doomed: boolean;      -- SLOT_WALK, SLOT_CHECK, SLOT_DONE
     checked: boolean;     -- SLOT_DONE: a walk result rather than an L2 hit
@@ -87,6 +96,9 @@ var
   -- ring node
   bump_request: request_t;
   shootdown: shootdown_t;
+
+  -- cycles that the waiting bump has waited with no check sent again
+  waited: 0..WAIT_BOUND;
 
 function next_epoch(e: epoch_t): epoch_t;
 begin
@@ -213,13 +225,33 @@ begin
   return bump_request != NO_BUMP | bump_q;
 end;
 
--- A check in progress, or a checked result not yet given to the core
-function checking(): boolean;
+-- A checked result not yet given to the core
+function checked_result(): boolean;
 begin
-  if slot.state = SLOT_DONE then
-    return slot.checked;
+  return slot.state = SLOT_DONE & slot.checked;
+end;
+
+-- A check that a bump waits for: one sent again, or with WAIT_FOR_CHECKS any
+function waited_check(): boolean;
+begin
+  if slot.state != SLOT_CHECK then
+    return false;
   end;
-  return slot.state = SLOT_CHECK;
+  return WAIT_FOR_CHECKS | (WAIT_FOR_RESENT & slot.resent);
+end;
+
+-- A check sent again, for which a bump may wait on memory
+function resent_check(): boolean;
+begin
+  return slot.state = SLOT_CHECK & slot.resent;
+end;
+
+procedure start_check(resent: boolean);
+begin
+  set_slot(slot, SLOT_CHECK);
+  slot.marked := false;
+  slot.resent := resent;
+  slot.doomed := false;
 end;
 
 -- Install the result and answer now or hold the answer in the slot
@@ -280,6 +312,7 @@ begin
   end;
   bump_request := NO_BUMP;
   shootdown := SD_IDLE;
+  waited := 0;
 end;
 
 -- One clock cycle. The parameters are this cycle's free choices: requests
@@ -292,6 +325,8 @@ rule "clock"
   (new_bump = NO_BUMP | bump_request = NO_BUMP)
   & (!hit | (arrive & slot.state = SLOT_WALK))
   & (!arrive | hit | slot.state != SLOT_WALK | !hold())
+  -- a check in its first pass does not end while a bump waits
+  & (!arrive | slot.state != SLOT_CHECK | slot.resent | !hold() | WAIT_FOR_CHECKS)
   & (new_bump != SHOOTDOWN_BUMP | shootdown = SD_IDLE)
   & (!request0 | (current + previous < LIMIT & slot.state = SLOT_FREE))
   & (!request1 | (current + previous < LIMIT & entry.valid))
@@ -369,7 +404,7 @@ begin
     prev_zero := false;
   end;
   ready := !bump_q & !(bump_needs_empty(epoch) & previous != 0)
-           & !checking();
+           & !checked_result() & !waited_check();
   taken := bump_request != NO_BUMP & ready;
   done := shootdown = SD_WAIT & prev_zero;
 
@@ -452,15 +487,18 @@ begin
         slot.doomed := false;
       else
         assert !slot.doomed "a walk from before the bump starts its check";
-        set_slot(slot, SLOT_CHECK);
-        slot.doomed := false;
+        start_check(false);
       end;
     end;
   case SLOT_CHECK:
-    assert !bump_q "a bump takes effect during an ownership check";
     if arrive then
-      assert !slot.doomed "a walk from before the bump installs";
-      install(answer, true, next_response[0]);
+      if slot.marked & !slot.resent then
+        -- discarded once and sent again from the flushed cache
+        start_check(true);
+      else
+        assert !slot.doomed "a check from before the bump is answered";
+        install(answer, true, next_response[0]);
+      end;
     end;
   case SLOT_DONE:
     if answer then
@@ -482,6 +520,9 @@ begin
     clear_entry(entry);
     if slot.state = SLOT_WALK then
       slot.stale := true;
+    end;
+    if slot.state = SLOT_CHECK & MARK_CHECKS then
+      slot.marked := true;
     end;
     for p: port_t do
       if next_response[p].valid then
@@ -520,6 +561,17 @@ begin
   end;
   if taken & bump_request = SHOOTDOWN_BUMP then
     shootdown := SD_WAIT;
+  end;
+
+  -- bump wait: no cycle counts while a checked result is on its way to the
+  -- core, a check sent again is in progress or the bump waits for its
+  -- previous counter
+  if bump_request != NO_BUMP & !taken & !checked_result() & !resent_check()
+     & !(bump_needs_empty(epoch) & previous != 0) then
+    assert waited < WAIT_BOUND "a bump waits for an ownership read";
+    waited := waited + 1;
+  else
+    waited := 0;
   end;
 
   -- epoch unit, registered
