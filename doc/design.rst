@@ -97,7 +97,7 @@ and the ownership checks still in progress are marked and judged when they
 end (see Ownership checks). ``pgo_epoch`` raises ``epoch_hold`` while a bump
 waits, and ``pgo_own`` then launches no check in its first pass, new or
 replayed, so no check ends during the wait except those already in its
-pipeline and those sent again. Five busy signals, each driven from flops, say
+pipeline and those sent again. Six busy signals, each driven from flops, say
 where checked work is still on its way:
 
 .. list-table::
@@ -108,7 +108,9 @@ where checked work is still on its way:
      - high while
    * - ``own_epoch_busy``
      - a check is in the checker's two pipeline stages or its answer
-       register, or a check sent again is in progress
+       register
+   * - ``own_epoch_resent``
+     - a check sent again is in progress
    * - ``ptw_epoch_busy``
      - a completion slot holds a result for the miss queue
    * - ``l2_epoch_busy``
@@ -282,23 +284,41 @@ misses the cache merges onto a read in flight for the same word unless that
 read is stale or marked. Reads go stale on a write to the ownership
 registers, and then neither fill the cache nor feed a check.
 
-Each of the eight check slots holds a 64-bit mark, one bit per enclave, and
-each table read a marked bit. The bump broadcast sets the bumped enclave's bit
-in every slot in its first pass that is not free, and marks every read in
-flight. A marked read still feeds the slots that wait on it but fills nothing
-and takes no merge. The pipeline is empty in the broadcast cycle, because the
-hold stops launches two cycles ahead of it, so a mark never changes under a
-check in the pipeline.
+Each of the eight check slots holds a 64-bit mark, one bit per enclave, a
+pointer bit and a pass state, and each table read a marked bit. The bump
+broadcast sets the bumped enclave's bit in every slot in its first pass that
+is not free, and marks every read in flight, including one whose data returns
+in that cycle. A marked read still feeds the slots that wait on it but fills
+nothing and takes no merge, and the cache's flush wins over its fill anyway.
+The pipeline is empty in the broadcast cycle, because the hold stops launches
+two cycles ahead of it, so a mark never changes under a check in the
+pipeline. A table-page check ignores host bumps altogether.
 
-The discard is decided in the second stage, where the answer is formed. The
-slot's mark, masked of the host bit for a table-page check, is indexed by the
-requester and by the owner of the entry used, and either hit discards the
-check. The slot then goes back to the start with nothing carried and its mark
-cleared, in a pass state that says it was discarded. Such a slot is replayed
-only while the hold is low, and from its launch on it is a check sent again,
-which raises ``own_epoch_busy`` and is never judged again. A slot passes
-through three pass states in all, first pass, discarded and sent again, and
-returns to the first when it is freed.
+The broadcast also sets the pointer bit of a slot that holds a table
+descriptor, or will get one from a read in flight, and has not got its word
+of page entries yet: a slot waiting on a read, or one carrying a descriptor.
+A slot waiting for a free read slot carries nothing and looks its descriptor
+up again, so it needs no pointer bit.
+
+The outcome is decided in the second stage, where the answer is formed. The
+slot's mark is indexed by the requester and by the owner of the entry used,
+and the pointer bit counts when the answer comes through a word of page
+entries. A hit on the requester, when it is an enclave, drops the check,
+which answers at once with an error that the stale walk ignores. Any other hit discards it. The
+slot then goes back to the start with nothing carried and its mark cleared,
+in a pass state that says it was discarded. Such a slot is replayed only
+while the hold is low, and from its launch on it is a check sent again, which
+raises ``own_epoch_resent`` and is never judged again. A slot passes through
+three pass states in all, first pass, discarded and sent again, and returns
+to the first when it is freed.
+
+The pointer bit covers a case that the entry alone does not. Region R points
+to array X, where enclave 5 shares page p with enclave 3. A check of p for
+enclave 3 reads R's descriptor, and then R becomes uniform and enclave 5 is
+shot down, which marks the check with 5. Once DONE reads 1 the monitor may
+reuse X for a region whose pages were free, and the check's word read may
+then find an entry that gives p to enclave 3. That entry names no bumped
+enclave, so only the pointer bit discards the check.
 
 For example, a data-page check of enclave 7 reads a uniform descriptor from
 the cache, which names enclave 5 as owner in shared-read, and then waits for

@@ -5,8 +5,11 @@ Before any design work, the architecture was reviewed independently by
 working concrete cases through it. A second review of the architecture added
 the cases R2-1 to R2-6. The walk-progress change of the architecture (WP-1 to
 WP-4) was reviewed again against the specification, which added R3-1 to
-R3-6. Each row gives the failing case, its severity, the
-fix now in the design and the test or run that covers it.
+R3-6. The change that lets a bump wait only for results already checked (L2-5
+of the architecture's review) was reviewed against the specification and the
+epoch pipeline model, which added OWR-1 to OWR-7. Each row gives the failing
+case, its severity, the fix now in the design and the test or run that covers
+it.
 
 A test named as bench: test runs in ``make test``, and alone with ``make bench
 BENCH_NAME=bench TESTCASE=test``. The protocol models run in ``make model``
@@ -27,15 +30,16 @@ bench whose file list binds them.
        the bump's cache flush, fills the cache, and the restarted walk grants
        the reclaimed page under the new epoch.
      - critical
-     - A bump takes effect only once every check in progress has been
-       answered and no table read is in flight (see WP-1), so no read crosses
-       it. An ownership-register write still makes every table read and check
-       in flight stale. Stale data fills nothing and answers nothing, the
-       check is sent again, and nothing merges onto a stale read.
+     - A table read in flight when a bump takes effect, or returning in its
+       broadcast cycle, is marked. It fills nothing and takes no merge, and
+       the checks waiting on it are judged by their marks when they end (see
+       OWR-1 and OWR-2). An ownership-register write still makes every table
+       read and check in flight stale. Stale data fills nothing and answers
+       nothing, the check is sent again, and nothing merges onto a stale read.
      - top: dr1_table_read_across_reclaim; system:
        stale_walk_across_shootdown (the read is held across EPOCH_BUMP and
-       SHOOTDOWN, DONE must not come while it is held, and the page is denied
-       after DONE); ``make formal``: pgo_own
+       SHOOTDOWN, DONE comes while it is held, and the load is denied after
+       its release and after DONE); ``make formal``: pgo_own
    * - DR-2
      - Misses merged by page alone give the host the enclave's page and key
        after an enclave exit, or one ASID's page to another.
@@ -178,9 +182,10 @@ bench whose file list binds them.
        needs two reads, so a walk of enclave 7 that depends on nothing the
        monitors touch never finishes.
      - major
-     - A bump waits until every check in progress has been answered and
-       every result checked before it has reached the core, and no new check
-       starts meanwhile. Nothing is in flight across a bump.
+     - A bump waits until every result checked before it has reached the
+       core, and no check starts or steps in its first pass meanwhile. Checks
+       in progress are marked and judged when they end (L2-5), and a check
+       sent again once is waited for rather than discarded again.
      - progress: handout_storm_latency40, handout_storm_latency200 (every
        walk of the nine mode pairs finishes on all four nodes, none
        restarted, worst walk, bump wait and DONE printed); sdn:
@@ -260,17 +265,85 @@ bench whose file list binds them.
        the bump for about two memory reads, so DONE comes later than 48
        cycles after the write, or than 8 cycles after the last token.
      - major
-     - No fix in the design, because the architecture accepts the check
-       window. The specification states the targets with no check in
-       progress, and the known-issues list keeps the case open for the
-       customer.
-     - progress: shootdown_targets_with_walks (16 cycles with walks held at a
-       PTE read, 44 to 48 cycles at a 40-cycle memory with a check in
-       progress, printed and not asserted)
+     - A bump no longer waits for a check in its first pass (L2-5), so the
+       targets hold with checks in progress. The one wait left is for a check
+       that an earlier bump sent again.
+     - progress: shootdown_targets_with_walks (both figures asserted with
+       checks in progress at every node, at 40 and 200 cycles of memory
+       latency)
    * - R3-6
      - The specification pointed to a bound on the bump wait that it did not
        give, and the architecture's two reads hold only for one check.
      - minor
-     - The interface specification states the bound for up to eight checks,
-       and for one.
-     - sdn: bump_waits_for_busy; the epoch checker's wait-bound assertion
+     - The interface specification states the bound by the number of checks
+       sent again that are in progress when the bump enters its wait.
+     - sdn: bump_waits_for_busy; the epoch checker's wait-bound assertions
+   * - OWR-1
+     - A check reads a descriptor that points to array X, a bump marks it,
+       the monitor reuses X for a region whose pages were free once DONE
+       reads 1, and the check's word read finds an entry that gives the page
+       to the requester, naming no bumped enclave, so the check stands.
+     - critical
+     - A check marked after it read a table descriptor and before it had its
+       word of page entries is discarded whatever the entry names. The
+       specification says when software may reuse an array page.
+     - ``make formal``: pgo_own (an answer through a word read after a bump
+       that followed its descriptor read fails the proof); the ownership
+       checker's discard assertions in every bench
+   * - OWR-2
+     - A table read whose data returns in the broadcast cycle fills the
+       cache after the flush, and a later check of the reclaimed page hits
+       the old word.
+     - critical
+     - Such a read counts as marked and fills nothing, and a flush wins over
+       a fill in the same cycle, in the specification and in the cache.
+     - ``make formal``: pgo_own; the ownership checker's fill assertion in
+       every bench
+   * - OWR-3
+     - Eight checked results each wait for an L2 fill whose RAM ports are
+       taken by lookups, so a bump with no check sent again waits longer
+       than 32 cycles and DONE comes later than 48 cycles after the write.
+     - target missed
+     - No change to the bound. The miss queue forwards a walk result to its
+       L1 slots from a register in the cycle after the completion, whether
+       or not its fill has found a port, and a fill still waiting when a bump
+       takes effect is dropped (R3-1), so no answer waits for a fill. The
+       specification now derives the 32 cycles from the completion slots'
+       response port and the L1 ports' answers.
+     - the epoch checker's assertion that a bump with no check sent again in
+       progress takes effect within 32 cycles of entering the wait, in every
+       bench; progress: shootdown_targets_with_walks
+   * - OWR-4
+     - The worked example of L2-5 gives the walk of enclave 5 an answer after
+       a bump of enclave 5, although that walk is stale.
+     - minor
+     - The example now uses a walk of enclave 7 on a page that enclave 5
+       shares, and says what enclave 5's own walk does.
+     - reading
+   * - OWR-5
+     - A check of a walk that the bump made stale is sent again for nothing,
+       and the next bump waits for it.
+     - minor
+     - Such a check is dropped with an answer that the stale walk ignores,
+       and the walk restarts from the root.
+     - ptw: requester_bump_restarts_walk; the ownership checker's assertion
+       that a dropped check belongs to a bumped enclave requester
+   * - OWR-6
+     - The epoch pipeline model never lets a check end in the checker's
+       pipeline during a wait, has every check name the enclave, and its
+       variant without the wait for a check sent again fails on another
+       rule.
+     - minor
+     - The model has the checker's pipeline, walks of the enclave and of
+       another requester, entries that name the enclave or another owner, and
+       the variant fails on an answered check sent again. The protocol
+       models page lists what the model leaves out.
+     - ``make model``: epoch_pipeline and its variant rows
+   * - OWR-7
+     - The text on two bumps within one check, the read latency and the
+       bound for five to eight checks sent again was loose.
+     - minor
+     - The specification says that either bump can discard the check, counts
+       cycles with ARREADY low in the latency, and tightens the bound for
+       five to eight checks.
+     - reading

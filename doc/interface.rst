@@ -364,7 +364,8 @@ again or was already in the checker's pipeline (see `Bump wait`_). Other work
 goes on, and results already checked keep moving. A check still in progress
 is not waited for. It is marked with the bumped enclave, and when it ends it
 is discarded and sent again if what it read may predate a change that the
-bump stands for (see `Ownership checks across a bump`_). So every translation given out after a bump was checked
+bump stands for, or dropped if the bump made its walk stale (see `Ownership
+checks across a bump`_). So every translation given out after a bump was checked
 against table entries that no later bump has made stale, and carries the tag
 of the current epoch. A walk that ends in a fault while a bump waits is held
 back until the bump has taken effect. How long the wait can last is given
@@ -399,35 +400,45 @@ Ownership checks across a bump
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A check is in progress from the cycle in which the instance's ownership
-checker accepts it until it is answered, and it reads a region descriptor and, for a region
-with a page table, a word of page entries, each from the ownership cache or
-from memory. Every check in progress carries a mark, the set of enclaves
-bumped at this instance while it runs. A bump that takes effect flushes the
-ownership cache and adds its enclave to the mark of every check in progress.
-A table read in flight at that moment is marked too. Its data never fills the
-cache and no later check merges onto it, but the checks already waiting on it
-take its data.
+checker accepts it until it is answered. It reads a region descriptor and, for
+a region with a page table, a word of page entries, each from the ownership
+cache or from memory. Every check in progress carries a mark, the set of
+enclaves bumped at this instance while it runs. A bump that takes effect
+flushes the ownership cache and adds its enclave to the mark of every check in
+progress. A table read in flight at that moment is marked too, and so is a
+read whose data arrives in the bump's broadcast cycle. A marked read never
+fills the cache and no later check merges onto it, but the checks already
+waiting on it take its data. In a cycle with both a flush and a fill, the
+flush wins. The mark of a check of a page-table page, stage 1 or G-stage,
+leaves out the host, so a host bump never discards a table-page check.
 
-When a marked check ends, it is discarded if an enclave in its mark is
+When a marked check ends, it is dealt with as follows, in this order:
 
-* the requester of the walk, or
-* the owner named by the page entry that the check used (the entry of a
-  uniform descriptor, or the page's entry in a word of page entries), when
-  that entry is owned.
+#. If its requester is an enclave in its mark (never the host), the bump has
+   made the walk or completion stale, so the check is dropped. It answers at
+   once with a denial that the walk ignores, and the walk restarts from the
+   root with new checks.
+#. If the entry that it used (the entry of a uniform descriptor, or the
+   page's entry in a word of page entries) is owned by an enclave in its
+   mark, or its requester is the host and the host is in its mark, the check
+   is discarded.
+#. If a bump marked it after it had read a descriptor that points to an
+   array of page entries and before it had the word of page entries, the
+   check is discarded whatever the entry names. A descriptor read in flight
+   at the bump counts as read before it, and a word read in flight as not
+   yet had. The monitor may reuse the array's page once the shootdown that
+   followed the descriptor's change is done, so the word may no longer
+   belong to the region.
+#. Otherwise the check stands.
 
-For a check of a page-table page, stage 1 or G-stage, the host in the mark is
-ignored, so a host bump never discards a table-page check. A discarded check
-answers nothing. It is sent again from the start through the flushed cache,
-and the walk gets the answer of the check sent again. A free entry, an
-invalid or reserved descriptor, a page at or beyond OWN_LIMIT, a read
-answered with an error and a check made with checking disabled name no
-enclave.
-
-A marked check that is not discarded stands. Software follows every change of
-an owned entry with a bump of the owner that the entry named before the
-change (see `Ownership table`_), so an entry that names no bumped enclave has
-not changed since it was read, or has changed only from free, and the answer
-was right when the entry was read.
+A discarded check answers nothing. It is sent again from the start through
+the flushed cache, and the walk gets the answer of the check sent again. A
+free entry, an invalid or reserved descriptor, a page at or beyond OWN_LIMIT,
+a read answered with an error and a check made with checking disabled name
+no enclave. A check that stands is right, because software follows every
+change of an owned entry with a bump of the owner that the entry named before
+the change (see `Ownership table`_). An entry that names no bumped enclave
+has therefore not changed since it was read, or has changed only from free.
 
 A check is discarded at most once. A check sent again is never marked,
 because no bump takes effect while it is in progress (see `Bump wait`_), and
@@ -440,11 +451,12 @@ single discard.
 
 Seen from the ports, the answer of a walk's ownership check therefore comes
 from the table as it stood at some cycle between the start of the check and
-its answer, and never from an entry that names an enclave, or that belongs to
-a requester, that was bumped at this instance after the entry was read and
-before the answer (the host excepted for table pages). A check that found an
-owner that was not bumped answers from that entry even if the answer comes
-after the bump.
+its answer. It never comes from an entry that names an enclave bumped at this
+instance between the entry's read and the answer, nor for a requester bumped
+in that time (the host excepted for table pages in both), nor from a word
+read through a descriptor after a bump that came between the two reads. A
+check that found an owner that was not bumped answers from that entry even
+if the answer comes after the bump.
 
 Bump wait
 ~~~~~~~~~
@@ -464,8 +476,9 @@ progress. Fences are carried out while a bump waits.
 The wait depends on memory in one case only, a check sent again that is still
 in progress. With S such checks in progress when the bump enters the wait
 (at most eight, one per check slot of the ownership checker) and L the
-longest read latency of the memory, from the address handshake to the data,
-the wait lasts at most the cycles below.
+longest read latency of the memory, from the cycle in which the block
+presents the read address to the data (so any cycles with ARREADY low count
+in L), the wait lasts at most the cycles below.
 
 .. list-table::
    :header-rows: 1
@@ -478,17 +491,26 @@ the wait lasts at most the cycles below.
    * - 1 to 4
      - 3(L + 16) + 32
    * - 5 to 8
-     - (2S + 1)(L + 16) + 32
+     - (2 + ⌈S / 2⌉)(L + 16) + 32
 
 The 32 cycles cover the results checked before the wait on their way to the
-core. A table read takes at most L + 16 cycles from the check's miss to its
-data reaching the check, and a check sent again needs at most two. The four
-table reads in flight when the wait begins end within L + 16 cycles, and no
-check in its first pass starts a read during the wait, so after that up to
-four checks sent again each have a read slot free, and more of them share the
-four. The four walkers hold at most four reads, so a table read never waits
-for a read ID. At a 40-cycle memory one check sent again gives a bound of 200
+core. The checker's pipeline ends its last first-pass check within three
+cycles of the hold. Completion slots hand results to the miss queue one a
+cycle, resting only in bump and invalidation cycles, and the miss queue
+forwards each to its L1 slots in the next cycle, whether or not its L2 fill
+has found a RAM port (a fill still waiting when the bump takes effect is
+dropped). Each L1 port then answers its slots one a cycle. Eight results with
+a rest cycle between each, and eight answers on one data port, fit in 32
 cycles.
+
+A table read takes at most L + 16 cycles from the check's miss to its data
+reaching the check, and a check sent again needs at most two. The four table
+reads in flight when the wait begins end within L + 16 cycles, and no check
+in its first pass starts a read during the wait. After that, up to four
+checks sent again each have a read slot free, and more of them share the
+four, issuing their 2S reads in at most ⌈2S / 4⌉ + 1 more rounds. The four
+walkers hold at most four reads, so a table read never waits for a read ID.
+At a 40-cycle memory one check sent again gives a bound of 200 cycles.
 
 The wait runs from the cycle in which the bump enters it to its broadcast
 cycle. At the monitor port, an EPOCH_BUMP write that finds no bump waiting or
@@ -497,8 +519,9 @@ wait states.
 
 A check is sent again only when a bump discards it, and it is waited for only
 by a bump that enters the wait before it has finished. So the wait for memory
-needs two bumps within the time of one check, the first of them an enclave
-that the check's requester or entry names. A write to the ownership
+needs two bumps within the time of one check, the first of them discarding
+it by its entry or its descriptor (a check dropped for its requester is not
+sent again). A write to the ownership
 registers during the wait restarts the checks in flight, and the bound then
 counts from that write. Bumps queued behind the first keep checks out, so
 each takes effect two or three cycles after the one before. A parked bump
@@ -506,24 +529,27 @@ enters the wait once its previous counter reads zero, ahead of new bumps and
 lowest enclave first.
 
 Take a 40-cycle memory and an empty ownership cache. In cycle 0 the
-completion slot of a walk of enclave 5 at instance 1 starts the check of its
-data page, a page with an entry in a word of page entries. In cycle 1 the
-monitor writes SHOOTDOWN enc=5 at instance 0, and the last access of
-enclave 5 outstanding at instance 1 retires in cycle 6. The command reaches
-instance 1 a few cycles after the write, and the bump there enters the wait
-with no checked result on its way and no check sent again, so it takes effect
-two cycles later, adds enclave 5 to the check's mark and moves the counter.
-Instance 1 acknowledges once its previous counter reads zero. DONE reads 1
-within 48 cycles of the write, and when the access retires after that bump,
-within 8 cycles of its token. The check
-still needs its descriptor and its word, about two reads of L + 16 cycles.
-When it ends near cycle 100, the page's entry either names enclave 5 (or the
-requester is enclave 5) and the check is discarded and sent again, or it
-names another owner and the check stands. In the first case the walk ends
-near cycle 200 with the answer of the entry as the monitor rewrote it, a
-denial or a translation with the new key index, and in the second case near
-cycle 100 with the old entry's answer. A second bump at instance 1 between
-cycles 100 and 200 waits for the check sent again, up to 200 cycles.
+completion slot of a walk of enclave 7 at instance 1 starts the check of its
+data page, a page that enclave 5 shares with enclave 7 in shared-read, with
+its entry in a word of page entries. In cycle 1 the monitor, having made the
+page private to enclave 5, writes SHOOTDOWN enc=5 at instance 0, and the last
+access of enclave 5 outstanding at instance 1 retires in cycle 6. The command
+reaches instance 1 a few cycles after the write, and the bump there enters the
+wait with no checked result on its way and no check sent again, so it takes
+effect two cycles later, adds enclave 5 to the check's mark and moves the
+counter. Instance 1 acknowledges once its previous counter reads zero. DONE
+reads 1 within 48 cycles of the write, and when the access retires after that
+bump, within 8 cycles of its token. The check still needs its descriptor and
+its word, about two reads of L + 16 cycles. When it ends near cycle 100, the
+word it read names enclave 5, so the check is discarded and sent again, and
+near cycle 200 the walk ends with the entry as the monitor rewrote it, here a
+denial of enclave 7 (or, had the page been given to enclave 7, a translation
+with its new key index). Had the entry named another owner, say enclave 9
+sharing the page, the check would have stood and the walk would have ended
+near cycle 100 with that entry's answer. Had the walk been enclave 5's own,
+the check would have been dropped at its end and the walk restarted from the
+root. A second bump at instance 1 between cycles 100 and 200 waits for the
+check sent again, up to 200 cycles.
 
 EPOCH_BUMP holds ``apb_pready_o`` low until the bump that serves it takes
 effect, and completes in that bump's broadcast cycle, so a translation
@@ -867,7 +893,9 @@ included. The checks in progress rely on this (see `Ownership checks across a
 bump`_): every change of an owned entry, its state and key index included,
 must be followed at every instance by a bump of the owner that the entry
 named before the change, and only an entry that was free may be given out
-without one.
+without one. A page that held an array of page entries may be used again, as
+the array of another region or otherwise, only once the SHOOTDOWN that
+followed the change of the descriptor that pointed to it has read DONE.
 
 Violation log
 -------------
@@ -1042,16 +1070,17 @@ Requests that meet
        arrays are clear.
    * - a bump with walks in flight
      - the bump waits for the checked results only. The ownership checks in
-       progress are marked, and each is discarded and sent again when it
-       ends if its requester or its entry names the bumped enclave. Walks
-       whose requester is the bumped enclave (never the host) then restart.
-       Walks of other requesters run on.
+       progress are marked and judged when they end (see `Ownership checks
+       across a bump`_). Walks whose requester is the bumped enclave (never
+       the host) restart, and their checks are dropped. Walks of other
+       requesters run on.
    * - two bumps within one ownership check
-     - if the first bump's enclave is the check's requester or the owner
-       named by its entry, the check is discarded when it ends and sent
+     - if the first bump discards the check when it ends, the check is sent
        again, and a second bump that comes while the check sent again is in
-       progress waits for it. Otherwise the check is marked with both
-       enclaves, and neither bump waits for it.
+       progress waits for it. If the check is still in its first pass when
+       the second bump takes effect, it is marked with both enclaves,
+       neither bump waits for it, and it is discarded at its end if either
+       enclave discards it.
    * - a bump that must wait for the wrap, and a bump of another enclave
      - the first is parked until its previous counter drains, and the second
        takes effect meanwhile

@@ -22,15 +22,21 @@ requested, and which accesses retire on the three token channels.
 
 A waiting bump holds off ownership checks, so a walk that reaches its data
 page while a bump is requested or in its broadcast cycle waits in the slot,
-and a check in its first pass does not end meanwhile. The bump is taken once
-no checked result is still in the slot on its way to the core and no check
-that was sent again is in progress. A check in its first pass is not waited
-for. The bump's broadcast marks it, and a marked check is discarded when it
-ends and sent again, once. Every check in the model names the enclave,
-because a check that names no bumped enclave stands, and its translation
-belongs to another enclave whose counters the model does not hold. A result
-from an L2 hit is not checked, so it does not hold up a bump, and one that has
-not left when the bump takes effect is looked up again. A bump into epoch 0 or
+and a check in its first pass takes no step meanwhile. A check waits for
+memory, then passes the checker's pipeline, where it ends or goes back for
+another read, and a check that entered the pipeline before the bump was
+requested may end during the wait. The bump is taken once the pipeline is
+empty, no checked result is still in the slot on its way to the core and no
+check that was sent again is in progress. A check in its first pass is not
+waited for. The bump's broadcast marks it, and when it ends it is dealt with
+by the rules of the specification. The walk is chosen to be E's own or that
+of another requester on a page that E shares, and the check's entry to name E
+or another owner. A marked check of E's own walk is dropped and the walk
+restarts. One whose entry names E is discarded and sent again once, after
+the bump that waits, if any, has taken effect. One whose entry names another
+owner stands, and its translation, counted under that owner, leaves the
+model. A result from an L2 hit is not checked, so it does not hold up a bump,
+and one that has not left when the bump takes effect is looked up again. A bump into epoch 0 or
 128 with old accesses outstanding waits as before. With one enclave this is
 the same as the parked bump of the design, and other enclaves' bumps passing a
 parked one are checked by the epoch proof instead (see Formal proofs).
@@ -51,7 +57,7 @@ shootdown's broadcast cycle is doomed. The model checks the following:
   the core
 - a waiting bump is held up for at most one cycle by anything but a checked
   result, a check sent again or its previous counter, so it never waits for a
-  check in its first pass
+  check in its first pass that is waiting for memory
 - once the ring node has seen prev-zero after a shootdown's bump, nothing
   doomed is left at the core, in a response register or in the slot
 - every shootdown can still complete from every reachable state
@@ -88,36 +94,40 @@ Results
      - time
      - result
    * - as committed
-     - 7,168
-     - 11 s
+     - 11,300
+     - 122 s
      - no error
    * - a bump marks no check, so none is discarded
-     - 1,586
-     - 1 s
+     - 1,364
+     - 22 s
      - a check from before the bump is answered
    * - a bump does not wait for a check sent again
-     - 1,282
-     - 1 s
-     - bump takes effect before a checked result reaches the core
+     - 8,107
+     - 58 s
+     - a check from before the bump is answered
    * - a bump waits for every check in progress, as before
-     - 1,970
-     - 1 s
+     - 375
+     - 5 s
      - a bump waits for an ownership read
-   * - a check in its first pass may end while a bump waits
-     - 558
-     - under 1 s
+   * - a check in its first pass may step while a bump waits
+     - 948
+     - 15 s
+     - old-epoch translation or access at shootdown done
+   * - bump ready ignores the checker's pipeline
+     - 768
+     - 11 s
      - bump takes effect before a checked result reaches the core
    * - bump ready ignores the checked result in the slot
-     - 1,240
-     - 1 s
+     - 1,364
+     - 20 s
      - bump takes effect before a checked result reaches the core
    * - no hold on new checks while a bump waits
-     - 7,248
-     - 16 s
+     - 11,894
+     - 99 s
      - no error
    * - wait bound of 0 cycles instead of 1
-     - 214
-     - under 1 s
+     - 296
+     - 6 s
      - a bump waits for an ownership read
    * - epoch modulus 8
      - 24,322
@@ -153,18 +163,24 @@ of the model with one constant or one line changed, to see that each rule is
 needed and that the checks can fail, and no make target repeats them. The
 constants MARK_CHECKS, WAIT_FOR_RESENT, WAIT_FOR_CHECKS and WAIT_BOUND give
 the second, third, fourth and last of the rows on the bump wait. The rows on
-the bump wait were run on the model as committed, and the rows from epoch
-modulus 8 down on the model before the bump wait and the check were added,
-and have not been repeated since. A failing run stops at its first error, so
-its state count varies with thread timing. The row without the wait for a
-check sent again was run on one thread. Its check sent again ends in the
-cycle in which the bump is taken, and the result is still in the slot at the
-broadcast.
+the bump wait were run on the model as committed, on one thread each, and the
+rows from epoch modulus 8 down on the model before the bump wait and the
+check were added, and have not been repeated since. A failing run stops at
+its first error, so its state count varies with thread timing. In the row
+without the wait for a check sent again, the check sent again misses in the
+pipeline, waits for memory while the bump takes effect and is then answered
+from data that the shootdown's bump has made old.
 
 Holding new checks off during the wait is not needed in the model, because a
-check started then cannot end before the bump takes effect and is marked by
+check started then cannot step before the bump takes effect and is marked by
 it. The design holds both, since its checker would answer a new check from
 the cache within three cycles, and in the model both rules come to the same.
+
+The model leaves out the ownership cache, table reads and their merges,
+descriptors and ownership-register writes, so the marked reads, the flush
+that wins over a fill in a broadcast cycle and the discard of a check that
+read a descriptor before a bump and its word after it are not in it. The
+ownership proof covers them (see Formal proofs).
 
 What the model found
 ~~~~~~~~~~~~~~~~~~~~
@@ -209,8 +225,9 @@ Decisions
   specification bounds it in cycles of memory latency.
 - A discarded check is sent again at once when no bump waits. When one does,
   the check stays back until that bump has taken effect, so that the bump does
-  not wait for it. The model sends it at once, since its first pass cannot
-  end while a bump waits.
+  not wait for it.
+- A check of a walk that the bump made stale is dropped rather than sent
+  again, since the walk restarts from the root anyway.
 - The outstanding limit compares the counters alone. Up to two responses
   being counted and two requests taken in the same cycle can still be added,
   which sets the model's core capacity at the limit plus three. In the

@@ -5,16 +5,21 @@
 -- hits only), one TLB entry of E, one L2 request or walk with the ownership
 -- check of its data page, up to five accesses outstanding at the core with
 -- three token channels, and the bump requester of the ring node with one
--- shootdown at a time. A waiting bump holds off new ownership checks and is
--- taken once no checked result is still on its way to the core and no check
--- that was sent again is in progress. A check in progress when a bump takes
--- effect is marked, and a marked check is discarded and sent again once.
--- Every check names the enclave, because a check that names no bumped
--- enclave stands and its translation is not counted under this enclave. Left
--- out: a second enclave (its flops are separate, and a bump of another
+-- shootdown at a time. A waiting bump holds off ownership checks in their
+-- first pass and is taken once no checked result is still on its way to the
+-- core, the checker's pipeline is empty and no check that was sent again is
+-- in progress. A check in progress when a bump takes effect is marked. The
+-- walk is E's own or another requester's on a page that E shares, and the
+-- entry that its check reads names E or another owner. A marked check of
+-- E's own walk is dropped with the stale walk, one whose entry names E is
+-- discarded and sent again once, and one whose entry names another owner
+-- stands and gives a translation that is not counted under E. Left out: a
+-- second enclave's counters (its flops are separate, and a bump of another
 -- enclave only adds to the running total), fault responses, invalidations,
 -- merged slots, the L2 queue-full path, the ring itself (in the
--- ring-and-epoch model), and epochs and counters wider than the sizes below.
+-- ring-and-epoch model), the ownership cache, table reads and their merges,
+-- descriptors, ownership-register writes, and epochs and counters wider than
+-- the sizes below.
 
 const
   EPOCHS: 4;          -- epoch modulus, 256 in the design
@@ -59,17 +64,26 @@ type
     doomed: boolean;
   end;
 
-  -- SLOT_WALK covers the L2 lookup and the walk up to the data page, and
-  -- SLOT_CHECK the ownership check of that page
-  slot_state_t: enum { SLOT_FREE, SLOT_SEND, SLOT_WALK, SLOT_CHECK, SLOT_DONE };
+  -- SLOT_WALK covers the L2 lookup and the walk up to the data page. The
+  -- ownership check of that page waits for memory in SLOT_CHECK and passes
+  -- the checker's pipeline in SLOT_PIPE, from which it ends or goes back to
+  -- SLOT_CHECK for another read.
+  slot_state_t: enum { SLOT_FREE, SLOT_SEND, SLOT_WALK, SLOT_CHECK, SLOT_PIPE,
+                       SLOT_DONE };
+
+  -- a check is in its first pass, discarded and not yet sent again, or sent
+  -- again
+  pass_t: enum { PASS_FIRST, PASS_DISCARDED, PASS_RESENT };
 
   slot_t: record
     state: slot_state_t;
-    stale: boolean;       -- SLOT_WALK: a bump met the walk
-    marked: boolean;      -- SLOT_CHECK: a bump took effect during the check
-    resent: boolean;      -- SLOT_CHECK: the check was discarded once
+    own_walk: boolean;    -- SLOT_WALK to SLOT_PIPE: the requester is E
+    stale: boolean;       -- SLOT_WALK to SLOT_PIPE: a bump of E met E's walk
+    names: boolean;       -- SLOT_CHECK, SLOT_PIPE: the entry names E
+    pass: pass_t;         -- SLOT_CHECK, SLOT_PIPE
+    marked: boolean;      -- SLOT_CHECK, SLOT_PIPE: a bump took effect during it
     fresh: boolean;       -- SLOT_DONE
-    doomed: boolean;      -- SLOT_WALK, SLOT_CHECK, SLOT_DONE
+    doomed: boolean;      -- SLOT_WALK to SLOT_DONE
     checked: boolean;     -- SLOT_DONE: a walk result rather than an L2 hit
   end;
 
@@ -231,26 +245,45 @@ begin
   return slot.state = SLOT_DONE & slot.checked;
 end;
 
--- A check that a bump waits for: one sent again, or with WAIT_FOR_CHECKS any
-function waited_check(): boolean;
+function in_check(): boolean;
 begin
-  if slot.state != SLOT_CHECK then
-    return false;
-  end;
-  return WAIT_FOR_CHECKS | (WAIT_FOR_RESENT & slot.resent);
+  return slot.state = SLOT_CHECK | slot.state = SLOT_PIPE;
 end;
 
 -- A check sent again, for which a bump may wait on memory
 function resent_check(): boolean;
 begin
-  return slot.state = SLOT_CHECK & slot.resent;
+  return in_check() & slot.pass = PASS_RESENT;
 end;
 
-procedure start_check(resent: boolean);
+-- A check that a bump waits for: one sent again, or with WAIT_FOR_CHECKS any
+function waited_check(): boolean;
+begin
+  return in_check() & (WAIT_FOR_CHECKS | (WAIT_FOR_RESENT & resent_check()));
+end;
+
+-- A check that may not step while a bump waits
+function held_check(): boolean;
+begin
+  return slot.state = SLOT_CHECK & slot.pass != PASS_RESENT & !WAIT_FOR_CHECKS;
+end;
+
+procedure start_check(own_walk: boolean; names: boolean; pass: pass_t);
 begin
   set_slot(slot, SLOT_CHECK);
+  slot.own_walk := own_walk;
+  slot.stale := false;
+  slot.names := names;
+  slot.pass := pass;
   slot.marked := false;
-  slot.resent := resent;
+  slot.doomed := false;
+end;
+
+procedure restart_walk(own_walk: boolean);
+begin
+  set_slot(slot, SLOT_WALK);
+  slot.own_walk := own_walk;
+  slot.stale := false;
   slot.doomed := false;
 end;
 
@@ -317,22 +350,28 @@ end;
 
 -- One clock cycle. The parameters are this cycle's free choices: requests
 -- on the two ports, a new bump request, whether the L2 answer (hit) or the
--- walk reaches the data-page check, or the check ends (arrive), whether a
--- held answer leaves, and which accesses retire.
+-- walk reaches the data-page check, or a check enters the checker's
+-- pipeline (arrive), whether a check in the pipeline ends (hit), whether a
+-- held answer leaves, whose walk starts and what a check's entry names, and
+-- which accesses retire.
 ruleset request0: boolean; request1: boolean; new_bump: request_t;
-        arrive: boolean; hit: boolean; answer: boolean; retire_mask: mask_t do
+        arrive: boolean; hit: boolean; answer: boolean; own_walk: boolean;
+        names: boolean; retire_mask: mask_t do
 rule "clock"
   (new_bump = NO_BUMP | bump_request = NO_BUMP)
-  & (!hit | (arrive & slot.state = SLOT_WALK))
+  & (!hit | (arrive & slot.state = SLOT_WALK) | slot.state = SLOT_PIPE)
   & (!arrive | hit | slot.state != SLOT_WALK | !hold())
-  -- a check in its first pass does not end while a bump waits
-  & (!arrive | slot.state != SLOT_CHECK | slot.resent | !hold() | WAIT_FOR_CHECKS)
+  -- a check in its first pass takes no step while a bump waits
+  & (!arrive | !held_check() | !hold())
   & (new_bump != SHOOTDOWN_BUMP | shootdown = SD_IDLE)
   & (!request0 | (current + previous < LIMIT & slot.state = SLOT_FREE))
   & (!request1 | (current + previous < LIMIT & entry.valid))
   & (!arrive | slot.state = SLOT_WALK | slot.state = SLOT_CHECK)
-  & (!answer | slot.state = SLOT_DONE
-     | (arrive & (slot.state = SLOT_CHECK | (slot.state = SLOT_WALK & hit))))
+  & (!answer | slot.state = SLOT_DONE | (slot.state = SLOT_PIPE & hit)
+     | (arrive & slot.state = SLOT_WALK & hit))
+  -- choices that only matter where they are taken
+  & (!own_walk | slot.state = SLOT_SEND)
+  & (!names | (slot.state = SLOT_WALK & arrive & !hit) | (slot.state = SLOT_PIPE & hit))
   & (forall i: access_id_t do !retired(retire_mask, i) | access[i].valid end)
   & retire_count(retire_mask) <= 3
 ==>
@@ -404,7 +443,7 @@ begin
     prev_zero := false;
   end;
   ready := !bump_q & !(bump_needs_empty(epoch) & previous != 0)
-           & !checked_result() & !waited_check();
+           & !checked_result() & !waited_check() & slot.state != SLOT_PIPE;
   taken := bump_request != NO_BUMP & ready;
   done := shootdown = SD_WAIT & prev_zero;
 
@@ -468,9 +507,7 @@ begin
       set_slot(slot, SLOT_SEND);
     end;
   case SLOT_SEND:
-    set_slot(slot, SLOT_WALK);
-    slot.stale := false;
-    slot.doomed := false;
+    restart_walk(own_walk);
   case SLOT_WALK:
     if arrive & hit then
       if bump_q | slot.stale then
@@ -483,22 +520,35 @@ begin
     elsif arrive then
       if slot.stale then
         -- a stale walk restarts from the root and starts no check
-        slot.stale := false;
-        slot.doomed := false;
+        restart_walk(slot.own_walk);
       else
         assert !slot.doomed "a walk from before the bump starts its check";
-        start_check(false);
+        start_check(slot.own_walk, names, PASS_FIRST);
       end;
     end;
   case SLOT_CHECK:
     if arrive then
-      if slot.marked & !slot.resent then
-        -- discarded once and sent again from the flushed cache
-        start_check(true);
-      else
-        assert !slot.doomed "a check from before the bump is answered";
-        install(answer, true, next_response[0]);
+      slot.state := SLOT_PIPE;
+      if slot.pass = PASS_DISCARDED then
+        slot.pass := PASS_RESENT;
       end;
+    end;
+  case SLOT_PIPE:
+    if !hit then
+      -- another read
+      slot.state := SLOT_CHECK;
+    elsif slot.stale then
+      -- dropped with E's stale walk, which restarts from the root
+      restart_walk(slot.own_walk);
+    elsif slot.marked & slot.pass = PASS_FIRST & slot.names then
+      -- discarded once, to be sent again from the flushed cache
+      start_check(slot.own_walk, names, PASS_DISCARDED);
+    elsif !slot.names then
+      -- stands, with a translation counted under the entry's owner
+      set_slot(slot, SLOT_FREE);
+    else
+      assert !slot.doomed "a check from before the bump is answered";
+      install(answer, true, next_response[0]);
     end;
   case SLOT_DONE:
     if answer then
@@ -518,10 +568,10 @@ begin
   -- flight becomes old, a walk in flight becomes stale
   if bump_q then
     clear_entry(entry);
-    if slot.state = SLOT_WALK then
+    if (slot.state = SLOT_WALK | in_check()) & slot.own_walk then
       slot.stale := true;
     end;
-    if slot.state = SLOT_CHECK & MARK_CHECKS then
+    if in_check() & slot.pass = PASS_FIRST & MARK_CHECKS then
       slot.marked := true;
     end;
     for p: port_t do
@@ -538,7 +588,10 @@ begin
       slot.fresh := false;
     end;
     if bump_shootdown_q then
-      if slot.state = SLOT_WALK | slot.state = SLOT_CHECK | slot.state = SLOT_DONE then
+      -- a discarded check holds no data, and another requester's walk has
+      -- not read the entry yet
+      if (in_check() & slot.pass != PASS_DISCARDED) | slot.state = SLOT_DONE
+         | (slot.state = SLOT_WALK & slot.own_walk) then
         slot.doomed := true;
       end;
       for p: port_t do
