@@ -23,7 +23,7 @@ module pgo_epoch_formal
     input logic [ CHANNELS-1:0]               retire_valid_i,
     input logic [ CHANNELS-1:0][ACCESS_W-1:0] retire_access_i,
     input logic [ENCLAVE_W-1:0]               readback_enclave_i,
-    input logic [          4:0]               busy_i
+    input logic [          5:0]               busy_i
 );
 
   localparam int unsigned PENDING_BOUND = 6;
@@ -85,6 +85,7 @@ module pgo_epoch_formal
       .ptw_epoch_busy_i           (busy_i[1]),
       .l2_epoch_busy_i            (busy_i[2]),
       .tlb_epoch_busy_i           (busy_i[4:3]),
+      .own_epoch_resent_i         (busy_i[5]),
       .epoch_hold_o               (hold)
   );
 

@@ -1,9 +1,13 @@
-// Proof harness for the ownership checker: stale data and reads in flight
+// Proof harness for the ownership checker: stale data, marked checks and reads in flight
 //
-// The memory model writes a marker into the key of every entry that it returns: the number
-// of flushes seen before the read was issued. A page-entry read copies the marker from the
-// descriptor that gave its address, since the table pointer covers the key bits. An answer
-// taken from data read before the latest flush therefore carries an old marker.
+// One enclave, a free constant, is watched. The memory model writes a marker into the key of
+// every entry that it returns: the number of register writes and of bumps of the watched
+// enclave seen before the read was issued. A page-entry read copies the key marker from the
+// descriptor that gave its address, since the table pointer covers the key bits, and puts the
+// bump count at its own issue into the state and reserved bits. An answer taken from data read
+// before the latest register write, or from an entry of the watched enclave, or for it, read
+// before its latest bump, carries an old marker, and so does a word read after a bump that
+// came after its descriptor.
 
 module pgo_own_formal
   import pgo_pkg::*;
@@ -11,17 +15,19 @@ module pgo_own_formal
     input logic clk_i,
 
     // Free inputs from the walkers, the memory and the registers
-    input logic                  ptw_own_req_valid_i,
-    input own_req_t              ptw_own_req_i,
-    input logic                  axi_own_read_ready_i,
-    input logic                  axi_own_resp_valid_i,
-    input logic [READ_TAG_W-1:0] axi_own_resp_tag_i,
-    input logic [AXI_DATA_W-1:0] axi_own_resp_data_i,
-    input logic                  axi_own_resp_error_i,
-    input own_config_t           regs_own_config_i,
-    input logic                  regs_own_flush_i,
-    input logic                  epoch_bump_valid_i,
-    input logic                  epoch_hold_i
+    input logic                         ptw_own_req_valid_i,
+    input own_req_t                     ptw_own_req_i,
+    input logic                         axi_own_read_ready_i,
+    input logic                         axi_own_resp_valid_i,
+    input logic        [READ_TAG_W-1:0] axi_own_resp_tag_i,
+    input logic        [AXI_DATA_W-1:0] axi_own_resp_data_i,
+    input logic                         axi_own_resp_error_i,
+    input own_config_t                  regs_own_config_i,
+    input logic                         regs_own_flush_i,
+    input logic                         epoch_bump_valid_i,
+    input logic        [ ENCLAVE_W-1:0] epoch_bump_enclave_i,
+    input logic        [ ENCLAVE_W-1:0] watched_i,
+    input logic                         epoch_hold_i
 );
 
   localparam int unsigned TAGS = 1 << READ_TAG_W;
@@ -30,6 +36,8 @@ module pgo_own_formal
   localparam int unsigned MARK_LSB = 16;
   localparam int unsigned TABLE_FLAG = PA_W - 1;
   localparam int unsigned OWNED_BIT = ENTRY_W - 1;
+  localparam int unsigned COUNT_W = KEY_W / 2;
+  localparam int unsigned WORD_MARK_LSB = KEY_W;
 
   // Reset in the first cycle only
   logic rst_ni;
@@ -51,9 +59,14 @@ module pgo_own_formal
   logic       own_ptw_resp_valid_o;
   own_resp_t  own_ptw_resp_o;
   logic       own_epoch_busy_o;
+  logic       own_epoch_resent_o;
   logic       own_axi_read_valid_o;
   read_req_t  own_axi_read_o;
   read_resp_t axi_own_resp;
+
+  bump_t      bump;
+
+  assign bump.enclave = epoch_bump_enclave_i;
 
   pgo_own u_dut (
       .clk_i               (clk_i),
@@ -71,31 +84,44 @@ module pgo_own_formal
       .regs_own_config_i   (regs_own_config_i),
       .regs_own_flush_i    (regs_own_flush_i),
       .epoch_bump_valid_i  (epoch_bump_valid_i),
+      .epoch_bump_i        (bump),
       .epoch_hold_i        (epoch_hold_i),
-      .own_epoch_busy_o    (own_epoch_busy_o)
+      .own_epoch_busy_o    (own_epoch_busy_o),
+      .own_epoch_resent_o  (own_epoch_resent_o)
   );
 
-  // Flush count, the marker of the current data
-  logic                  flush;
-  logic [     KEY_W-1:0] generation_q;
+  // Register writes and bumps of the watched enclave, the marker of the current data
+  logic               watched_bump;
+  logic [COUNT_W-1:0] register_count_q;
+  logic [COUNT_W-1:0] watched_count_q;
+  logic [  KEY_W-1:0] generation;
 
-  assign flush = regs_own_flush_i || epoch_bump_valid_i;
+  assign watched_bump = epoch_bump_valid_i && (epoch_bump_enclave_i == watched_i);
+  assign generation   = {watched_count_q, register_count_q};
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      generation_q <= '0;
-    end else if (flush) begin
-      generation_q <= generation_q + 1'b1;
+      register_count_q <= '0;
+      watched_count_q  <= '0;
+    end else begin
+      if (regs_own_flush_i) begin
+        register_count_q <= register_count_q + 1'b1;
+      end
+      if (watched_bump) begin
+        watched_count_q <= watched_count_q + 1'b1;
+      end
     end
   end
 
   // Checks and reads open at the ports
-  logic                  req_fire;
-  logic                  read_fire;
-  logic [      TAGS-1:0] check_open_q;
-  logic [      TAGS-1:0] read_open_q;
-  logic [TAGS-1:0][PA_W-1:0] read_addr_q;
-  logic [TAGS-1:0][KEY_W-1:0] read_mark_q;
+  logic                           req_fire;
+  logic                           read_fire;
+  logic [TAGS-1:0]                check_open_q;
+  logic [TAGS-1:0][ENCLAVE_W-1:0] check_enclave_q;
+  logic [TAGS-1:0]                check_table_q;
+  logic [TAGS-1:0]                read_open_q;
+  logic [TAGS-1:0][     PA_W-1:0] read_addr_q;
+  logic [TAGS-1:0][    KEY_W-1:0] read_mark_q;
 
   assign req_fire  = ptw_own_req_valid_i && own_ptw_req_ready_o;
   assign read_fire = own_axi_read_valid_o && axi_own_read_ready_i;
@@ -107,14 +133,16 @@ module pgo_own_formal
     end else begin
       for (int unsigned t = 0; t < TAGS; t++) begin
         if (req_fire && (ptw_own_req_i.tag == READ_TAG_W'(t))) begin
-          check_open_q[t] <= 1'b1;
+          check_open_q[t]    <= 1'b1;
+          check_enclave_q[t] <= ptw_own_req_i.enclave;
+          check_table_q[t]   <= ptw_own_req_i.kind != CHECK_DATA;
         end else if (own_ptw_resp_valid_o && (own_ptw_resp_o.tag == READ_TAG_W'(t))) begin
           check_open_q[t] <= 1'b0;
         end
         if (read_fire && (own_axi_read_o.tag == READ_TAG_W'(t))) begin
           read_open_q[t] <= 1'b1;
           read_addr_q[t] <= own_axi_read_o.addr;
-          read_mark_q[t] <= generation_q;
+          read_mark_q[t] <= generation;
         end else if (axi_own_resp_valid_i && (axi_own_resp_tag_i == READ_TAG_W'(t))) begin
           read_open_q[t] <= 1'b0;
         end
@@ -123,8 +151,8 @@ module pgo_own_formal
   end
 
   // Memory data: descriptors are uniform or point to a table, and every key holds a marker
-  logic [     PA_W-1:0] resp_addr;
-  logic [    KEY_W-1:0] resp_mark;
+  logic [      PA_W-1:0] resp_addr;
+  logic [     KEY_W-1:0] resp_mark;
   logic [AXI_DATA_W-1:0] resp_data;
 
   assign resp_addr = read_addr_q[axi_own_resp_tag_i];
@@ -135,6 +163,8 @@ module pgo_own_formal
       resp_mark = resp_addr[MARK_LSB+:KEY_W];
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         resp_data[lane*ENTRY_W+:KEY_W] = resp_mark;
+        resp_data[lane*ENTRY_W+WORD_MARK_LSB+:COUNT_W] =
+            read_mark_q[axi_own_resp_tag_i][KEY_W-1-:COUNT_W];
         resp_data[lane*ENTRY_W+OWNED_BIT] = 1'b1;
       end
     end else begin
@@ -150,14 +180,16 @@ module pgo_own_formal
   assign axi_own_resp.error = axi_own_resp_error_i;
 
   // Environment
-  own_config_t config_q;
-  logic        bump_allowed_q;
+  own_config_t                 config_q;
+  logic        [ENCLAVE_W-1:0] watched_q;
+  logic                        bump_allowed_q;
 
-  // The epoch unit lets a bump take effect only after a cycle with the hold up and the
-  // checker idle
+  // The epoch unit lets a bump take effect only after a cycle with the hold up, nothing in
+  // the checker's pipeline and no check sent again, and keeps the hold up in the broadcast cycle
   always_ff @(posedge clk_i) begin
     config_q       <= regs_own_config_i;
-    bump_allowed_q <= epoch_hold_i && !own_epoch_busy_o;
+    watched_q      <= watched_i;
+    bump_allowed_q <= epoch_hold_i && !own_epoch_busy_o && !own_epoch_resent_o;
   end
 
   always_comb begin
@@ -165,7 +197,8 @@ module pgo_own_formal
       assume (regs_own_config_i == config_q);
       assume (regs_own_config_i.enable);
       assume (regs_own_config_i.base[PA_W-1:PA_W-2] == 2'b00);
-      assume (!epoch_bump_valid_i || bump_allowed_q);
+      assume (!epoch_bump_valid_i || (bump_allowed_q && epoch_hold_i));
+      assume (watched_i == watched_q);
       assume (!req_fire || !check_open_q[ptw_own_req_i.tag]);
       assume (!axi_own_resp_valid_i || read_open_q[axi_own_resp_tag_i]);
       if (axi_own_resp_valid_i && !resp_addr[TABLE_FLAG]) begin
@@ -175,10 +208,38 @@ module pgo_own_formal
     end
   end
 
-  // No answer comes from data read before the latest flush
+  // No answer comes from data read before the latest register write. An entry of the watched
+  // enclave, or any entry for it as requester, was read after its latest bump, and no bump of
+  // it came between a descriptor and its word. A table-page check ignores host bumps.
+  logic                 answer_valid;
+  logic                 answer_word;
+  logic                 answer_watched;
+  logic                 host_ignored;
+  logic [  COUNT_W-1:0] entry_mark;
+  logic [  COUNT_W-1:0] descriptor_mark;
+  logic [  COUNT_W-1:0] word_mark;
+  logic [ENCLAVE_W-1:0] answer_requester;
+
+  assign answer_valid = rst_ni && own_ptw_resp_valid_o && !own_ptw_resp_o.error
+                        && own_ptw_resp_o.entry.owned;
+  assign answer_word = own_ptw_resp_o.granule == GRANULE_4K;
+  assign answer_requester = check_enclave_q[own_ptw_resp_o.tag];
+  assign host_ignored = check_table_q[own_ptw_resp_o.tag] && (watched_i == '0);
+  assign answer_watched = (own_ptw_resp_o.entry.owner == watched_i)
+                          || (answer_requester == watched_i);
+  assign descriptor_mark = own_ptw_resp_o.entry.key[KEY_W-1-:COUNT_W];
+  assign word_mark = {own_ptw_resp_o.entry.state, own_ptw_resp_o.entry.reserved};
+  assign entry_mark = answer_word ? word_mark : descriptor_mark;
+
   always_comb begin
-    if (rst_ni && own_ptw_resp_valid_o && !own_ptw_resp_o.error && own_ptw_resp_o.entry.owned) begin
-      answer_current : assert (own_ptw_resp_o.entry.key == generation_q);
+    if (answer_valid) begin
+      answer_current : assert (own_ptw_resp_o.entry.key[COUNT_W-1:0] == register_count_q);
+      if (answer_watched && !host_ignored) begin
+        answer_after_bump : assert (entry_mark == watched_count_q);
+      end
+      if (answer_word && !host_ignored) begin
+        word_after_descriptor : assert (word_mark == descriptor_mark);
+      end
     end
   end
 

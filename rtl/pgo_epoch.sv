@@ -1,9 +1,10 @@
 // Epochs of the 64 enclaves and their counters of accesses outstanding under the current
 // and the previous epoch. A bump from the ring node first waits in a one-entry stage, which
-// holds off new ownership checks, until the checks in progress and the results on their way
-// to the core have drained. It is then broadcast from a register, and the epoch and both
-// counters change at the end of the broadcast cycle. A bump into epoch 0 or 128 with old
-// accesses outstanding is parked per enclave instead, and enters the wait once they retire.
+// holds ownership checks in their first pass, until the results already checked have reached
+// the core and no check sent again is in progress. It is then broadcast from a register, and
+// the epoch and both counters change at the end of the broadcast cycle. A bump into epoch 0
+// or 128 with old accesses outstanding is parked per enclave instead, and enters the wait
+// once they retire.
 
 module pgo_epoch
   import pgo_pkg::*;
@@ -33,8 +34,9 @@ module pgo_epoch
     input  logic            [ENCLAVE_W-1:0]                regs_epoch_enclave_i,
     output epoch_readback_t                                epoch_regs_readback_o,
     output logic                                           epoch_regs_underflow_o,
-    // Bump wait: checks in progress and checked results on their way to the core
+    // Bump wait: checked results on their way to the core, and checks sent again
     input  logic                                           own_epoch_busy_i,
+    input  logic                                           own_epoch_resent_i,
     input  logic                                           ptw_epoch_busy_i,
     input  logic                                           l2_epoch_busy_i,
     input  logic            [          1:0]                tlb_epoch_busy_i,
@@ -182,13 +184,14 @@ module pgo_epoch
   end
 
   // Bump wait
-  // The hold is registered and keeps new ownership checks out. A check accepted in the cycle
-  // before the hold rose already shows in the checker's busy, so the bump may take effect
-  // once the hold and every busy input have been seen together for one cycle. Bumps are
-  // broadcast at least two cycles apart. The hold also covers the cycle after a request at
-  // the port, when the ring node reloads its request register, so that bumps queued back to
-  // back keep it up and only the first of them waits for checks.
-  assign busy_any = own_epoch_busy_i || ptw_epoch_busy_i || l2_epoch_busy_i || (|tlb_epoch_busy_i);
+  // The hold is registered and keeps ownership checks in their first pass still. A check
+  // launched in the cycle before the hold rose already shows in the checker's busy, so the
+  // bump may take effect once the hold and every busy input have been seen together for one
+  // cycle. Bumps are broadcast at least two cycles apart. The hold also covers the cycle after
+  // a request at the port, when the ring node reloads its request register, so that bumps
+  // queued back to back keep it up and only the first of them waits.
+  assign busy_any = own_epoch_busy_i || own_epoch_resent_i || ptw_epoch_busy_i || l2_epoch_busy_i
+                    || (|tlb_epoch_busy_i);
   assign bump_fire = wait_valid_q && hold_q && !busy_any && !bump_valid_q;
   assign wait_valid_d = wait_enter || (wait_valid_q && !bump_fire);
 

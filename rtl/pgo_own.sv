@@ -5,9 +5,10 @@
 // miss parks the slot on a table read (merged onto a read in flight to the same word), and
 // the returning data wakes the slot, which runs the pipeline again carrying that data. An
 // ownership register write flushes the cache and sends every check in flight back to the
-// start, and reads in flight at that time fill nothing when they return. A bump only
-// flushes the cache, because the epoch unit holds off new checks and lets the bump take
-// effect only once every check and table read here has finished.
+// start. A bump takes effect with checks parked here: it flushes the cache, marks every
+// check in its first pass with the bumped enclave and every table read in flight, and a
+// marked check that ends on data the bump may have changed is discarded and sent again once,
+// or dropped if the bump made its walk stale.
 
 module pgo_own
   import pgo_pkg::*;
@@ -32,10 +33,13 @@ module pgo_own
     input own_config_t regs_own_config_i,
     input logic        regs_own_flush_i,
     input logic        epoch_bump_valid_i,
+    input bump_t       epoch_bump_i,
 
-    // Bump wait: no new check while held, checks in progress reported
+    // Bump wait: no check in its first pass steps while held; answers on their way and
+    // checks sent again are reported
     input  logic epoch_hold_i,
-    output logic own_epoch_busy_o
+    output logic own_epoch_busy_o,
+    output logic own_epoch_resent_o
 );
 
   localparam int unsigned SLOTS = 8;
@@ -87,6 +91,12 @@ module pgo_own
     STEP_WORD      = 2'd2
   } step_e;
 
+  typedef enum logic [1:0] {
+    PASS_FIRST     = 2'd0,
+    PASS_DISCARDED = 2'd1,
+    PASS_RESENT    = 2'd2
+  } pass_e;
+
   logic stale;
   logic cache_flush;
 
@@ -112,10 +122,19 @@ module pgo_own
   logic        [      SLOTS-1:0]                  slot_word_level_q;
   carry_e      [      SLOTS-1:0]                  slot_carry_q;
   logic        [      SLOTS-1:0][ AXI_DATA_W-1:0] slot_data_q;
+  logic        [      SLOTS-1:0][  ENCLAVE_W-1:0] slot_enclave_q;
+  logic        [      SLOTS-1:0]                  slot_table_q;
+
+  // Marks: enclaves bumped during the first pass, and a bump that came between a descriptor
+  // and its word
+  pass_e       [      SLOTS-1:0]                  slot_pass_q;
+  logic        [      SLOTS-1:0][   ENCLAVES-1:0] slot_mark_q;
+  logic        [      SLOTS-1:0]                  slot_pointer_q;
 
   // Table reads
   logic        [      READS-1:0]                  read_valid_q;
   logic        [      READS-1:0]                  read_stale_q;
+  logic        [      READS-1:0]                  read_marked_q;
   logic        [      READS-1:0][WORD_ADDR_W-1:0] read_addr_q;
 
   // Cache
@@ -130,11 +149,14 @@ module pgo_own
   logic        [     READ_W-1:0]                  resp_read;
   logic                                           resp_current;
 
-  assign resp_take    = axi_own_resp_valid_i;
-  assign resp_read    = axi_own_resp_i.tag[READ_W-1:0];
+  // A marked read feeds the slots waiting on it but fills nothing. Data returning in a bump's
+  // broadcast cycle counts as marked, since the flush of that cycle would not cover it.
+  assign resp_take = axi_own_resp_valid_i;
+  assign resp_read = axi_own_resp_i.tag[READ_W-1:0];
   assign resp_current = resp_take && !read_stale_q[resp_read] && !stale;
-  assign fill_valid   = resp_current && !axi_own_resp_i.error;
-  assign fill_addr    = read_addr_q[resp_read];
+  assign fill_valid   = resp_current && !read_marked_q[resp_read] && !epoch_bump_valid_i
+                        && !axi_own_resp_i.error;
+  assign fill_addr = read_addr_q[resp_read];
 
   pgo_own_cache #(
       .ENTRIES(OWN_CACHE_ENTRIES),
@@ -151,13 +173,15 @@ module pgo_own
       .flush_i      (cache_flush)
   );
 
-  // Pipeline launch: replays first, then new checks
+  // Pipeline launch: replays first, then new checks. Under the hold only checks sent again
+  // replay, so that no other check ends while a bump waits.
   logic              ready_any;
   logic [SLOT_W-1:0] ready_slot;
   logic              free_any;
   logic [SLOT_W-1:0] free_slot;
   logic              launch_replay;
   logic              launch_new;
+  logic              launch_resend;
 
   always_comb begin
     ready_any  = 1'b0;
@@ -165,7 +189,8 @@ module pgo_own
     free_any   = 1'b0;
     free_slot  = '0;
     for (int unsigned i = SLOTS; i > 0; i--) begin
-      if (slot_state_q[i-1] == SLOT_READY) begin
+      if ((slot_state_q[i-1] == SLOT_READY)
+          && (!epoch_hold_i || (slot_pass_q[i-1] == PASS_RESENT))) begin
         ready_any  = 1'b1;
         ready_slot = SLOT_W'(i - 1);
       end
@@ -179,6 +204,7 @@ module pgo_own
   assign own_ptw_req_ready_o = active_q && free_any && !ready_any && !epoch_hold_i;
   assign launch_replay       = ready_any;
   assign launch_new          = ptw_own_req_valid_i && own_ptw_req_ready_o;
+  assign launch_resend       = launch_replay && (slot_pass_q[ready_slot] == PASS_DISCARDED);
 
   // Stage 1: descriptor
   logic                    p1_valid_q;
@@ -221,6 +247,7 @@ module pgo_own
   own_page_entry_t                      p1_entry;
   own_granule_e                         p1_granule;
   logic                                 p1_error;
+  logic                                 p1_uniform;
   logic            [   WORD_ADDR_W-1:0] p1_addr;
   logic            [ENTRY_SELECT_W-1:0] p1_entry_select;
 
@@ -238,6 +265,7 @@ module pgo_own
     p1_entry   = ENTRY_FREE;
     p1_granule = GRANULE_2M;
     p1_error   = 1'b0;
+    p1_uniform = 1'b0;
     p1_addr    = p1_desc_addr;
     if (!regs_own_config_i.enable) begin
       p1_entry   = ENTRY_HOST;
@@ -256,7 +284,10 @@ module pgo_own
       // Every kind is listed, and an idle stage holds an unknown descriptor, so no unique
       case (p1_desc_kind)
         REGION_INVALID: p1_entry = ENTRY_FREE;
-        REGION_UNIFORM: p1_entry = own_page_entry_t'(p1_desc[DESC_ENTRY_LSB+:ENTRY_W]);
+        REGION_UNIFORM: begin
+          p1_entry   = own_page_entry_t'(p1_desc[DESC_ENTRY_LSB+:ENTRY_W]);
+          p1_uniform = 1'b1;
+        end
         REGION_TABLE: begin
           p1_step = STEP_WORD;
           p1_addr = {
@@ -281,6 +312,8 @@ module pgo_own
   own_page_entry_t                      p2_entry_q;
   own_granule_e                         p2_granule_q;
   logic                                 p2_error_q;
+  logic                                 p2_uniform_q;
+  logic                                 p2_carried_word_q;
   logic            [   WORD_ADDR_W-1:0] p2_addr_q;
   logic            [ENTRY_SELECT_W-1:0] p2_entry_select_q;
 
@@ -301,6 +334,8 @@ module pgo_own
       p2_entry_q        <= p1_entry;
       p2_granule_q      <= p1_granule;
       p2_error_q        <= p1_error;
+      p2_uniform_q      <= p1_uniform;
+      p2_carried_word_q <= (p1_carry_q == CARRY_WORD);
       p2_addr_q         <= p1_addr;
       p2_entry_select_q <= p1_entry_select;
     end
@@ -327,14 +362,45 @@ module pgo_own
   assign p2_desc_found = p2_live && (p2_step_q == STEP_DESC_MISS) && p2_hit;
   assign p2_miss = p2_live && (p2_step_q != STEP_ANSWER) && !p2_hit;
 
-  // Nothing merges onto a stale read, nor onto one whose data is returning now
+  // Outcome of a check in its first pass. Its mark is indexed by the requester and by the
+  // owner of the entry found, and the pointer bit counts for an entry from a word. A hit on
+  // an enclave requester drops the check, whose walk the same bump made stale; any other hit
+  // discards it, to be sent again from the start.
+  own_page_entry_t                 p2_found;
+  logic                            p2_from_word;
+  logic            [ ENCLAVES-1:0] p2_mark;
+  logic            [ENCLAVE_W-1:0] p2_requester;
+  logic                            p2_first;
+  logic                            p2_requester_hit;
+  logic                            p2_entry_hit;
+  logic                            p2_pointer_hit;
+  logic                            p2_drop;
+  logic                            p2_discard;
+  logic                            p2_respond;
+
+  assign p2_found = (p2_step_q == STEP_WORD)
+                    ? own_page_entry_t'(p2_word[p2_entry_select_q*ENTRY_W+:ENTRY_W]) : p2_entry_q;
+  assign p2_from_word = (p2_step_q == STEP_WORD) || p2_carried_word_q;
+  assign p2_mark = slot_mark_q[p2_slot_q];
+  assign p2_requester = slot_enclave_q[p2_slot_q];
+  assign p2_first = slot_pass_q[p2_slot_q] == PASS_FIRST;
+  assign p2_requester_hit = p2_mark[p2_requester];
+  assign p2_entry_hit = (p2_from_word || p2_uniform_q) && p2_found.owned && p2_mark[p2_found.owner];
+  assign p2_pointer_hit = slot_pointer_q[p2_slot_q] && p2_from_word;
+  assign p2_drop = p2_answer && p2_first && p2_requester_hit && (p2_requester != '0);
+  assign p2_discard = p2_answer && p2_first && !p2_drop
+                      && (p2_requester_hit || p2_entry_hit || p2_pointer_hit);
+  assign p2_respond = p2_answer && !p2_discard;
+
+  // Nothing merges onto a stale or marked read, nor onto one whose data is returning now
   always_comb begin
     merge_any     = 1'b0;
     merge_read    = '0;
     read_free_any = 1'b0;
     read_free     = '0;
     for (int unsigned r = READS; r > 0; r--) begin
-      if (read_valid_q[r-1] && !read_stale_q[r-1] && (read_addr_q[r-1] == p2_addr_q)
+      if (read_valid_q[r-1] && !read_stale_q[r-1] && !read_marked_q[r-1]
+          && (read_addr_q[r-1] == p2_addr_q)
           && !(resp_take && (resp_read == READ_W'(r - 1)))) begin
         merge_any  = 1'b1;
         merge_read = READ_W'(r - 1);
@@ -356,15 +422,20 @@ module pgo_own
     if (!rst_ni) begin
       resp_valid_q <= 1'b0;
     end else begin
-      resp_valid_q <= p2_answer;
+      resp_valid_q <= p2_respond;
     end
   end
 
+  // A dropped check answers with an error, which its stale walk does not use
   always_ff @(posedge clk_i) begin
-    if (p2_answer) begin
+    if (p2_respond) begin
       resp_q.tag <= slot_tag_q[p2_slot_q];
-      if (p2_step_q == STEP_WORD) begin
-        resp_q.entry   <= own_page_entry_t'(p2_word[p2_entry_select_q*ENTRY_W+:ENTRY_W]);
+      if (p2_drop) begin
+        resp_q.entry   <= ENTRY_FREE;
+        resp_q.granule <= GRANULE_4K;
+        resp_q.error   <= 1'b1;
+      end else if (p2_step_q == STEP_WORD) begin
+        resp_q.entry   <= p2_found;
         resp_q.granule <= GRANULE_4K;
         resp_q.error   <= 1'b0;
       end else begin
@@ -389,9 +460,9 @@ module pgo_own
         end else if (launch_new && (free_slot == SLOT_W'(i))) begin
           slot_state_q[i] <= SLOT_PIPE;
         end else if (p2_valid_q && (p2_slot_q == SLOT_W'(i))) begin
-          if (p2_answer) begin
+          if (p2_respond) begin
             slot_state_q[i] <= SLOT_FREE;
-          end else if (p2_desc_found || !p2_live) begin
+          end else if (p2_discard || p2_desc_found || !p2_live) begin
             slot_state_q[i] <= SLOT_READY;
           end else if (merge_any || p2_allocate) begin
             slot_state_q[i] <= SLOT_WAIT_READ;
@@ -416,8 +487,10 @@ module pgo_own
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < SLOTS; i++) begin
       if (launch_new && (free_slot == SLOT_W'(i))) begin
-        slot_tag_q[i] <= ptw_own_req_i.tag;
-        slot_ppn_q[i] <= ptw_own_req_i.ppn;
+        slot_tag_q[i]     <= ptw_own_req_i.tag;
+        slot_ppn_q[i]     <= ptw_own_req_i.ppn;
+        slot_enclave_q[i] <= ptw_own_req_i.enclave;
+        slot_table_q[i]   <= ptw_own_req_i.kind != CHECK_DATA;
       end
 
       if (p2_valid_q && (p2_slot_q == SLOT_W'(i))) begin
@@ -433,6 +506,50 @@ module pgo_own
                            axi_own_resp_i.error ? CARRY_ERROR :
                            slot_word_level_q[i] ? CARRY_WORD : CARRY_DESC;
         slot_data_q[i] <= axi_own_resp_i.data;
+      end
+    end
+  end
+
+  // Passes and marks. The broadcast finds the pipeline empty, because the hold stops every
+  // launch but a resend two cycles ahead of it and the epoch unit waits for checks sent again.
+  // It marks each slot in its first pass, except a table-page check for a host bump, and sets
+  // the pointer bit of a slot that waits on a read or carries a descriptor, whose word may then
+  // come from after the bump. A slot waiting for a read slot carries nothing and looks its
+  // descriptor up again.
+  logic [SLOTS-1:0] bump_marks;
+
+  always_comb begin
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      bump_marks[i] = epoch_bump_valid_i && (slot_state_q[i] != SLOT_FREE)
+                      && (slot_pass_q[i] == PASS_FIRST)
+                      && !(slot_table_q[i] && (epoch_bump_i.enclave == '0));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_pass_q    <= {SLOTS{PASS_FIRST}};
+      slot_mark_q    <= '0;
+      slot_pointer_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < SLOTS; i++) begin
+        if (launch_new && (free_slot == SLOT_W'(i))) begin
+          slot_pass_q[i]    <= PASS_FIRST;
+          slot_mark_q[i]    <= '0;
+          slot_pointer_q[i] <= 1'b0;
+        end else if (launch_resend && (ready_slot == SLOT_W'(i))) begin
+          slot_pass_q[i] <= PASS_RESENT;
+        end else if (p2_valid_q && (p2_slot_q == SLOT_W'(i)) && p2_discard) begin
+          slot_pass_q[i]    <= PASS_DISCARDED;
+          slot_mark_q[i]    <= '0;
+          slot_pointer_q[i] <= 1'b0;
+        end else if (bump_marks[i]) begin
+          slot_mark_q[i][epoch_bump_i.enclave] <= 1'b1;
+          if ((slot_state_q[i] == SLOT_WAIT_READ)
+              || ((slot_state_q[i] == SLOT_READY) && (slot_carry_q[i] == CARRY_DESC))) begin
+            slot_pointer_q[i] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -455,19 +572,27 @@ module pgo_own
     if (!rst_ni) begin
       read_valid_q  <= '0;
       read_stale_q  <= '0;
+      read_marked_q <= '0;
       issue_head_q  <= '0;
       issue_tail_q  <= '0;
       issue_count_q <= '0;
     end else begin
       for (int unsigned r = 0; r < READS; r++) begin
         if (p2_allocate && (read_free == READ_W'(r))) begin
-          read_valid_q[r] <= 1'b1;
-          read_stale_q[r] <= 1'b0;
+          read_valid_q[r]  <= 1'b1;
+          read_stale_q[r]  <= 1'b0;
+          read_marked_q[r] <= 1'b0;
         end else if (resp_take && (resp_read == READ_W'(r))) begin
-          read_valid_q[r] <= 1'b0;
-          read_stale_q[r] <= 1'b0;
-        end else if (stale) begin
-          read_stale_q[r] <= read_valid_q[r];
+          read_valid_q[r]  <= 1'b0;
+          read_stale_q[r]  <= 1'b0;
+          read_marked_q[r] <= 1'b0;
+        end else begin
+          if (stale) begin
+            read_stale_q[r] <= read_valid_q[r];
+          end
+          if (epoch_bump_valid_i && read_valid_q[r]) begin
+            read_marked_q[r] <= 1'b1;
+          end
         end
       end
 
@@ -489,23 +614,23 @@ module pgo_own
   end
 
   // Bump wait
-  // Busy while a check holds a slot or waits in the answer register, and while any table
-  // read is allocated, stale ones included, so that no read is in flight across a bump.
-  logic slots_busy;
+  // Busy while a check is in the pipeline or its answer waits in the register. Checks parked
+  // on memory are not waited for, except those sent again.
+  logic resent_any;
 
   always_comb begin
-    slots_busy = 1'b0;
+    resent_any = 1'b0;
     for (int unsigned i = 0; i < SLOTS; i++) begin
-      slots_busy = slots_busy || (slot_state_q[i] != SLOT_FREE);
+      resent_any = resent_any || ((slot_state_q[i] != SLOT_FREE)
+                                  && (slot_pass_q[i] == PASS_RESENT));
     end
   end
 
-  assign own_epoch_busy_o = slots_busy || resp_valid_q || (|read_valid_q);
+  assign own_epoch_busy_o   = p1_valid_q || p2_valid_q || resp_valid_q;
+  assign own_epoch_resent_o = resent_any;
 
-  // Requester and kind are judged by the walker from the returned entry
   logic unused_request;
-  assign unused_request = ^{ptw_own_req_i.enclave, ptw_own_req_i.kind,
-                            axi_own_resp_i.tag[READ_TAG_W-1:READ_W],
+  assign unused_request = ^{axi_own_resp_i.tag[READ_TAG_W-1:READ_W],
                             regs_own_config_i.base[2:0],
                             p1_desc[AXI_DATA_W-1:PA_W], p1_desc[DESC_TABLE_LSB-1:2]};
 

@@ -144,6 +144,7 @@ module pgo_top
   // Bump wait
   logic                 epoch_hold;
   logic                 own_epoch_busy;
+  logic                 own_epoch_resent;
   logic                 ptw_epoch_busy;
   logic                 l2_epoch_busy;
   logic [1:0]           tlb_epoch_busy;
@@ -379,8 +380,10 @@ module pgo_top
     .regs_own_config_i   (regs_own_config),
     .regs_own_flush_i    (regs_own_flush),
     .epoch_bump_valid_i  (epoch_bump_valid),
+    .epoch_bump_i        (epoch_bump),
     .epoch_hold_i        (epoch_hold),
-    .own_epoch_busy_o    (own_epoch_busy)
+    .own_epoch_busy_o    (own_epoch_busy),
+    .own_epoch_resent_o  (own_epoch_resent)
   );
 
   // Epochs and outstanding counters
@@ -404,6 +407,7 @@ module pgo_top
     .epoch_regs_readback_o      (epoch_regs_readback),
     .epoch_regs_underflow_o     (epoch_regs_underflow),
     .own_epoch_busy_i           (own_epoch_busy),
+    .own_epoch_resent_i         (own_epoch_resent),
     .ptw_epoch_busy_i           (ptw_epoch_busy),
     .l2_epoch_busy_i            (l2_epoch_busy),
     .tlb_epoch_busy_i           (tlb_epoch_busy),

@@ -110,6 +110,7 @@ module pgo_sdn_tb
         .epoch_regs_readback_o      (readback),
         .epoch_regs_underflow_o     (underflow_o[n]),
         .own_epoch_busy_i           (epoch_busy_i[n*BUSY_W]),
+        .own_epoch_resent_i         (1'b0),
         .ptw_epoch_busy_i           (epoch_busy_i[n*BUSY_W+1]),
         .l2_epoch_busy_i            (epoch_busy_i[n*BUSY_W+2]),
         .tlb_epoch_busy_i           (epoch_busy_i[n*BUSY_W+3+:2]),

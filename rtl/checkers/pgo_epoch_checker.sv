@@ -3,20 +3,17 @@
 module pgo_epoch_checker
   import pgo_pkg::*;
 #(
-    // Longest read latency of the memory, from the address handshake to the data
+    // Longest read latency of the memory, from the read address to the data
     parameter  int unsigned MEMORY_LATENCY  = 200,
     localparam int unsigned CHANNELS        = 3,
-    // A bump waits for the ownership checks accepted before the hold rose. There are at most
-    // eight, each with a descriptor read and then a page-entry read, through four table-read
-    // slots. The four walkers hold at most four reads, so a table read never waits for one of
-    // the eight read IDs. Scheduled greedily, the sixteen reads take at most 16 / 4 + 2 rounds,
-    // and reads made stale by an ownership-register write just before can hold the slots for
-    // one more round. Each round adds 16 cycles of wake-up, replay, allocation and read-port
-    // arbitration. The last result then needs up to 160 cycles to reach the core, most of it
-    // for an L2 sweep of 128 cycles that can hold back its fill.
-    localparam int unsigned READ_ROUNDS     = 7,
+    // With no check sent again in progress, a bump waits only for the checker's pipeline and
+    // the results already checked on their way to the core. Eight checks sent again, each with
+    // a descriptor read and a word read through four table-read slots, take at most six rounds
+    // of a read, one of them for the reads in flight when the wait began, with 16 cycles of
+    // wake-up, replay, allocation and read-port arbitration in each round.
+    localparam int unsigned DELIVERY        = 32,
+    localparam int unsigned READ_ROUNDS     = 6,
     localparam int unsigned ROUND_CYCLES    = MEMORY_LATENCY + 16,
-    localparam int unsigned DELIVERY        = 160,
     localparam int unsigned BUMP_WAIT_LIMIT = READ_ROUNDS * ROUND_CYCLES + DELIVERY
 ) (
     input logic                               clk_i,
@@ -37,6 +34,7 @@ module pgo_epoch_checker
 
     // Bump wait
     input logic                 own_epoch_busy_i,
+    input logic                 own_epoch_resent_i,
     input logic                 ptw_epoch_busy_i,
     input logic                 l2_epoch_busy_i,
     input logic [          1:0] tlb_epoch_busy_i,
@@ -56,7 +54,8 @@ module pgo_epoch_checker
   logic [SUM_W-1:0] counter_sum;
   logic             busy_any;
 
-  assign busy_any = own_epoch_busy_i || ptw_epoch_busy_i || l2_epoch_busy_i || (|tlb_epoch_busy_i);
+  assign busy_any = own_epoch_busy_i || own_epoch_resent_i || ptw_epoch_busy_i || l2_epoch_busy_i
+                    || (|tlb_epoch_busy_i);
 
   // Broadcast of the previous cycle and the epoch it started from
   logic                 broadcast_seen_q;
@@ -194,6 +193,25 @@ module pgo_epoch_checker
 
   bump_wait_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_cycles_q < WAIT_W'(BUMP_WAIT_LIMIT));
+
+  // Without a check sent again in progress the wait never depends on memory, so it ends
+  // within the delivery term of the last cycle with one
+  localparam int unsigned QUIET_W = $clog2(DELIVERY + 1);
+
+  logic [QUIET_W-1:0] quiet_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_cycles_q <= '0;
+    end else if (!wait_valid_q || bump_fire || own_epoch_resent_i) begin
+      quiet_cycles_q <= '0;
+    end else if (quiet_cycles_q != QUIET_W'(DELIVERY)) begin
+      quiet_cycles_q <= quiet_cycles_q + QUIET_W'(1);
+    end
+  end
+
+  bump_wait_without_resend :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_cycles_q < QUIET_W'(DELIVERY));
 
   broadcast_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -27,6 +27,7 @@ module pgo_epoch_props
     input logic       [ENCLAVES-1:0]                wait_select_q,
     input logic       [ENCLAVES-1:0]                parked_q,
     input logic                                     own_epoch_busy_i,
+    input logic                                     own_epoch_resent_i,
     input logic                                     ptw_epoch_busy_i,
     input logic                                     l2_epoch_busy_i,
     input logic       [         1:0]                tlb_epoch_busy_i
@@ -137,7 +138,8 @@ module pgo_epoch_props
   // Waiting or parked bumps
   logic busy_any;
 
-  assign busy_any = own_epoch_busy_i || ptw_epoch_busy_i || l2_epoch_busy_i || (|tlb_epoch_busy_i);
+  assign busy_any = own_epoch_busy_i || own_epoch_resent_i || ptw_epoch_busy_i || l2_epoch_busy_i
+                    || (|tlb_epoch_busy_i);
 
   for (genvar e = 0; e < ENCLAVES; e++) begin : g_enclave
     logic             pending;

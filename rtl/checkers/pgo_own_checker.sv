@@ -1,4 +1,4 @@
-// Assertions on the ownership checker, including the stale rules and the bump wait
+// Assertions on the ownership checker: the stale rules, the marks and discards, and the bump wait
 
 module pgo_own_checker
   import pgo_pkg::*;
@@ -20,29 +20,50 @@ module pgo_own_checker
     input read_resp_t  axi_own_resp_i,
     input own_config_t regs_own_config_i,
     input logic        epoch_bump_valid_i,
+    input bump_t       epoch_bump_i,
     input logic        epoch_hold_i,
     input logic        own_epoch_busy_o,
+    input logic        own_epoch_resent_o,
 
     // Internal state
-    input logic                          stale,
-    input logic                          fill_valid,
-    input logic                          p1_valid_q,
-    input logic                          p1_redo_q,
-    input logic                          p2_valid_q,
-    input logic                          p2_redo_q,
-    input logic                          p2_live,
-    input logic                          merge_any,
-    input logic [$clog2(READS)-1:0]      merge_read,
-    input logic [        READS-1:0]      read_valid_q,
-    input logic [        READS-1:0]      read_stale_q,
-    input logic [        SLOTS-1:0][2:0] slot_state_q,
-    input logic [        SLOTS-1:0][1:0] slot_carry_q
+    input logic                                               stale,
+    input logic                                               fill_valid,
+    input logic                                               p1_valid_q,
+    input logic                                               p1_redo_q,
+    input logic                                               p2_valid_q,
+    input logic                                               p2_redo_q,
+    input logic                                               p2_live,
+    input logic            [$clog2(SLOTS)-1:0]                p2_slot_q,
+    input logic                                               p2_first,
+    input logic                                               p2_drop,
+    input logic                                               p2_discard,
+    input logic                                               p2_respond,
+    input own_page_entry_t                                    p2_found,
+    input logic                                               p2_from_word,
+    input logic                                               p2_uniform_q,
+    input logic                                               merge_any,
+    input logic            [$clog2(READS)-1:0]                merge_read,
+    input logic            [        READS-1:0]                read_valid_q,
+    input logic            [        READS-1:0]                read_stale_q,
+    input logic            [        READS-1:0]                read_marked_q,
+    input logic            [        SLOTS-1:0][          2:0] slot_state_q,
+    input logic            [        SLOTS-1:0][          1:0] slot_carry_q,
+    input logic            [        SLOTS-1:0][          1:0] slot_pass_q,
+    input logic            [        SLOTS-1:0][ENCLAVE_W-1:0] slot_enclave_q,
+    input logic            [        SLOTS-1:0]                slot_table_q,
+    input logic                                               launch_new,
+    input logic                                               launch_replay,
+    input logic                                               launch_resend,
+    input logic            [$clog2(SLOTS)-1:0]                free_slot,
+    input logic            [$clog2(SLOTS)-1:0]                ready_slot
 );
 
   localparam int unsigned TAGS = 1 << READ_TAG_W;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam logic [2:0] SLOT_FREE = 3'd0;
   localparam logic [2:0] SLOT_PIPE = 3'd1;
   localparam logic [1:0] CARRY_NONE = 2'd0;
+  localparam logic [1:0] PASS_RESENT = 2'd2;
 
   logic req_fire;
   logic read_fire;
@@ -75,16 +96,6 @@ module pgo_own_checker
   end
 
   logic slots_clean;
-  logic slots_free;
-
-  always_comb begin
-    slots_free = 1'b1;
-    for (int unsigned i = 0; i < SLOTS; i++) begin
-      if (slot_state_q[i] != SLOT_FREE) begin
-        slots_free = 1'b0;
-      end
-    end
-  end
 
   always_comb begin
     slots_clean = 1'b1;
@@ -111,8 +122,10 @@ module pgo_own_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     own_ptw_resp_valid_o |-> check_open_q[own_ptw_resp_o.tag]);
 
+  // A dropped check answers with an error whatever the configuration
   disabled_is_host :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) own_ptw_resp_valid_o && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) own_ptw_resp_valid_o
+      && !own_ptw_resp_o.error && $past(
       !regs_own_config_i.enable, 2
   ) && $past(
       !regs_own_config_i.enable, 3
@@ -142,10 +155,13 @@ module pgo_own_checker
       own_axi_read_o
   ));
 
-  // Stale data neither fills the cache nor answers a check
+  // Stale and marked data never fills the cache, nor does data in a broadcast cycle
   fill_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_valid |-> !stale && !read_stale_q[axi_own_resp_i.tag[$clog2(
+    fill_valid |-> !stale && !epoch_bump_valid_i
+      && !read_stale_q[axi_own_resp_i.tag[$clog2(
+      READS
+  )-1:0]] && !read_marked_q[axi_own_resp_i.tag[$clog2(
       READS
   )-1:0]]);
 
@@ -159,26 +175,90 @@ module pgo_own_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     stale |=> (!p1_valid_q || p1_redo_q) && (!p2_valid_q || p2_redo_q));
 
-  // Bump wait: no check starts under the hold, busy covers every check and read open at the
-  // ports, and nothing is in flight when a bump takes effect
+  // Bump wait: under the hold no check starts and only checks sent again replay, and a bump
+  // finds the pipeline empty and no check sent again
   hold_blocks_checks :
   assert property (@(posedge clk_i) disable iff (!rst_ni) epoch_hold_i |-> !own_ptw_req_ready_o);
 
-  idle_when_not_busy :
+  hold_blocks_first_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !own_epoch_busy_o |-> (check_open_q == '0) && (read_open_q == '0) && (read_valid_q == '0));
+    epoch_hold_i && launch_replay |-> slot_pass_q[ready_slot] == PASS_RESENT);
 
-  bump_nothing_in_flight :
+  answer_under_hold_resent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) own_ptw_resp_valid_o && $past(
+      epoch_hold_i, 3
+  ) |-> $past(
+      !p2_first
+  ));
+
+  busy_covers_answers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    epoch_bump_valid_i |-> (check_open_q == '0) && (read_open_q == '0) && (read_valid_q == '0)
-      && !p1_valid_q && !p2_valid_q && !own_ptw_resp_valid_o && slots_free);
+    own_ptw_resp_valid_o || p1_valid_q || p2_valid_q |-> own_epoch_busy_o);
+
+  bump_pipeline_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    epoch_bump_valid_i |-> !p1_valid_q && !p2_valid_q && !own_ptw_resp_valid_o
+      && !own_epoch_resent_o && !launch_new && !launch_replay);
 
   no_merge_on_stale :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    p2_live && merge_any |-> read_valid_q[merge_read] && !read_stale_q[merge_read]);
+    p2_live && merge_any |-> read_valid_q[merge_read] && !read_stale_q[merge_read]
+      && !read_marked_q[merge_read]);
+
+  // Marks seen from the bumps: enclaves bumped while each slot held data, cleared when a slot
+  // starts a check or is sent again. The host is left out for table-page checks.
+  logic [SLOTS-1:0][ENCLAVES-1:0] seen_q;
+  logic [SLOTS-1:0]               discarded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q      <= '0;
+      discarded_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < SLOTS; i++) begin
+        if (launch_new && (free_slot == SLOT_W'(i))) begin
+          seen_q[i]      <= '0;
+          discarded_q[i] <= 1'b0;
+        end else if (launch_resend && (ready_slot == SLOT_W'(i))) begin
+          seen_q[i] <= '0;
+        end else if (epoch_bump_valid_i && (slot_state_q[i] != SLOT_FREE)
+                     && !(slot_table_q[i] && (epoch_bump_i.enclave == '0))) begin
+          seen_q[i][epoch_bump_i.enclave] <= 1'b1;
+        end
+        if (p2_valid_q && (p2_slot_q == SLOT_W'(i)) && p2_discard) begin
+          discarded_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [ ENCLAVES-1:0] p2_seen;
+  logic [ENCLAVE_W-1:0] p2_requester;
+
+  assign p2_seen      = seen_q[p2_slot_q];
+  assign p2_requester = slot_enclave_q[p2_slot_q];
+
+  // No check is answered from an entry that names an enclave bumped while it ran, or for a
+  // requester bumped meanwhile, and no check is discarded twice
+  answer_not_marked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    p2_valid_q && p2_respond && !p2_drop |-> !p2_seen[p2_requester]
+      && !((p2_from_word || p2_uniform_q) && p2_found.owned && p2_seen[p2_found.owner]));
+
+  discard_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    p2_valid_q && p2_discard |-> !discarded_q[p2_slot_q] && p2_first);
+
+  drop_for_bumped_requester :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    p2_valid_q && p2_drop |-> (p2_requester != '0) && p2_seen[p2_requester]);
+
+  resent_never_bumped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    epoch_bump_valid_i |-> !own_epoch_resent_o);
 
   logic unused_fields;
-  assign unused_fields = ^{ptw_own_req_i, axi_own_resp_i, regs_own_config_i};
+  assign unused_fields = ^{ptw_own_req_i, axi_own_resp_i, regs_own_config_i, p2_found};
 
 endmodule
 
