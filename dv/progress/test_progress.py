@@ -580,25 +580,22 @@ async def waiting_fill_dropped_by_bump_and_fence(dut):
 
     await warm_pressure(env, node, vas)
 
-    # Reclaim: the page is freed and its owner bumped while the walk checks the data page, so
-    # the check answers from the old word and the bump waits for it
+    # Reclaim: the walk's check answers from the entry before the reclaim, and the page is
+    # freed and its owner bumped as soon as the load is answered, while the fill waits. A bump
+    # that met the check in progress would have discarded it instead.
     victim = await hold_check(env, node, reclaimed_pa, reclaimed_va + 0x10)
-    env.own.set_page(reclaimed_pa, FREE)
-    bump = cocotb.start_soon(env.epoch_bump(node, enclave))
     pressure = Pressure(env, node, vas)
     driver = cocotb.start_soon(pressure.run())
     await bench.cycles(40)
     bench.reads[node].release()
     await bench.wait_request(victim, walk_limit(40))
-    operation = await bump
+    env.own.set_page(reclaimed_pa, FREE)
+    operation = await env.epoch_bump(node, enclave)
     pressure.stop = True
     await driver
     require(env, not victim.fault and victim.resp["paddr"] == reclaimed_pa + 0x10,
             f"the load checked before the reclaim answered {victim.describe()}, expected "
             f"{reclaimed_pa + 0x10:#x}")
-    require(env, operation["cycle"] > victim.resp_cycle,
-            f"EPOCH_BUMP completed at cycle {operation['cycle']}, before the load checked "
-            f"ahead of it was answered at cycle {victim.resp_cycle}")
     check_pressure(env, pressure, victim.resp_cycle - 4, operation["cycle"], "bump")
     await env.shootdown(node, enclave)
     after = await env.access(node, LOAD, reclaimed_va + 0x10)

@@ -975,9 +975,9 @@ async def stale_walk_across_shootdown(dut):
     await reclaim_across(va, pte, lambda: space.stage1.map(va, new_pa, PageSize.SIZE_4K, "rwx"),
                          "PTE read held")
 
-    # Ownership word of the data page held, then the page given away. A bump waits for the
-    # check in progress, so neither the local EPOCH_BUMP nor the shootdown can finish until the
-    # read is released.
+    # Ownership word of the data page held, then the page given away. A bump marks the check in
+    # progress instead of waiting for it, so the local EPOCH_BUMP and the shootdown both finish
+    # while the read is held.
     initiator = 2
     data_block = env.data(PageSize.SIZE_2M)
     data_pa = data_block + 0x5000
@@ -997,46 +997,23 @@ async def stale_walk_across_shootdown(dut):
     env.own.set_page(data_pa, owned_by(7, key=7))
     denied = env.expected(node, va, Access.LOAD)
     env.require(not denied.ok, f"the page given away still translates: {denied.describe()}")
-    bump = cocotb.start_soon(env.epoch_bump(node, enclave))
-    await env.shootdown(initiator, enclave, wait=False)
-    held_until = bench.cycle + 400
-    while bench.cycle < held_until:
-        status = await env.sd_status(initiator)
-        env.require(not status & regs.SD_DONE,
-                    f"DONE at cycle {bench.cycle} with an ownership read held")
-    env.require(not bump.done(), "EPOCH_BUMP was taken with an ownership check in progress")
+    await env.epoch_bump(node, enclave)
+    record = await env.shootdown(initiator, enclave, limit=3000)
+    env.require(reads.held, f"DONE at cycle {record['done_cycle']} came after the read's release")
     env.require(request.resp is None, f"answered with its read held: {request.describe()}")
 
-    # The old word completes the check: the load either keeps the old translation under the
-    # old epoch, and DONE then waits for its token, or it is denied
+    # The old word ends a check marked with the load's own enclave, so the check is dropped, the
+    # walk restarts and the load is denied by the new owner's entry
     reads.hold = None
     reads.release()
     await bench.wait_request(request, 3000)
     bench.log.info("ownership read held: %s; the model gave %s before the change and %s after",
                    request.describe(), old.describe(), denied.describe())
-    if request.fault:
-        env.require(request.resp["cause"] == denied.cause,
-                    f"ownership read held: {request.describe()}, the model denies with cause "
-                    f"{denied.cause}")
-    else:
-        env.require((request.resp["paddr"], request.resp["key"], request.epoch_tag)
-                    == (old.paddr, old.key, (enclave, old_epoch)),
-                    f"ownership read held: {request.describe()}, the old translation is "
-                    f"{old.describe()} under epoch {old_epoch}")
-        await bump
-        until = bench.cycle + 200
-        while bench.cycle < until:
-            status = await env.sd_status(initiator)
-            env.require(not status & regs.SD_DONE,
-                        f"DONE at cycle {bench.cycle} before the token of {request.describe()}")
+    env.require(request.fault and request.resp["cause"] == denied.cause,
+                f"ownership read held: {request.describe()}, the model denies with cause "
+                f"{denied.cause}")
     env.release(node)
-    await bump
-    record = await env.wait_done(initiator)
-    if not request.fault:
-        env.require(request.retire_cycle is not None
-                    and request.retire_cycle < record["done_cycle"],
-                    f"DONE at cycle {record['done_cycle']}, the old translation retired at "
-                    f"{request.retire_cycle}")
+
     # The EPOCH_BUMP and the shootdown's part may have been taken as one bump at the node of
     # the held read, so its epoch comes from the model once DONE has settled the count.
     for other in range(NODES):
