@@ -14,3 +14,4 @@ rtl/checkers/pgo_fault_checker.sv
 rtl/checkers/pgo_cover.sv
 rtl/checkers/pgo_sdn_props.sv
 rtl/checkers/pgo_missq_props.sv
+rtl/checkers/pgo_top_checker.sv

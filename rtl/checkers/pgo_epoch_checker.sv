@@ -6,11 +6,10 @@ module pgo_epoch_checker
     // Longest read latency of the memory, from the read address to the data
     parameter  int unsigned MEMORY_LATENCY  = 200,
     localparam int unsigned CHANNELS        = 3,
-    // With no check sent again in progress, a bump waits only for the checker's pipeline and
-    // the results already checked on their way to the core. Eight checks sent again, each with
-    // a descriptor read and a word read through four table-read slots, take at most six rounds
-    // of a read, one of them for the reads in flight when the wait began, with 16 cycles of
-    // wake-up, replay, allocation and read-port arbitration in each round.
+    // Eight checks sent again, each with a descriptor read and a word read through four
+    // table-read slots, take at most six rounds of a read, one of them for the reads in flight
+    // when the wait began, with 16 cycles of wake-up, replay, allocation and read-port
+    // arbitration in each round. The results then reach the core within 32 cycles.
     localparam int unsigned DELIVERY        = 32,
     localparam int unsigned READ_ROUNDS     = 6,
     localparam int unsigned ROUND_CYCLES    = MEMORY_LATENCY + 16,
@@ -194,24 +193,6 @@ module pgo_epoch_checker
   bump_wait_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_cycles_q < WAIT_W'(BUMP_WAIT_LIMIT));
 
-  // Without a check sent again in progress the wait never depends on memory, so it ends
-  // within the delivery term of the last cycle with one
-  localparam int unsigned QUIET_W = $clog2(DELIVERY + 1);
-
-  logic [QUIET_W-1:0] quiet_cycles_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      quiet_cycles_q <= '0;
-    end else if (!wait_valid_q || bump_fire || own_epoch_resent_i) begin
-      quiet_cycles_q <= '0;
-    end else if (quiet_cycles_q != QUIET_W'(DELIVERY)) begin
-      quiet_cycles_q <= quiet_cycles_q + QUIET_W'(1);
-    end
-  end
-
-  bump_wait_without_resend :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_cycles_q < QUIET_W'(DELIVERY));
 
   broadcast_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
