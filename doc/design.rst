@@ -330,16 +330,26 @@ instead sets bit 9, and the check stands.
 
 The ownership proof (``make formal``) is bounded at 14 cycles from reset, and
 we have not reached an inductive proof, because the invariants over the cache
-and the slots' carried data are wide. The depth covers what it checks for the
-following reason. Stale data can reach an answer only through a cache line, a
-table read in flight, a slot's carried data or a pipeline stage, and a
-register write clears or marks each of them in the cycle it happens. A
-failing case is therefore one check's path, a descriptor read and a
-page-entry read, with one register write placed somewhere on it, and that
-fits in 14 cycles with all eight slots and four reads in use. The cache
-cannot fill its 64 lines in 14 cycles, but an eviction only drops data and a
-write clears every line. This is an argument and not a proof, and the
-known-issues list says so.
+and the slots' carried data are wide. It watches one enclave, a free
+constant, and its memory writes into every entry it returns when the read was
+issued, counted in register writes and bumps of the watched enclave. It
+checks that no answer comes from data read before the latest register write,
+that no entry of the watched enclave, or for it as requester, is answered
+from a read before its latest bump, and that no answer comes from a word read
+after a bump of it that followed the word's descriptor. The depth covers what
+it checks for the following reason. Old data can reach an answer only through
+a cache line, a table read in flight, a slot's carried data or a pipeline
+stage. A register write clears or marks each of them in the cycle it happens,
+and a bump flushes the cache and marks the reads in flight and the slots in
+their first pass. A failing case is therefore one check's path, a descriptor
+read and a page-entry read, with one register write or one bump placed
+somewhere on it, and that fits in 14 cycles with all eight slots and four
+reads in use. A check sent again reads only after the bump that discarded it,
+and no bump can come while it runs. The cache cannot fill its 64 lines in 14
+cycles, but an eviction only drops data and a flush clears every line. This
+is an argument and not a proof, and the known-issues list says so. With the
+design's discard of a word read through an old descriptor taken out, the
+proof fails (see the protocol models page).
 
 Epoch counting
 --------------

@@ -287,9 +287,9 @@ bench whose file list binds them.
      - A check marked after it read a table descriptor and before it had its
        word of page entries is discarded whatever the entry names. The
        specification says when software may reuse an array page.
-     - ``make formal``: pgo_own (an answer through a word read after a bump
-       that followed its descriptor read fails the proof); the ownership
-       checker's discard assertions in every bench
+     - system: array_page_reused_after_reclaim (the word read waits at a
+       stalled read port across the shootdown and the reuse, and the load is
+       denied); ``make formal``: pgo_own (word_after_descriptor)
    * - OWR-2
      - A table read whose data returns in the broadcast cycle fills the
        cache after the flush, and a later check of the reclaimed page hits

@@ -414,9 +414,9 @@ Formal proofs
 ``make formal`` runs every proof in ``formal/`` with SymbiYosys, side by side.
 An unbounded proof holds from every reachable state. A bounded one holds for
 the stated number of cycles after reset, and its file says why that depth was
-chosen. The ownership proof takes the longest, about 190 s of processor time,
-so the target needs a little over three minutes on a machine with a core free
-for each proof.
+chosen. The ownership proof takes the longest. Its last run took 34 minutes
+on a machine loaded with other jobs, and the proof runner reported 504 s of
+processor time.
 
 .. list-table::
    :header-rows: 1
@@ -460,12 +460,23 @@ for each proof.
        page and to no other
      - unbounded (induction)
    * - ``pgo_own``
-     - no check is answered from data read before the latest flush, every
+     - no check is answered from data read before the latest register write,
+       from an entry of an enclave or for a requester bumped since the entry
+       was read, or from a word read after a bump that followed its
+       descriptor (each for one watched enclave, a free constant), every
        answer closes an open check, and table reads stay within their slots
      - bounded, 14 cycles
    * - ``pgo_axi``
      - the read ID pool
      - unbounded (PDR)
+
+Three faults were planted by hand in copies of the ownership checker and run
+against the ownership proof with at most two checks open, an assumption of
+those runs only. Without the discard of a check whose word read follows a
+bump that came after its descriptor, word_after_descriptor fails at step 13.
+Without the discard for an entry of a bumped enclave, answer_after_bump fails
+at step 10, and with a fill that outlives the flush of a broadcast cycle, at
+step 11. All three fall within the proof's 14 cycles.
 
 The ring proof uses three instances of the ring node and reduces the epoch
 unit to its handshake. The abstract unit takes a bump whenever a free input

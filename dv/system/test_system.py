@@ -2,8 +2,8 @@
 
 import cocotb
 
-from model import (Access, CsrSelect, FaultKind, FenceKind, GMode, PageSize, S1Mode, owned_by,
-                   satp_value, table_pte)
+from model import (Access, CsrSelect, FaultKind, FenceKind, GMode, OwnState, PageSize, S1Mode,
+                   owned_by, satp_value, table_pte)
 
 from system_env import FETCH, KB4, LOAD, MB2, PORT_ACCESS, STORE, SystemEnv
 
@@ -1553,6 +1553,71 @@ def agrees(request, outcome):
         return not request.fault and request.resp["paddr"] == outcome.paddr \
             and request.resp["key"] == outcome.key
     return request.fault and request.resp["cause"] == outcome.cause
+
+
+@cocotb.test()
+async def array_page_reused_after_reclaim(dut):
+    """A check reads its descriptor, a shootdown marks it before its word read, and the array
+    page is reused once DONE reads 1, so the word that it then reads gives the page to the
+    requester. The check must be discarded and the load denied."""
+    env = await begin(dut, 231, watchdog=30000)
+    bench = env.bench
+    requester, owner, node, initiator = 3, 5, 0, 2
+    space, pages, block = await enclave_space(env, requester, asid=3, pages=2)
+    await bench.drain()
+
+    # Page p of region R is enclave 5's, shared-read, in R's array X
+    region_block = env.data(PageSize.SIZE_2M)
+    page = region_block + 0x7000
+    env.own.set_page(page, owned_by(owner, key=owner, state=OwnState.SHARED_READ))
+    region = env.own.region_of(page)
+    array = env.own.tables[region]
+    va = pages[1][0] + 0x20_0000
+    space.map(va, page, PageSize.SIZE_4K, "rwx")
+    await env.flush_ownership()
+    old = env.expected(node, va, Access.LOAD)
+    env.require(old.ok and old.key == owner, f"the shared page does not translate: {old.describe()}")
+
+    # Once the descriptor read that points to X has been taken, the memory takes no read address
+    # at this node, so the check's word read waits at the port until after the reuse
+    reads = bench.reads[node]
+    descriptor = env.own.descriptor_address(region)
+    taken = []
+
+    def stall_after_descriptor(item):
+        if item["node"] == node and item["addr"] == descriptor:
+            taken.append(bench.cycle)
+            reads.stall = 1.0
+
+    reads.memory.read_hooks.append(stall_after_descriptor)
+    request = bench.cores[node].load(va, priv=1)
+    await bench.wait_for(lambda: taken, 2000, f"the read of R's descriptor at {descriptor:#x}")
+    await bench.cycles(100)
+    reads.memory.read_hooks.remove(stall_after_descriptor)
+
+    # R becomes uniform to the host, enclave 5 is shot down, and X is then reused as the array of
+    # a region whose pages were free, with p's slot now giving its page to enclave 3
+    env.own.set_uniform(region, owned_by(0, key=0))
+    record = await env.shootdown(initiator, owner, limit=3000)
+    other = env.own.region_of(env.data(PageSize.SIZE_2M))
+    env.own.set_table(other, table=array)
+    env.own.memory.write16(array + 2 * ((page >> 12) & 511),
+                           owned_by(requester, key=requester).encode())
+    denied = env.expected(node, va, Access.LOAD)
+    env.require(not denied.ok, f"the page given to the host still translates: {denied.describe()}")
+
+    # The word, read only now, names enclave 3, which was never bumped
+    env.require(request.resp is None, f"answered with the reads stalled: {request.describe()}")
+    bench.log.info("descriptor read at cycle %d, DONE at cycle %d, reads taken again from cycle %d",
+                   taken[0], record["done_cycle"], bench.cycle)
+    reads.stall = 0.0
+    await bench.wait_request(request, 3000)
+    bench.log.info("check across the array reuse: %s; the model gives %s", request.describe(),
+                   denied.describe())
+    env.require(request.fault and request.resp["cause"] == denied.cause,
+                f"check across the array reuse: {request.describe()}, the model denies with "
+                f"cause {denied.cause}")
+    await env.finish()
 
 
 @cocotb.test()
