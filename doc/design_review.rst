@@ -189,8 +189,8 @@ bench whose file list binds them.
      - progress: handout_storm_latency40, handout_storm_latency200 (every
        walk of the nine mode pairs finishes on all four nodes, none
        restarted, worst walk, bump wait and DONE printed); sdn:
-       bump_waits_for_busy; the epoch checker's bounded-wait and
-       no-read-at-bump assertions in every bench
+       bump_waits_for_busy; the epoch checker's bounded-wait assertion and the ownership
+       checker's empty-pipeline-at-bump assertion in every bench
    * - WP-2
      - Deferring bumps and fences behind protected walks holds a SHOOTDOWN of
        an enclave with nothing outstanding behind a cold host walk, and the
@@ -277,7 +277,8 @@ bench whose file list binds them.
      - minor
      - The interface specification states the bound by the number of checks
        sent again that are in progress when the bump enters its wait.
-     - sdn: bump_waits_for_busy; the epoch checker's wait-bound assertions
+     - sdn: bump_waits_for_busy; the wait-bound assertions of the epoch and
+       top checkers
    * - OWR-1
      - A check reads a descriptor that points to array X, a bump marks it,
        the monitor reuses X for a region whose pages were free once DONE
@@ -310,9 +311,9 @@ bench whose file list binds them.
        takes effect is dropped (R3-1), so no answer waits for a fill. The
        specification now derives the 32 cycles from the completion slots'
        response port and the L1 ports' answers.
-     - the epoch checker's assertion that a bump with no check sent again in
-       progress takes effect within 32 cycles of entering the wait, in every
-       bench; progress: shootdown_targets_with_walks
+     - the top checker's assertion that a bump with no check sent again in
+       progress takes effect within 32 cycles of the hold, in every bench of
+       the whole block; progress: shootdown_targets_with_walks
    * - OWR-4
      - The worked example of L2-5 gives the walk of enclave 5 an answer after
        a bump of enclave 5, although that walk is stale.
