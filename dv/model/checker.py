@@ -328,9 +328,9 @@ class Model:
             if handle.end is None:
                 self.bump_end(index, handle, time)
 
-    def _effective_bumps(self, instance, accepted):
+    def _effective_bumps(self, instance, before):
         return [(record.enclave, record.version) for record in self.instances[instance].bumps
-                if record.end is not None and record.end < accepted]
+                if record.end is not None and record.end < before]
 
     # Shootdowns of one enclave that wait at an instance at the same time
     def _cluster(self, instance, handle):
@@ -469,8 +469,9 @@ class Model:
         A walk reads its page tables at one version and checks the data page at the same or a
         later one. Bumps cut the two apart. A bump of the requesting enclave (never the host)
         restarts its walks, so every read of a later request comes after it. A bump of the host
-        or of the data page's owner restarts nothing, but the data-page check of a request
-        accepted after it is made after it. The range reported is that of the table reads.
+        or of the data page's owner restarts nothing, but the data-page check of a response
+        given after it is made after it, because a check that spans the bump is sent again. The
+        range reported is that of the table reads.
         """
         now = self._time(time)
         ctx = port.ctx
@@ -479,11 +480,12 @@ class Model:
         for fence, cut in fences:
             if fence.addr is None and fence.asid_or_vmid is None and _whole_context(fence, ctx):
                 floor = max(floor, cut)
-        cuts = {}
-        for enclave, cut in self._effective_bumps(port.instance, port.accepted):
-            cuts[enclave] = max(cuts.get(enclave, 0), cut)
+        cuts = _latest(self._effective_bumps(port.instance, port.accepted))
         if ctx.enclave != 0:
             floor = max(floor, cuts.get(ctx.enclave, 0))
+        # A data-page check in progress when a bump takes effect is sent again if it names
+        # the bumped enclave, so bumps up to the response count for the check
+        check_cuts = _latest(self._effective_bumps(port.instance, now))
 
         accepted = []
         version = self.memory.version_at(now)
@@ -507,7 +509,7 @@ class Model:
                     accepted.append((result, low, version))
                     continue
                 for outcome in self._data_outcomes(port, request, result, config, version, low,
-                                                   cuts, now):
+                                                   check_cuts, now):
                     accepted.append((outcome, low, version))
             version = oldest - 1
         return _merge(accepted)
@@ -516,7 +518,7 @@ class Model:
         """Outcomes of the data-page check of a walk whose tables were read at version.
 
         The check is made at a version from low (the oldest table version) up to now, and after
-        the last bump of the requester and of the page's owner at that version.
+        the last bump, ended before now, of the requester and of the owner that the answer names.
         """
         ctx = port.ctx
         base = result
@@ -613,6 +615,14 @@ class Model:
         if problems:
             return False, f"DONE for enclave {enclave} with " + ", ".join(problems)
         return True, f"no access of enclave {enclave} from an old epoch is outstanding"
+
+
+def _latest(bumps):
+    """Version of the latest bump of each enclave."""
+    cuts = {}
+    for enclave, version in bumps:
+        cuts[enclave] = max(cuts.get(enclave, 0), version)
+    return cuts
 
 
 def _stabs(windows):

@@ -2,7 +2,7 @@
 
 import pytest
 
-from . import (Access, Allocator, Cause, EpochCounters, Fence, FenceKind, GMode, Model,
+from . import (FREE, Access, Allocator, Cause, EpochCounters, Fence, FenceKind, GMode, Model,
                OwnershipTable, PageSize, PortContext, Priv, Request, Response, S1Mode,
                owned_by, translate)
 from .conftest import World
@@ -610,6 +610,65 @@ def test_data_page_owner_bump_orders_the_check():
     assert not check(model, ctx, 0x1000, translation(0x9000_0000, 7, 1, 4))[0]
     assert check(model, ctx, 0x1000, fault(Cause.LOAD_ACCESS, 0x1000, enclave=0))[0]
     assert check(model, ctx, 0x1000, translation(0x9100_0000, 0, 0, 2))[0]
+
+
+# Data-page checks that span a bump
+@pytest.mark.parametrize("given_to, answer", [
+    (None, fault(Cause.LOAD_ACCESS, 0x1000, enclave=0)),
+    (owned_by(6, 3, 1), translation(0x9000_0000, 6, 0, 3)),
+])
+def test_check_naming_the_bumped_owner_is_sent_again(given_to, answer):
+    model, w, own = host_world()
+    own.set_page(0x9000_0000, owned_by(7, 4, 1))
+    ctx = w.context(virt=False, enclave=0)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    old = translation(0x9000_0000, 7, 0, 4)
+    own.set_page(0x9000_0000, given_to if given_to is not None else FREE)
+    handle = model.bump_begin(0, 7, time=12)
+    model.now = 14
+    assert check(model, ctx, 0x1000, old, accepted=11)[0]
+    model.bump_end(0, handle, time=16)
+    model.now = 17
+    assert not check(model, ctx, 0x1000, old, accepted=11)[0]
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000, 7, 1, 4), accepted=11)[0]
+    assert check(model, ctx, 0x1000, answer, accepted=11)[0]
+    assert check(model, ctx, 0x1000, old, accepted=11, instance=1)[0]
+
+
+def test_check_naming_another_owner_stands():
+    model, w, own = host_world()
+    own.set_page(0x9000_0000, owned_by(6, 3, 1))
+    own.set_page(0x9100_0000, FREE)
+    ctx = w.context(virt=False, enclave=0)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    w.stage1.map(0x2000, 0x9100_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    # A free page may be handed out without a bump, and a check that found it free stands
+    own.set_page(0x9100_0000, owned_by(6, 3, 1))
+    model.epoch_bump(0, 7, time=12)
+    model.now = 14
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 6, 0, 3), accepted=11)[0]
+    assert check(model, ctx, 0x2000, fault(Cause.LOAD_ACCESS, 0x2000, enclave=0), accepted=11)[0]
+    assert check(model, ctx, 0x2000, translation(0x9100_0000, 6, 0, 3), accepted=11)[0]
+
+
+def test_check_of_a_bumped_requester_is_sent_again():
+    model, w, own = ownership_world()
+    own.set_page(0x9100_0000, owned_by(7, 2, 1))
+    ctx = w.context(virt=False, enclave=5)
+    w.stage1.map(0x2000, 0x9100_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    old = translation(0x9100_0000, 7, 0, 2)
+    own.set_page(0x9100_0000, owned_by(7, 2))
+    handle = model.bump_begin(0, 5, time=12)
+    model.now = 14
+    assert check(model, ctx, 0x2000, old, accepted=11)[0]
+    model.bump_end(0, handle, time=16)
+    model.now = 17
+    assert not check(model, ctx, 0x2000, old, accepted=11)[0]
+    assert check(model, ctx, 0x2000, fault(Cause.LOAD_ACCESS, 0x2000, enclave=5, epoch=1),
+                 accepted=11)[0]
 
 
 @pytest.mark.parametrize("fence, covered", [

@@ -520,9 +520,10 @@ class Env:
         need = NEED[Access(request.access)]
         bumps = self.model.instances[node].bumps
         floor = 0
+        # A check that spans a bump of the requester or the owner is sent again
         for record in bumps:
             if (record.enclave in (ctx.enclave, response.tag_enclave) and record.end is not None
-                    and record.end < request.accept_cycle):
+                    and record.end < request.resp_cycle):
                 floor = max(floor, record.version)
         # The tag names an epoch, which began with a bump of the owner: the page must have
         # been allowed at some time since then.
