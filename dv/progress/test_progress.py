@@ -4,12 +4,11 @@ from itertools import count
 
 import cocotb
 
-from model import FREE, FenceKind, owned_by
+from model import FREE, FenceKind, OwnState, owned_by
 
-from progress_env import (DEEPEST, FETCH, KB4, LOAD, MB2, MODES, NODES, OWN_BASE,
-                          OWN_TABLE_PAGES, STORE, ColdWalk, GMode, HandOut, PageSize, S1Mode,
-                          begin, handout_pages, handout_storm, regs, release_where, report,
-                          require, set_latency, wait_epoch, walk_limit)
+from progress_env import (DEEPEST, FETCH, KB4, LOAD, MB2, MODES, NODES, STORE, ColdWalk, GMode,
+                          HandOut, PageSize, S1Mode, begin, handout_pages, handout_storm, regs,
+                          release_where, report, require, set_latency, wait_epoch, walk_limit)
 
 HANDOUT_ENCLAVE = 9
 OTHER_ASID = 7
@@ -255,37 +254,16 @@ async def enclave_bump_spares_host_walks(dut):
 
 # Shootdown targets with walks of other contexts in flight
 
-def ownership_reads(env):
-    return sum(1 for read in env.bench.reads for item in read.log
-               if OWN_BASE <= item["addr"] < OWN_BASE + (1 << 22)
-               or OWN_TABLE_PAGES <= item["addr"] < OWN_TABLE_PAGES + (1 << 28))
-
-
-async def walks_in_flight(env, ident, held):
-    """A deep host walk on every node, begun and either held at a PTE read or left running.
-
-    Running walks are caught as an ownership-table read is taken, so that a check is in
-    progress when the caller goes on.
-    """
+async def walks_in_flight(env, ident):
+    """A deep host walk on every node, begun and held at a PTE read."""
     walks = [ColdWalk(env, node, 0, *DEEPEST, next(ident)) for node in range(NODES)]
     await env.flush_ownership()
-    for walk in walks[:-1]:
+    for walk in walks:
         read = env.bench.reads[walk.node]
-        if held:
-            read.hold = lambda item, pages=walk.pages: item["addr"] & ~(KB4 - 1) in pages
+        read.hold = lambda item, pages=walk.pages: item["addr"] & ~(KB4 - 1) in pages
         await walk.issue()
-    if held:
-        read = env.bench.reads[walks[-1].node]
-        read.hold = lambda item, pages=walks[-1].pages: item["addr"] & ~(KB4 - 1) in pages
-        await walks[-1].issue()
-        await env.bench.wait_for(lambda: all(env.bench.reads[node].held for node in range(NODES)),
-                                 walk_limit(40), "a held PTE read on every node")
-    else:
-        await env.bench.cycles(200)
-        mark = ownership_reads(env)
-        await walks[-1].issue()
-        await env.bench.wait_for(lambda: ownership_reads(env) > mark, walk_limit(40),
-                                 "an ownership-table read of the last walk")
+    await env.bench.wait_for(lambda: all(env.bench.reads[node].held for node in range(NODES)),
+                             walk_limit(40), "a held PTE read on every node")
     return walks
 
 
@@ -323,23 +301,53 @@ async def hold_translations(env, space, vas, nodes=range(NODES)):
     return held
 
 
+async def checks_in_progress(env, ident, enclave, latency):
+    """A host walk on every node whose data-page check waits for its page-entry read.
+
+    On the even nodes the data page is shared by the enclave that the caller bumps, so the
+    check names it and is sent again. On the odd nodes the host owns the page and the check
+    stands.
+    """
+    walks = [ColdWalk(env, node, 0, S1Mode.SV39, GMode.BARE, next(ident), virt=False)
+             for node in range(NODES)]
+    for walk in walks:
+        if walk.node % 2 == 0:
+            env.own_page(walk.pa, KB4, enclave, key=enclave, state=OwnState.SHARED_READ,
+                         uniform=False)
+        walk.word = env.own.page_entry_address(walk.pa) & ~7
+    await env.flush_ownership()
+    for walk in walks:
+        env.bench.reads[walk.node].hold = lambda item, word=walk.word: item["addr"] & ~7 == word
+        await walk.issue()
+    await env.bench.wait_for(lambda: all(env.bench.reads[walk.node].held for walk in walks),
+                             walk_limit(latency), "a held page-entry read on every node")
+    for walk in walks:
+        env.bench.reads[walk.node].hold = None
+    return walks
+
+
+def release_checks(env, walks):
+    for walk in walks:
+        env.bench.reads[walk.node].release()
+
+
+async def finish_checks(env, walks, latency):
+    for walk in walks:
+        await walk.finish(walk_limit(latency))
+    return [sum(1 for item in env.bench.reads[walk.node].log[walk.mark:]
+                if item["addr"] & ~7 == walk.word) for walk in walks]
+
+
 @cocotb.test()
 async def shootdown_targets_with_walks(dut):
-    env = await begin(dut, 705, watchdog=150000)
+    env = await begin(dut, 705, watchdog=200000)
     ident = count(100)
     ok = True
     for initiator in range(NODES):
-        walks = await walks_in_flight(env, ident, held=True)
+        walks = await walks_in_flight(env, ident)
         record = await env.timed_shootdown(initiator, 7)
         ok &= report(env, f"shootdown_idle_walks_held_node{initiator}", record["latency"], 48,
                      note="walks of the host in flight on every node, each held at a PTE read")
-        await let_go(env, walks)
-
-        walks = await walks_in_flight(env, ident, held=False)
-        record = await env.timed_shootdown(initiator, 7)
-        report(env, f"shootdown_idle_walks_checking_node{initiator}", record["latency"], 48,
-               note="walks of the host running on every node and an ownership check in "
-                    "progress, so the bump waits for it; not asserted")
         await let_go(env, walks)
 
     # Across an epoch wrap
@@ -347,7 +355,7 @@ async def shootdown_targets_with_walks(dut):
     for node in range(NODES):
         epoch, _, _ = await env.read_epoch(node, 20)
         require(env, epoch == 255, f"node {node}: enclave 20 epoch {epoch} after 255 bumps")
-    walks = await walks_in_flight(env, ident, held=True)
+    walks = await walks_in_flight(env, ident)
     record = await env.timed_shootdown(3, 20)
     ok &= report(env, "shootdown_idle_epoch_wrap_walks_held", record["latency"], 48,
                  note="walks of the host held at a PTE read on every node")
@@ -358,33 +366,117 @@ async def shootdown_targets_with_walks(dut):
                 f"node {node}: enclave 20 reads epoch {epoch} counts {current}/{previous} "
                 f"after the wrap")
 
-    # Accesses outstanding, tokens returned well after the bumps could have waited
-    for initiator in range(NODES):
-        enclave = 10 + initiator
-        space, vas = enclave_translations(env, enclave, 3, 0x5_0000_0000 + initiator * (1 << 30))
-        held = await hold_translations(env, space, vas)
-        walks = await walks_in_flight(env, ident, held=False)
-        monitor = env.bench.monitors[initiator]
-        mark = await arm_done_irq(env, initiator)
-        await env.shootdown(initiator, enclave, wait=False)
-        await env.bench.cycles(300)
-        status = await monitor.read(regs.SD_STATUS)
-        require(env, not status & regs.SD_DONE,
-                f"node {initiator}: DONE with {len(held)} accesses of enclave {enclave} "
-                f"outstanding")
-        for offset, node in enumerate((1, 2, 3, 0)):
-            release_where(env.bench.cores[(node + initiator) % NODES],
-                          lambda request, enclave=enclave: request.resp["tag_enclave"] == enclave,
-                          delay=offset * 5)
-        record = await env.wait_done(initiator)
-        last = max(request.retire_cycle for request in held)
-        done = await done_cycle(env, initiator, record, mark, last)
-        ok &= report(env, f"shootdown_after_last_token_walks_running_node{initiator}",
-                     done - last, 8, note="walks of the host running on every node")
-        for node in range(NODES):
-            env.bench.cores[node].release_tokens()
-        await let_go(env, walks)
-    require(env, ok, "a shootdown target was missed with walks of other contexts in flight")
+    # Ownership checks in progress on every node, the held reads let go as SHOOTDOWN is written
+    for latency in (40, 200):
+        set_latency(env, latency)
+        for initiator in range(NODES):
+            walks = await checks_in_progress(env, ident, 7, latency)
+            mark = await arm_done_irq(env, initiator)
+            release_checks(env, walks)
+            await env.shootdown(initiator, 7, wait=False)
+            record = await env.wait_done(initiator)
+            done = await done_cycle(env, initiator, record, mark, record["write_cycle"])
+            ok &= report(env, f"shootdown_idle_checks_latency{latency}_node{initiator}",
+                         done - record["write_cycle"], 48,
+                         note="a data-page check of the host in progress on every node, naming "
+                              "enclave 7 on nodes 0 and 2")
+            reads = await finish_checks(env, walks, latency)
+            env.bench.log.info("page-entry reads of the checks per node: %s", reads)
+
+        # Accesses outstanding, tokens returned while the checks still wait for their reads
+        for initiator in range(NODES):
+            enclave = 10 + initiator
+            base = 0x5_0000_0000 + initiator * (1 << 30) + (latency // 200) * (1 << 34)
+            space, vas = enclave_translations(env, enclave, 3, base)
+            held = await hold_translations(env, space, vas)
+            for core in env.bench.cores:
+                core.hold_tokens(False)
+            walks = await checks_in_progress(env, ident, enclave, latency)
+            monitor = env.bench.monitors[initiator]
+            mark = await arm_done_irq(env, initiator)
+            await env.shootdown(initiator, enclave, wait=False)
+            await env.bench.cycles(300)
+            status = await monitor.read(regs.SD_STATUS)
+            require(env, not status & regs.SD_DONE,
+                    f"node {initiator}: DONE with {len(held)} accesses of enclave {enclave} "
+                    f"outstanding")
+            for offset, node in enumerate((1, 2, 3, 0)):
+                release_where(env.bench.cores[(node + initiator) % NODES],
+                              lambda request, enclave=enclave:
+                              request.resp["tag_enclave"] == enclave and request in held,
+                              delay=offset * 5)
+            release_checks(env, walks)
+            record = await env.wait_done(initiator)
+            last = max(request.retire_cycle for request in held)
+            done = await done_cycle(env, initiator, record, mark, last)
+            require(env, done > last, f"node {initiator}: DONE at cycle {done}, before the last "
+                                      f"token at {last}")
+            ok &= report(env, f"shootdown_after_last_token_checks_latency{latency}_node{initiator}",
+                         done - last, 8,
+                         note=f"a data-page check of the host in progress on every node, naming "
+                              f"enclave {enclave} on nodes 0 and 2")
+            for node in range(NODES):
+                env.bench.cores[node].release_tokens()
+            await finish_checks(env, walks, latency)
+    require(env, ok, "a shootdown target was missed with walks or ownership checks in progress")
+    await env.finish()
+
+
+# A check in progress across a shootdown: sent again when it names the bumped enclave
+
+@cocotb.test()
+async def check_across_shootdown_sent_again_or_stands(dut):
+    env = await begin(dut, 709, watchdog=60000)
+    ident = count(100)
+    enclave, other, node, initiator = 5, 6, 0, 1
+    shared = OwnState.SHARED_READ
+    cases = [("reclaimed from enclave 5", enclave, FREE),
+             ("handed from enclave 5 to enclave 6", enclave, owned_by(other, other, shared)),
+             ("shared by enclave 6", other, None)]
+    for latency in (40, 200):
+        set_latency(env, latency)
+        for index, (what, owner, new_entry) in enumerate(cases):
+            walk = ColdWalk(env, node, 0, S1Mode.SV39, GMode.BARE, next(ident), virt=False)
+            env.own_page(walk.pa, KB4, owner, key=owner, state=shared, uniform=False)
+            await env.flush_ownership()
+            word = env.own.page_entry_address(walk.pa) & ~7
+            read = env.bench.reads[node]
+            read.hold = lambda item, word=word: item["addr"] & ~7 == word
+            request = await walk.issue()
+            await env.bench.wait_for(lambda: read.held, walk_limit(latency),
+                                     f"{what}: the read of the page's ownership word")
+            read.hold = None
+
+            # The monitor changes the entry and shoots enclave 5 down while the read is held
+            if new_entry is not None:
+                env.own.set_page(walk.pa, new_entry)
+            outcome = walk.predict()
+            record = await env.shootdown(initiator, enclave, limit=400)
+            require(env, request.resp is None,
+                    f"{what}: answered while its check waited for memory: {request.describe()}")
+            read.release()
+            await env.bench.wait_request(request, walk_limit(latency))
+
+            reads = sum(1 for item in read.log[walk.mark:] if item["addr"] & ~7 == word)
+            report(env, f"check_across_shootdown_done_latency{latency}_case{index}",
+                   record["done_cycle"] - record["write_cycle"],
+                   note=f"{what}, SHOOTDOWN write to the SD_STATUS read of DONE, the check's "
+                        f"read held")
+            if outcome.ok:
+                good = (not request.fault and request.resp["paddr"] == outcome.paddr
+                        and request.resp["key"] == outcome.key
+                        and request.resp["tag_enclave"] == outcome.owner)
+            else:
+                good = request.fault and request.resp["cause"] == outcome.cause
+            require(env, good, f"{what}: the walk answered {request.describe()}, the table now "
+                               f"gives {outcome.describe()}")
+            named = owner == enclave
+            require(env, reads == (2 if named else 1),
+                    f"{what}: the page's ownership word was read {reads} times, expected "
+                    f"{'a second read for the check sent again' if named else 'one read'}")
+            require(env, not walk.restarted(),
+                    f"{what}: the host walk read {walk.reads()} PTEs, a cold walk reads "
+                    f"{walk.expected}")
     await env.finish()
 
 
@@ -487,12 +579,13 @@ def pressure_space(env, enclave):
     return space, vas
 
 
-def victim_page(env, space, enclave, index):
+def victim_page(env, space, enclave, index, owner=None, state=OwnState.PRIVATE):
     """A 4 KiB page of its own ownership word, so that its data-page check reads memory."""
     pa = env.data()
     for _ in range(3):
         env.data()
-    env.own_page(pa, KB4, enclave, key=enclave, uniform=False)
+    owner = enclave if owner is None else owner
+    env.own_page(pa, KB4, owner, key=owner, state=state, uniform=False)
     va = VICTIM_VA + index * KB4
     space.map(va, pa, PageSize.SIZE_4K, "rwx")
     return va, pa
@@ -555,6 +648,16 @@ async def hold_check(env, node, pa, request_va):
     return request
 
 
+def hold_again(env, node, pa):
+    """Hold the next read of pa's ownership word; returns a count of the reads since the last."""
+    read = env.bench.reads[node]
+    word = env.own.page_entry_address(pa) & ~7
+    mark = max(index for index, item in enumerate(read.log) if item["addr"] == word)
+    read.hold = lambda item: item["addr"] == word
+    read.release()
+    return lambda: [item for item in read.log[mark:] if item["addr"] == word]
+
+
 def check_pressure(env, pressure, first, last, what):
     accepted, missed = pressure.missed_between(first, last)
     report(env, f"waiting_fill_lookups_{what}", missed,
@@ -569,9 +672,10 @@ def check_pressure(env, pressure, first, last, what):
 async def waiting_fill_dropped_by_bump_and_fence(dut):
     env = await begin(dut, 708, watchdog=60000)
     bench = env.bench
-    node, enclave = 0, 5
+    node, enclave, sharer = 0, 5, 6
     space, vas = pressure_space(env, enclave)
-    reclaimed_va, reclaimed_pa = victim_page(env, space, enclave, 0)
+    reclaimed_va, reclaimed_pa = victim_page(env, space, enclave, 0, owner=sharer,
+                                             state=OwnState.SHARED_READ)
     remapped_va, old_pa = victim_page(env, space, enclave, 1)
     new_pa = env.data()
     env.own_page(new_pa, KB4, enclave, key=enclave, uniform=False)
@@ -580,11 +684,21 @@ async def waiting_fill_dropped_by_bump_and_fence(dut):
 
     await warm_pressure(env, node, vas)
 
-    # Reclaim: the page is freed and its owner bumped while the walk checks the data page, so
-    # the check answers from the old word and the bump waits for it
+    # Reclaim of a page that enclave 6 shares with the walk's requester. A first bump of 6
+    # while the check reads the page's word sends the check again. The page is then freed and
+    # 6 bumped again while the check sent again reads the old word, so that bump waits for the
+    # check's answer and meets its fill.
     victim = await hold_check(env, node, reclaimed_pa, reclaimed_va + 0x10)
+    await env.epoch_bump(node, sharer)
+    resent = hold_again(env, node, reclaimed_pa)
+    await bench.wait_for(lambda: bench.reads[node].held, walk_limit(40),
+                         "the page-entry read of the check sent again")
+    bench.reads[node].hold = None
+    require(env, victim.resp is None and len(resent()) == 2,
+            f"the check was not sent again after the first bump of enclave {sharer}: "
+            f"{len(resent())} reads of the page's word, {victim.describe()}")
     env.own.set_page(reclaimed_pa, FREE)
-    bump = cocotb.start_soon(env.epoch_bump(node, enclave))
+    bump = cocotb.start_soon(env.epoch_bump(node, sharer))
     pressure = Pressure(env, node, vas)
     driver = cocotb.start_soon(pressure.run())
     await bench.cycles(40)
@@ -600,7 +714,7 @@ async def waiting_fill_dropped_by_bump_and_fence(dut):
             f"EPOCH_BUMP completed at cycle {operation['cycle']}, before the load checked "
             f"ahead of it was answered at cycle {victim.resp_cycle}")
     check_pressure(env, pressure, victim.resp_cycle - 4, operation["cycle"], "bump")
-    await env.shootdown(node, enclave)
+    await env.shootdown(node, sharer)
     after = await env.access(node, LOAD, reclaimed_va + 0x10)
     require(env, after.fault and after.resp["cause"] == 5,
             f"after DONE the reclaimed page answered {after.describe()}, expected a load "

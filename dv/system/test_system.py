@@ -2,8 +2,8 @@
 
 import cocotb
 
-from model import (Access, CsrSelect, FaultKind, FenceKind, GMode, PageSize, S1Mode, owned_by,
-                   satp_value, table_pte)
+from model import (Access, CsrSelect, FaultKind, FenceKind, GMode, OwnState, PageSize, S1Mode,
+                   owned_by, satp_value, table_pte)
 
 from system_env import FETCH, KB4, LOAD, MB2, PORT_ACCESS, STORE, SystemEnv
 
@@ -975,9 +975,8 @@ async def stale_walk_across_shootdown(dut):
     await reclaim_across(va, pte, lambda: space.stage1.map(va, new_pa, PageSize.SIZE_4K, "rwx"),
                          "PTE read held")
 
-    # Ownership word of the data page held, then the page given away. A bump waits for the
-    # check in progress, so neither the local EPOCH_BUMP nor the shootdown can finish until the
-    # read is released.
+    # Ownership word of the data page held, then the page given away. A bump does not wait for
+    # the check in progress, so the local EPOCH_BUMP and the shootdown finish with the read held.
     initiator = 2
     data_block = env.data(PageSize.SIZE_2M)
     data_pa = data_block + 0x5000
@@ -985,58 +984,31 @@ async def stale_walk_across_shootdown(dut):
     va = pages[3][0] + 0x10_0000
     space.map(va, data_pa, PageSize.SIZE_4K, "rwx")
     await env.flush_ownership()
-    old = env.expected(node, va, Access.LOAD)
     old_epoch = env.model.epoch(node, enclave)
-    env.require(old.ok, f"the page is not mapped for the enclave: {old.describe()}")
+    env.require(env.expected(node, va, Access.LOAD).ok, "the page is not mapped for the enclave")
     word = env.own.page_entry_address(data_pa) & ~7
     reads = bench.reads[node]
     reads.hold = hold_once(word)
-    env.hold([node])
     request = bench.cores[node].load(va, priv=1)
     await bench.wait_for(lambda: reads.held, 2000, f"the held read of {word:#x}")
     env.own.set_page(data_pa, owned_by(7, key=7))
     denied = env.expected(node, va, Access.LOAD)
     env.require(not denied.ok, f"the page given away still translates: {denied.describe()}")
-    bump = cocotb.start_soon(env.epoch_bump(node, enclave))
-    await env.shootdown(initiator, enclave, wait=False)
-    held_until = bench.cycle + 400
-    while bench.cycle < held_until:
-        status = await env.sd_status(initiator)
-        env.require(not status & regs.SD_DONE,
-                    f"DONE at cycle {bench.cycle} with an ownership read held")
-    env.require(not bump.done(), "EPOCH_BUMP was taken with an ownership check in progress")
+    await env.epoch_bump(node, enclave)
+    await env.shootdown(initiator, enclave, limit=400)
     env.require(request.resp is None, f"answered with its read held: {request.describe()}")
 
-    # The old word completes the check: the load either keeps the old translation under the
-    # old epoch, and DONE then waits for its token, or it is denied
+    # The old word ends a check that names the bumped enclave, so the check is sent again and
+    # the load is denied
     reads.hold = None
     reads.release()
     await bench.wait_request(request, 3000)
-    bench.log.info("ownership read held: %s; the model gave %s before the change and %s after",
-                   request.describe(), old.describe(), denied.describe())
-    if request.fault:
-        env.require(request.resp["cause"] == denied.cause,
-                    f"ownership read held: {request.describe()}, the model denies with cause "
-                    f"{denied.cause}")
-    else:
-        env.require((request.resp["paddr"], request.resp["key"], request.epoch_tag)
-                    == (old.paddr, old.key, (enclave, old_epoch)),
-                    f"ownership read held: {request.describe()}, the old translation is "
-                    f"{old.describe()} under epoch {old_epoch}")
-        await bump
-        until = bench.cycle + 200
-        while bench.cycle < until:
-            status = await env.sd_status(initiator)
-            env.require(not status & regs.SD_DONE,
-                        f"DONE at cycle {bench.cycle} before the token of {request.describe()}")
-    env.release(node)
-    await bump
-    record = await env.wait_done(initiator)
-    if not request.fault:
-        env.require(request.retire_cycle is not None
-                    and request.retire_cycle < record["done_cycle"],
-                    f"DONE at cycle {record['done_cycle']}, the old translation retired at "
-                    f"{request.retire_cycle}")
+    count = sum(1 for item in reads.log if item["addr"] == word)
+    bench.log.info("ownership read held: %s after %d reads of the word", request.describe(), count)
+    env.require(request.fault and request.resp["cause"] == denied.cause,
+                f"ownership read held: {request.describe()}, the model denies with cause "
+                f"{denied.cause}")
+
     # The EPOCH_BUMP and the shootdown's part may have been taken as one bump at the node of
     # the held read, so its epoch comes from the model once DONE has settled the count.
     for other in range(NODES):
@@ -1949,4 +1921,169 @@ async def walk_faults_on_every_walker(dut):
     await burst(host_cases + root_cases, "hgatp root past 40 bits")
     env.require(not problems, f"{len(problems)} faulting walks answered wrongly: "
                               + "; ".join(problems[:4]))
+    await env.finish()
+
+
+# Ownership checks across bumps
+
+def own_words(env, pa):
+    """Addresses of the region descriptor and the page-entry word that a check of pa reads."""
+    return env.own.descriptor_address(env.own.region_of(pa)), env.own.page_entry_address(pa) & ~7
+
+
+def reads_of(env, node, addresses, since=0):
+    return [item for item in env.bench.reads[node].log[since:] if item["addr"] & ~7 in addresses]
+
+
+def one_check_wait(latency):
+    """The specification's bound on a bump that waits for a check already sent again."""
+    return 2 * (latency + 16) + 32
+
+
+@cocotb.test()
+async def l2_5_check_across_shootdown(dut):
+    env = await begin(dut, 231, watchdog=30000)
+    bench = env.bench
+    enclave, checker, initiator = 5, 1, 0
+    space, pages, _ = await enclave_space(env, enclave, asid=5, pages=4, nodes=[checker])
+    vas = [va for va, _ in pages]
+    data_pa = env.data(PageSize.SIZE_2M) + 0x3000
+    env.own_page(data_pa, KB4, enclave, uniform=False)
+    va = VA_BASE + MB2
+    space.map(va, data_pa, PageSize.SIZE_4K, "rwx")
+    await env.calibrate_irq(initiator)
+    await env.arm_irq(initiator)
+    await env.flush_ownership()
+
+    # Accesses of enclave 5 outstanding at the checking instance, then a cold data-page check
+    env.hold([checker])
+    held = await env.traffic(checker, vas, 6)
+    descriptor, word = own_words(env, data_pa)
+    mark = len(bench.reads[checker].log)
+    request = bench.cores[checker].load(va + 0x18, priv=1)
+    start = await bench.wait_for(lambda: reads_of(env, checker, {descriptor}, mark), 2000,
+                                 "the descriptor read of the data page's check")
+
+    # SHOOTDOWN in the next cycle, the last token five cycles after it
+    write = env.ports[initiator].issue(True, regs.SHOOTDOWN, enclave | SCOPE_ALL,
+                                       at_cycle=start + 1)
+    released = env.release(checker, delay=4)
+    await env.ports[initiator].wait(write)
+    record = await env.wait_done(initiator, limit=3000)
+    done = await env.done_cycle(initiator, record)
+    last = last_retire(released)
+    env.require(len(released) == len(held) and last is not None and last < done,
+                f"DONE at cycle {done}, the last of {len(released)} held tokens at {last}")
+    check_reads = reads_of(env, checker, {descriptor, word}, mark)
+    bench.log.info("check reads at %s, SHOOTDOWN written at %d, last token at %d, DONE at %d",
+                   [(item["cycle"], item.get("resp_cycle")) for item in check_reads],
+                   write["cycle"], last, done)
+    ok = env.measure("l2_5_idle_from_write", done - write["cycle"], IDLE_TARGET)
+    ok &= env.measure("l2_5_after_last_token", done - last, TRAFFIC_TARGET)
+
+    # The check spanned the bump of its requester, so the walk answers under the new epoch
+    await bench.wait_request(request, 3000)
+    epoch = env.model.epoch(checker, enclave)
+    env.require(not request.fault and request.resp["paddr"] == data_pa + 0x18
+                and request.epoch_tag == (enclave, epoch),
+                f"the walk whose check spanned the shootdown answered {request.describe()}, "
+                f"expected {data_pa + 0x18:#x} under epoch {epoch}")
+    env.require(ok, "a shootdown target was missed with a data-page check in progress")
+    await env.finish()
+
+
+@cocotb.test()
+async def two_bumps_in_one_check(dut):
+    env = await begin(dut, 232, watchdog=40000)
+    bench = env.bench
+    node, owner = 0, 7
+    ok = True
+    for index, latency in enumerate((40, 200)):
+        for read in bench.reads:
+            read.latency = latency
+        space = env.space(0, S1Mode.SV39, GMode.BARE, asid=40 + index)
+        data_pa = env.data(PageSize.SIZE_2M) + 0x5000
+        env.own_page(data_pa, KB4, owner, key=owner, state=OwnState.SHARED_READ, uniform=False)
+        va = VA_BASE + index * MB2
+        space.map(va, data_pa, PageSize.SIZE_4K, "rwx")
+        await env.select(node, space)
+        await env.flush_ownership()
+        words = set(own_words(env, data_pa))
+        mark = len(bench.reads[node].log)
+        request = bench.cores[node].load(va + 0x28, priv=1)
+
+        # First bump while the check reads its descriptor, second once it has been sent again
+        start = await bench.wait_for(lambda: reads_of(env, node, words, mark), 40 * latency,
+                                     "the first read of the data page's check")
+        first = env.ports[node].issue(True, regs.EPOCH_BUMP, owner, at_cycle=start + 1)
+        await env.ports[node].wait(first)
+        again = await bench.wait_for(lambda: len(reads_of(env, node, words, mark)) >= 3,
+                                     4 * latency + 400,
+                                     "the check sent again after the first bump of its owner")
+        second = env.ports[node].issue(True, regs.EPOCH_BUMP, owner, at_cycle=again + 1)
+        await env.ports[node].wait(second, limit=8 * latency + 400)
+        await bench.wait_request(request, 8 * latency + 400)
+
+        reads = [(item["cycle"], item.get("resp_cycle")) for item in reads_of(env, node, words,
+                                                                              mark)]
+        bench.log.info("latency %d: check reads %s, bumps %d..%d and %d..%d, answer at %d",
+                       latency, reads, first["setup_cycle"], first["cycle"],
+                       second["setup_cycle"], second["cycle"], request.resp_cycle)
+        print(f"TARGET first_bump_wait_latency{latency} "
+              f"measured={first['cycle'] - first['setup_cycle']} target=none", flush=True)
+        ok &= env.measure(f"second_bump_wait_latency{latency}",
+                          second["cycle"] - second["setup_cycle"], one_check_wait(latency))
+        env.require(first["cycle"] < reads[0][1] if reads[0][1] else True,
+                    f"latency {latency}: the first bump took effect at cycle {first['cycle']}, "
+                    f"after the check's first read returned at {reads[0][1]}")
+        env.require(not request.fault and request.resp["paddr"] == data_pa + 0x28
+                    and request.resp["key"] == owner and request.resp_cycle < second["cycle"],
+                    f"latency {latency}: the load whose check was sent again answered "
+                    f"{request.describe()}, expected {data_pa + 0x28:#x} with key {owner} "
+                    f"before the second bump took effect at cycle {second['cycle']}")
+    env.require(ok, "a bump that met a check already sent again waited past the bound")
+    await env.finish()
+
+
+@cocotb.test()
+async def done_stream(dut):
+    env = await begin(dut, 233, watchdog=40000)
+    bench = env.bench
+    enclave, initiator, holders = 5, 0, (1, 2)
+    space, pages, _ = await enclave_space(env, enclave, asid=5, pages=4)
+    vas = [va for va, _ in pages]
+    for node in holders:
+        await env.warm(node, vas)
+    await bench.drain()
+    await env.calibrate_irq(initiator)
+    ok = True
+    for count in (16, 64):
+        env.hold(holders)
+        held = []
+        for node in holders:
+            held += await env.traffic(node, vas, 6)
+        await env.arm_irq(initiator)
+        write = await env.shootdown(initiator, enclave, wait=False)
+
+        # EPOCH_BUMPs of the enclave back to back on every monitor port
+        streams = [[env.ports[node].issue(True, regs.EPOCH_BUMP, enclave) for _ in range(count)]
+                   for node in range(NODES)]
+        await bench.cycles(10)
+        released = []
+        for node in holders:
+            released += env.release(node)
+        for node, stream in enumerate(streams):
+            await env.ports[node].wait(stream[-1], limit=40 * count + 2000)
+        record = await env.wait_done(initiator, limit=3000)
+        done = await env.done_cycle(initiator, record)
+        last = last_retire(released)
+        stream_end = max(stream[-1]["cycle"] for stream in streams)
+        env.require(len(released) == len(held) and last is not None and last < done,
+                    f"{count} bumps: DONE at cycle {done}, the last held token at {last}")
+        bench.log.info("%d bumps on every port up to cycle %d, SHOOTDOWN at %d, last token at "
+                       "%d, DONE at %d", count, stream_end, write["cycle"], last, done)
+        ok &= env.measure(f"done_stream{count}_after_last_bump", done - stream_end, IDLE_TARGET)
+        for node in range(NODES):
+            await env.check_epoch(node, enclave, f"after a stream of {count} bumps")
+    env.require(ok, "DONE came late once a stream of EPOCH_BUMPs stopped")
     await env.finish()

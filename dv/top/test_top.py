@@ -617,7 +617,6 @@ async def dr1_table_read_across_reclaim(dut):
     old_epoch = env.model.epoch(node, enclave)
     require(env, old.ok, f"the page is not mapped for the enclave: {old.describe()}")
     core = env.bench.cores[node]
-    core.hold_tokens()
 
     # Ownership read of the data page's entry held in the memory
     word = env.own.page_entry_address(pa) & ~7
@@ -627,60 +626,30 @@ async def dr1_table_read_across_reclaim(dut):
     await env.bench.wait_for(lambda: read.held, 2000, "the ownership read of the data page")
     read.hold = None
 
-    # Reclaim with the read held. A bump waits for the check in progress, so neither the local
-    # EPOCH_BUMP nor the shootdown can finish.
+    # Reclaim with the read held. A bump does not wait for a check in progress, so the local
+    # EPOCH_BUMP and the shootdown both finish while the read is held.
     env.set_own_entry(pa, FREE)
     env.own_dirty = False
     denied = expected(env, node, va + 0x30, Access.LOAD)
     require(env, not denied.ok, f"the freed page still translates: {denied.describe()}")
-    bump = cocotb.start_soon(env.epoch_bump(node, enclave))
-    await env.shootdown(initiator, enclave, wait=False)
-    monitor = env.bench.monitors[initiator]
-    held_until = env.bench.cycle + 400
-    while env.bench.cycle < held_until:
-        status = await monitor.read(regs.SD_STATUS)
-        require(env, not status & regs.SD_DONE,
-                f"DONE at cycle {env.bench.cycle} with an ownership read held")
-    require(env, not bump.done(), "EPOCH_BUMP was taken with an ownership check in progress")
+    await env.epoch_bump(node, enclave)
+    record = await env.shootdown(initiator, enclave, limit=400)
     require(env, request.resp is None, f"answered with its read held: {request.describe()}")
 
-    # The old word completes the check: the load either keeps the old translation under the
-    # old epoch, and DONE then waits for its token, or it is denied
+    # The old word ends a check that names the bumped enclave, so the check is sent again and
+    # the load is denied under the new epoch
     read.release()
     await env.bench.wait_request(request)
-    if request.fault:
-        require(env, request.resp["cause"] == denied.cause,
-                f"load across the reclaim: {request.describe()}, the model denies with cause "
-                f"{denied.cause}")
-    else:
-        require(env, (request.resp["paddr"], request.resp["key"], request.epoch_tag)
-                == (old.paddr, old.key, (enclave, old_epoch)),
-                f"load across the reclaim: {request.describe()}, the old translation is "
-                f"{old.describe()} under epoch {old_epoch}")
-        await bump
-        until = env.bench.cycle + 200
-        while env.bench.cycle < until:
-            status = await monitor.read(regs.SD_STATUS)
-            require(env, not status & regs.SD_DONE,
-                    f"DONE at cycle {env.bench.cycle} before the token of {request.describe()}")
-    core.release_tokens()
-    await bump
-    record = await env.wait_done(initiator)
-    if not request.fault:
-        require(env, request.retire_cycle is not None
-                and request.retire_cycle < record["done_cycle"],
-                f"DONE at cycle {record['done_cycle']}, the old translation retired at "
-                f"{request.retire_cycle}")
+    epoch = env.model.epoch(node, enclave)
+    require(env, request.fault and request.resp["cause"] == denied.cause
+            and request.epoch_tag == (enclave, epoch) and epoch != old_epoch,
+            f"load across the reclaim: {request.describe()}, the model denies with cause "
+            f"{denied.cause} under epoch {epoch}")
     dut._log.info(f"load across the reclaim: {request.describe()}; DONE at {record['done_cycle']}")
 
-    # The EPOCH_BUMP and the shootdown's part may have been taken as one bump at this node, so
-    # the epoch comes from the model once DONE has let it settle the count from EPOCH_VALUE.
     again = await faulted(env, node, LOAD, va + 0x38)
-    require(env, again.resp["cause"] == denied.cause, f"reclaimed page after DONE: {again.describe()}")
-    epoch = env.model.epoch(node, enclave)
-    require(env, again.epoch_tag == (enclave, epoch) and epoch != old_epoch,
-            f"reclaimed page after DONE: {again.describe()}, the model has epoch {epoch} after "
-            f"{old_epoch}")
+    require(env, again.resp["cause"] == denied.cause and again.epoch_tag == (enclave, epoch),
+            f"reclaimed page after DONE: {again.describe()}, the model has epoch {epoch}")
     await env.finish()
 
 
