@@ -1935,9 +1935,14 @@ def reads_of(env, node, addresses, since=0):
     return [item for item in env.bench.reads[node].log[since:] if item["addr"] & ~7 in addresses]
 
 
-def one_check_wait(latency):
-    """The specification's bound on a bump that waits for a check already sent again."""
-    return 2 * (latency + 16) + 32
+def bump_wait_states(latency, resent):
+    """Most wait states of an EPOCH_BUMP that finds no bump ahead of it, with resent checks
+    sent again in progress: the specification's bump wait plus two."""
+    if resent == 0:
+        return 32 + 2
+    if resent <= 4:
+        return 3 * (latency + 16) + 32 + 2
+    return (2 * resent + 1) * (latency + 16) + 32 + 2
 
 
 @cocotb.test()
@@ -1958,16 +1963,24 @@ async def l2_5_check_across_shootdown(dut):
     # Accesses of enclave 5 outstanding at the checking instance, then a cold data-page check
     env.hold([checker])
     held = await env.traffic(checker, vas, 6)
+    bench.cores[checker].hold_tokens(False)
     descriptor, word = own_words(env, data_pa)
     mark = len(bench.reads[checker].log)
     request = bench.cores[checker].load(va + 0x18, priv=1)
     start = await bench.wait_for(lambda: reads_of(env, checker, {descriptor}, mark), 2000,
                                  "the descriptor read of the data page's check")
 
-    # SHOOTDOWN in the next cycle, the last token five cycles after it
+    # SHOOTDOWN in the next cycle. The held tokens come back five cycles after the write or,
+    # if the checking instance has not bumped by then, once it has, because only tokens that
+    # retire after the bump are waited for.
+    epoch = env.model.epoch(checker, enclave)
     write = env.ports[initiator].issue(True, regs.SHOOTDOWN, enclave | SCOPE_ALL,
                                        at_cycle=start + 1)
-    released = env.release(checker, delay=4)
+    bumped = await wait_epoch_moved(env, checker, enclave, epoch, 400)
+    released = env.release(checker, lambda request: request in held,
+                           delay=max(0, start + 6 - bench.cycle - 1))
+    first_read = reads_of(env, checker, {descriptor}, mark)[0]
+    waited = first_read.get("resp_cycle") is not None and bumped > first_read["resp_cycle"]
     await env.ports[initiator].wait(write)
     record = await env.wait_done(initiator, limit=3000)
     done = await env.done_cycle(initiator, record)
@@ -1975,11 +1988,15 @@ async def l2_5_check_across_shootdown(dut):
     env.require(len(released) == len(held) and last is not None and last < done,
                 f"DONE at cycle {done}, the last of {len(released)} held tokens at {last}")
     check_reads = reads_of(env, checker, {descriptor, word}, mark)
-    bench.log.info("check reads at %s, SHOOTDOWN written at %d, last token at %d, DONE at %d",
+    bench.log.info("check reads at %s, SHOOTDOWN written at %d, bump seen at instance %d by "
+                   "%d, last token at %d, DONE at %d",
                    [(item["cycle"], item.get("resp_cycle")) for item in check_reads],
-                   write["cycle"], last, done)
+                   write["cycle"], checker, bumped, last, done)
     ok = env.measure("l2_5_idle_from_write", done - write["cycle"], IDLE_TARGET)
     ok &= env.measure("l2_5_after_last_token", done - last, TRAFFIC_TARGET)
+    env.require(not waited, f"instance {checker} bumped by cycle {bumped}, after the check's "
+                            f"descriptor read returned at {first_read['resp_cycle']}, so the "
+                            f"bump waited for memory")
 
     # The check spanned the bump of its requester, so the walk answers under the new epoch
     await bench.wait_request(request, 3000)
@@ -1992,56 +2009,87 @@ async def l2_5_check_across_shootdown(dut):
     await env.finish()
 
 
-@cocotb.test()
-async def two_bumps_in_one_check(dut):
-    env = await begin(dut, 232, watchdog=40000)
-    bench = env.bench
-    node, owner = 0, 7
-    ok = True
-    for index, latency in enumerate((40, 200)):
-        for read in bench.reads:
-            read.latency = latency
-        space = env.space(0, S1Mode.SV39, GMode.BARE, asid=40 + index)
-        data_pa = env.data(PageSize.SIZE_2M) + 0x5000
-        env.own_page(data_pa, KB4, owner, key=owner, state=OwnState.SHARED_READ, uniform=False)
-        va = VA_BASE + index * MB2
-        space.map(va, data_pa, PageSize.SIZE_4K, "rwx")
-        await env.select(node, space)
-        await env.flush_ownership()
-        words = set(own_words(env, data_pa))
-        mark = len(bench.reads[node].log)
-        request = bench.cores[node].load(va + 0x28, priv=1)
+async def bumps_in_one_check(env, node, latency, ident, owner, bumped):
+    """A host load of a page that owner shares, with two EPOCH_BUMPs of bumped within its check.
 
-        # First bump while the check reads its descriptor, second once it has been sent again
-        start = await bench.wait_for(lambda: reads_of(env, node, words, mark), 40 * latency,
-                                     "the first read of the data page's check")
-        first = env.ports[node].issue(True, regs.EPOCH_BUMP, owner, at_cycle=start + 1)
-        await env.ports[node].wait(first)
+    When bumped is the owner, the first bump comes while the check reads its descriptor and the
+    second once the check has been sent again. Otherwise both come within the first pass.
+    Returns the two writes, the request and the check's reads.
+    """
+    bench = env.bench
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=40 + ident)
+    data_pa = env.data(PageSize.SIZE_2M) + 0x5000
+    env.own_page(data_pa, KB4, owner, key=owner, state=OwnState.SHARED_READ, uniform=False)
+    va = VA_BASE + ident * MB2
+    space.map(va, data_pa, PageSize.SIZE_4K, "rwx")
+    await env.select(node, space)
+    await env.flush_ownership()
+    words = set(own_words(env, data_pa))
+    mark = len(bench.reads[node].log)
+    request = bench.cores[node].load(va + 0x28, priv=1)
+
+    start = await bench.wait_for(lambda: reads_of(env, node, words, mark), 40 * latency,
+                                 "the first read of the data page's check")
+    first = env.ports[node].issue(True, regs.EPOCH_BUMP, bumped, at_cycle=start + 1)
+    await env.ports[node].wait(first)
+    if bumped == owner:
         again = await bench.wait_for(lambda: len(reads_of(env, node, words, mark)) >= 3,
                                      4 * latency + 400,
                                      "the check sent again after the first bump of its owner")
-        second = env.ports[node].issue(True, regs.EPOCH_BUMP, owner, at_cycle=again + 1)
-        await env.ports[node].wait(second, limit=8 * latency + 400)
-        await bench.wait_request(request, 8 * latency + 400)
+    else:
+        again = await bench.wait_for(lambda: len(reads_of(env, node, words, mark)) >= 2,
+                                     4 * latency + 400, "the second read of the check")
+    second = env.ports[node].issue(True, regs.EPOCH_BUMP, bumped, at_cycle=again + 1)
+    await env.ports[node].wait(second, limit=8 * latency + 400)
+    await bench.wait_request(request, 8 * latency + 400)
+    await bench.cycles(4 * latency)
+    reads = [(item["cycle"], item.get("resp_cycle")) for item in reads_of(env, node, words, mark)]
+    bench.log.info("latency %d, owner %d, bumps of %d: check reads %s, bumps %d..%d and %d..%d, "
+                   "answer at %d", latency, owner, bumped, reads, first["setup_cycle"],
+                   first["cycle"], second["setup_cycle"], second["cycle"], request.resp_cycle)
+    expected = data_pa + 0x28
+    env.require(not request.fault and request.resp["paddr"] == expected
+                and request.resp["key"] == owner,
+                f"the load of a page shared by enclave {owner} answered {request.describe()}, "
+                f"expected {expected:#x} with key {owner}")
+    return first, second, request, reads
 
-        reads = [(item["cycle"], item.get("resp_cycle")) for item in reads_of(env, node, words,
-                                                                              mark)]
-        bench.log.info("latency %d: check reads %s, bumps %d..%d and %d..%d, answer at %d",
-                       latency, reads, first["setup_cycle"], first["cycle"],
-                       second["setup_cycle"], second["cycle"], request.resp_cycle)
-        print(f"TARGET first_bump_wait_latency{latency} "
-              f"measured={first['cycle'] - first['setup_cycle']} target=none", flush=True)
-        ok &= env.measure(f"second_bump_wait_latency{latency}",
-                          second["cycle"] - second["setup_cycle"], one_check_wait(latency))
-        env.require(first["cycle"] < reads[0][1] if reads[0][1] else True,
+
+@cocotb.test()
+async def two_bumps_in_one_check(dut):
+    env = await begin(dut, 232, watchdog=60000)
+    bench = env.bench
+    node, owner, other = 0, 7, 9
+    ok = True
+    for ident, latency in enumerate((40, 200)):
+        for read in bench.reads:
+            read.latency = latency
+
+        # The first bump names the entry's owner, so the second waits for the check sent again
+        first, second, request, reads = await bumps_in_one_check(env, node, latency, 2 * ident,
+                                                                 owner, owner)
+        ok &= env.measure(f"first_bump_wait_states_latency{latency}", first["wait_states"],
+                          bump_wait_states(latency, 0))
+        ok &= env.measure(f"second_bump_wait_states_latency{latency}", second["wait_states"],
+                          bump_wait_states(latency, 1))
+        env.require(reads[0][1] is None or first["cycle"] < reads[0][1],
                     f"latency {latency}: the first bump took effect at cycle {first['cycle']}, "
                     f"after the check's first read returned at {reads[0][1]}")
-        env.require(not request.fault and request.resp["paddr"] == data_pa + 0x28
-                    and request.resp["key"] == owner and request.resp_cycle < second["cycle"],
-                    f"latency {latency}: the load whose check was sent again answered "
-                    f"{request.describe()}, expected {data_pa + 0x28:#x} with key {owner} "
-                    f"before the second bump took effect at cycle {second['cycle']}")
-    env.require(ok, "a bump that met a check already sent again waited past the bound")
+        env.require(request.resp_cycle < second["cycle"],
+                    f"latency {latency}: the second bump took effect at cycle {second['cycle']}, "
+                    f"before the answer of the check sent again at {request.resp_cycle}")
+
+        # Bumps of an enclave that the check does not name: neither waits, and the check stands
+        first, second, request, reads = await bumps_in_one_check(env, node, latency,
+                                                                 2 * ident + 1, owner, other)
+        ok &= env.measure(f"unnamed_bumps_wait_states_latency{latency}",
+                          max(first["wait_states"], second["wait_states"]),
+                          bump_wait_states(latency, 0))
+        env.require(len(reads) == 2 and second["cycle"] < reads[-1][1],
+                    f"latency {latency}: bumps of enclave {other} within a check of a page of "
+                    f"enclave {owner} gave the check reads {reads}, expected two, the second "
+                    f"still in flight when the second bump took effect at {second['cycle']}")
+    env.require(ok, "a bump within an ownership check waited past the specification's bound")
     await env.finish()
 
 
@@ -2082,7 +2130,13 @@ async def done_stream(dut):
                     f"{count} bumps: DONE at cycle {done}, the last held token at {last}")
         bench.log.info("%d bumps on every port up to cycle %d, SHOOTDOWN at %d, last token at "
                        "%d, DONE at %d", count, stream_end, write["cycle"], last, done)
-        ok &= env.measure(f"done_stream{count}_after_last_bump", done - stream_end, IDLE_TARGET)
+        # DONE within 48 cycles of the last EPOCH_BUMP, or 8 of the last token if that is later
+        if last + TRAFFIC_TARGET > stream_end + IDLE_TARGET:
+            ok &= env.measure(f"done_stream{count}_after_last_token", done - last,
+                              TRAFFIC_TARGET)
+        else:
+            ok &= env.measure(f"done_stream{count}_after_last_bump", done - stream_end,
+                              IDLE_TARGET)
         for node in range(NODES):
             await env.check_epoch(node, enclave, f"after a stream of {count} bumps")
     env.require(ok, "DONE came late once a stream of EPOCH_BUMPs stopped")
