@@ -1936,7 +1936,7 @@ def reads_of(env, node, addresses, since=0):
 
 
 def bump_wait_states(latency, resent):
-    """Most wait states of an EPOCH_BUMP that finds no bump ahead of it, with resent checks
+    """Most wait states of an EPOCH_BUMP that finds no bump ahead of it, with that many checks
     sent again in progress: the specification's bump wait plus two."""
     if resent == 0:
         return 32 + 2
@@ -1977,7 +1977,7 @@ async def l2_5_check_across_shootdown(dut):
     write = env.ports[initiator].issue(True, regs.SHOOTDOWN, enclave | SCOPE_ALL,
                                        at_cycle=start + 1)
     bumped = await wait_epoch_moved(env, checker, enclave, epoch, 400)
-    released = env.release(checker, lambda request: request in held,
+    released = env.release(checker, lambda item: item in held,
                            delay=max(0, start + 6 - bench.cycle - 1))
     first_read = reads_of(env, checker, {descriptor}, mark)[0]
     waited = first_read.get("resp_cycle") is not None and bumped > first_read["resp_cycle"]
