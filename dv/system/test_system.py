@@ -2141,3 +2141,103 @@ async def done_stream(dut):
             await env.check_epoch(node, enclave, f"after a stream of {count} bumps")
     env.require(ok, "DONE came late once a stream of EPOCH_BUMPs stopped")
     await env.finish()
+
+
+@cocotb.test()
+async def pointer_descriptor_across_bump(dut):
+    env = await begin(dut, 234, watchdog=30000)
+    bench = env.bench
+    node, initiator, requester, owner = 1, 0, 3, 5
+    space = env.space(requester, S1Mode.SV39, GMode.BARE, asid=3)
+    await env.select(node, space)
+
+    # Page p of region R is shared by enclave 5 through R's array of page entries
+    region_base = env.data(PageSize.SIZE_2M)
+    pa = region_base + 0x7000
+    env.own.set_page(pa, owned_by(owner, owner, OwnState.SHARED_READ))
+    region = env.own.region_of(pa)
+    array = env.own.tables[region]
+    other_base = env.data(PageSize.SIZE_2M)
+    va = VA_BASE + 0x40_0000
+    space.map(va, pa, PageSize.SIZE_4K, "rw")
+    await env.flush_ownership()
+
+    # The check of p reads R's descriptor, and its word read is kept from the bus until the end
+    reads = bench.reads[node]
+    descriptor = env.own.descriptor_address(region)
+    mark = len(reads.log)
+    request = bench.cores[node].load(va + 0x20, priv=1)
+    await bench.wait_for(lambda: reads_of(env, node, {descriptor}, mark), 2000,
+                         "the descriptor read of the check of p")
+    reads.stall = 1.0
+    await bench.wait_for(lambda: reads_of(env, node, {descriptor}, mark)[0].get("resp_cycle"),
+                         2000, "the descriptor of R")
+
+    # R becomes uniform to the host and enclave 5 is shot down. R's array is then reused for
+    # region Z, whose pages were free, with p's slot giving Z's page to the requester.
+    env.own.set_uniform(region, owned_by(0, 0))
+    await env.shootdown(initiator, owner, limit=400)
+    env.own.set_table(env.own.region_of(other_base), table=array)
+    env.own.set_page(other_base + (pa - region_base), owned_by(requester, requester))
+    env.require(request.resp is None, f"answered while its word read was held back: "
+                                      f"{request.describe()}")
+    outcome = env.expected(node, va + 0x20, Access.LOAD)
+    reads.stall = 0.0
+    await bench.wait_request(request, 2000)
+    env.require(request.fault and request.resp["cause"] == outcome.cause,
+                f"a check that read R's descriptor before the bump and the reused array after it "
+                f"answered {request.describe()}, the table gives {outcome.describe()}")
+    await env.finish()
+
+
+@cocotb.test()
+async def word_read_in_broadcast_cycle(dut):
+    env = await begin(dut, 235, watchdog=40000)
+    bench = env.bench
+    node, requester, owner = 1, 8, 5
+    port = env.ports[node]
+    reads = bench.reads[node]
+    space = env.space(requester, S1Mode.SV39, GMode.BARE, asid=8)
+    await env.select(node, space)
+
+    # Cycles from the setup of an EPOCH_BUMP to its broadcast with nothing to wait for
+    bump = await port.write(regs.EPOCH_BUMP, owner)
+    broadcast = bump["cycle"] - bump["setup_cycle"]
+
+    # The word of a page of enclave 5 arrives around the broadcast of the bump that reclaims it
+    arrivals = []
+    for index, offset in enumerate(range(-3, 4)):
+        pa = env.data(PageSize.SIZE_2M) + 0x9000
+        env.own_page(pa, KB4, owner, key=owner, state=OwnState.SHARED_WRITE, uniform=False)
+        va = VA_BASE + index * MB2
+        space.map(va, pa, PageSize.SIZE_4K, "rw")
+        await env.flush_ownership()
+        word = env.own.page_entry_address(pa) & ~7
+        reads.hold = lambda item, word=word: item["addr"] == word
+        request = bench.cores[node].load(va + 0x30, priv=1)
+        await bench.wait_for(lambda: reads.held, 2000, "the word read of the page")
+        reads.hold = None
+        env.own.set_page(pa, owned_by(0, 0))
+        setup = bench.cycle + 12
+        bump = port.issue(True, regs.EPOCH_BUMP, owner, at_cycle=setup)
+        latency = reads.latency
+        await bench.until(setup + broadcast + offset - 4)
+        reads.latency = 4
+        reads.release()
+        reads.latency = latency
+        await port.wait(bump)
+        await bench.wait_request(request, 2000)
+        held = [item for item in reads.log if item["addr"] == word][0]
+        arrivals.append(held["resp_cycle"] - bump["cycle"])
+        broadcast = bump["cycle"] - bump["setup_cycle"]
+        env.require(request.fault or request.resp_cycle <= bump["cycle"],
+                    f"data arriving {arrivals[-1]} cycles after the broadcast: "
+                    f"{request.describe()} after the bump, the page was reclaimed")
+
+        # A later check of the page must not find the old word in the ownership cache
+        again = await env.access(node, LOAD, va + 0x38, priv=1)
+        env.require(again.fault, f"data arriving {arrivals[-1]} cycles after the broadcast: a "
+                                 f"later load answered {again.describe()}, the page was reclaimed")
+    bench.log.info("word data arrived at %s cycles from the broadcast", arrivals)
+    env.require(0 in arrivals, f"no word arrived in the broadcast cycle: {arrivals}")
+    await env.finish()
