@@ -671,6 +671,27 @@ def test_check_of_a_bumped_requester_is_sent_again():
                  accepted=11)[0]
 
 
+def test_word_of_a_reused_array_is_never_an_answer():
+    model, w, own = host_world()
+    region = own.region_of(0x9000_0000)
+    other = own.region_of(0x9400_0000)
+    own.set_page(0x9000_0000, owned_by(5, 5, 1))
+    array = own.tables[region]
+    ctx = w.context(virt=False, enclave=0)
+    w.stage1.map(0x1000, 0x9000_0000, PageSize.SIZE_4K, "rw")
+    model.now = 10
+    own.set_uniform(region, owned_by(7, 7))
+    model.epoch_bump(0, 5, time=12)
+    own.set_table(other, table=array)
+    own.set_page(0x9400_0000, owned_by(0, 3))
+    model.now = 20
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 5, 0, 5), accepted=11,
+                 instance=1)[0]
+    assert not check(model, ctx, 0x1000, translation(0x9000_0000, 0, 0, 3), accepted=11)[0]
+    assert check(model, ctx, 0x1000, fault(Cause.LOAD_ACCESS, 0x1000, enclave=0),
+                 accepted=11)[0]
+
+
 @pytest.mark.parametrize("fence, covered", [
     (Fence(FenceKind.SFENCE_VMA, asid_or_vmid=7), False),
     (Fence(FenceKind.SFENCE_VMA, asid_or_vmid=3), True),

@@ -301,12 +301,23 @@ async def hold_translations(env, space, vas, nodes=range(NODES)):
     return held
 
 
-async def checks_in_progress(env, ident, enclave, latency):
-    """A host walk on every node whose data-page check waits for its page-entry read.
+def uniform_page(env, walk, owner, state=OwnState.PRIVATE):
+    """Move the walk's data page into a region owned uniformly by owner; returns the
+    address of the region's descriptor."""
+    block = env.data(PageSize.SIZE_2M)
+    env.own_page(block, MB2, owner, key=owner, state=state)
+    walk.pa = block + 0x3000
+    walk.space.map(walk.va, walk.pa, PageSize.SIZE_4K, "rwx")
+    return env.own.descriptor_address(env.own.region_of(walk.pa))
 
-    On the even nodes the data page is shared by the enclave that the caller bumps, so the
-    check names it and is sent again. On the odd nodes the host owns the page and the check
-    stands.
+
+async def checks_in_progress(env, ident, enclave, latency):
+    """A host walk on every node whose data-page check waits for a read.
+
+    On the even nodes the data page is shared by the enclave that the caller bumps, through a
+    word of page entries whose read is held, so the check is sent again. On the odd nodes the
+    page lies in a region owned uniformly by the host, whose descriptor read is held, so the
+    check names no bumped enclave and stands.
     """
     walks = [ColdWalk(env, node, 0, S1Mode.SV39, GMode.BARE, next(ident), virt=False)
              for node in range(NODES)]
@@ -314,7 +325,9 @@ async def checks_in_progress(env, ident, enclave, latency):
         if walk.node % 2 == 0:
             env.own_page(walk.pa, KB4, enclave, key=enclave, state=OwnState.SHARED_READ,
                          uniform=False)
-        walk.word = env.own.page_entry_address(walk.pa) & ~7
+            walk.word = env.own.page_entry_address(walk.pa) & ~7
+        else:
+            walk.word = uniform_page(env, walk, 0)
     await env.flush_ownership()
     for walk in walks:
         env.bench.reads[walk.node].hold = lambda item, word=walk.word: item["addr"] & ~7 == word
@@ -378,8 +391,8 @@ async def shootdown_targets_with_walks(dut):
             done = await done_cycle(env, initiator, record, mark, record["write_cycle"])
             ok &= report(env, f"shootdown_idle_checks_latency{latency}_node{initiator}",
                          done - record["write_cycle"], 48,
-                         note="a data-page check of the host in progress on every node, naming "
-                              "enclave 7 on nodes 0 and 2")
+                         note="a data-page check of the host in progress on every node, "
+                              "naming enclave 7 on nodes 0 and 2")
             reads = await finish_checks(env, walks, latency)
             env.bench.log.info("page-entry reads of the checks per node: %s", reads)
 
@@ -430,26 +443,37 @@ async def check_across_shootdown_sent_again_or_stands(dut):
     ident = count(100)
     enclave, other, node, initiator = 5, 6, 0, 1
     shared = OwnState.SHARED_READ
-    cases = [("reclaimed from enclave 5", enclave, FREE),
-             ("handed from enclave 5 to enclave 6", enclave, owned_by(other, other, shared)),
-             ("shared by enclave 6", other, None)]
+    # What the check reads, the page's owner before the shootdown, its entry after it, and
+    # whether the check is sent again. A check that read a descriptor pointing to a word of
+    # page entries before the bump and has not had the word is sent again whatever it names.
+    cases = [("reclaimed from enclave 5", "word", enclave, FREE, True),
+             ("handed from enclave 5 to enclave 6", "word", enclave,
+              owned_by(other, other, shared), True),
+             ("shared by enclave 6 through a word of page entries", "word", other, None, True),
+             ("in a region reclaimed from enclave 5", "uniform", enclave, FREE, True),
+             ("in a region shared by enclave 6", "uniform", other, None, False)]
     for latency in (40, 200):
         set_latency(env, latency)
-        for index, (what, owner, new_entry) in enumerate(cases):
+        for index, (what, kind, owner, new_entry, resent) in enumerate(cases):
             walk = ColdWalk(env, node, 0, S1Mode.SV39, GMode.BARE, next(ident), virt=False)
-            env.own_page(walk.pa, KB4, owner, key=owner, state=shared, uniform=False)
+            if kind == "word":
+                env.own_page(walk.pa, KB4, owner, key=owner, state=shared, uniform=False)
+                address = env.own.page_entry_address(walk.pa) & ~7
+            else:
+                address = uniform_page(env, walk, owner, shared)
             await env.flush_ownership()
-            word = env.own.page_entry_address(walk.pa) & ~7
             read = env.bench.reads[node]
-            read.hold = lambda item, word=word: item["addr"] & ~7 == word
+            read.hold = lambda item, address=address: item["addr"] & ~7 == address
             request = await walk.issue()
             await env.bench.wait_for(lambda: read.held, walk_limit(latency),
-                                     f"{what}: the read of the page's ownership word")
+                                     f"{what}: the held read of the page's ownership")
             read.hold = None
 
             # The monitor changes the entry and shoots enclave 5 down while the read is held
-            if new_entry is not None:
+            if new_entry is not None and kind == "word":
                 env.own.set_page(walk.pa, new_entry)
+            elif new_entry is not None:
+                env.own.set_uniform(env.own.region_of(walk.pa), new_entry)
             outcome = walk.predict()
             record = await env.shootdown(initiator, enclave, limit=400)
             require(env, request.resp is None,
@@ -457,7 +481,7 @@ async def check_across_shootdown_sent_again_or_stands(dut):
             read.release()
             await env.bench.wait_request(request, walk_limit(latency))
 
-            reads = sum(1 for item in read.log[walk.mark:] if item["addr"] & ~7 == word)
+            reads = sum(1 for item in read.log[walk.mark:] if item["addr"] & ~7 == address)
             report(env, f"check_across_shootdown_done_latency{latency}_case{index}",
                    record["done_cycle"] - record["write_cycle"],
                    note=f"{what}, SHOOTDOWN write to the SD_STATUS read of DONE, the check's "
@@ -470,10 +494,9 @@ async def check_across_shootdown_sent_again_or_stands(dut):
                 good = request.fault and request.resp["cause"] == outcome.cause
             require(env, good, f"{what}: the walk answered {request.describe()}, the table now "
                                f"gives {outcome.describe()}")
-            named = owner == enclave
-            require(env, reads == (2 if named else 1),
-                    f"{what}: the page's ownership word was read {reads} times, expected "
-                    f"{'a second read for the check sent again' if named else 'one read'}")
+            require(env, reads == (2 if resent else 1),
+                    f"{what}: the held ownership word was read {reads} times, expected "
+                    f"{'a second read for the check sent again' if resent else 'one read'}")
             require(env, not walk.restarted(),
                     f"{what}: the host walk read {walk.reads()} PTEs, a cold walk reads "
                     f"{walk.expected}")

@@ -1942,28 +1942,33 @@ def bump_wait_states(latency, resent):
         return 32 + 2
     if resent <= 4:
         return 3 * (latency + 16) + 32 + 2
-    return (2 * resent + 1) * (latency + 16) + 32 + 2
+    return (2 + (resent + 1) // 2) * (latency + 16) + 32 + 2
 
 
-@cocotb.test()
-async def l2_5_check_across_shootdown(dut):
-    env = await begin(dut, 231, watchdog=30000)
+async def check_across_shootdown(env, own, vas, requester, ident, ok):
+    """The case of the L2-5 finding, with the walk of the requester at instance 1.
+
+    The data page is shared by enclave 5 with the requester and made private to enclave 5
+    just before SHOOTDOWN enc=5, so the walk of another requester ends in a denial and that
+    of enclave 5 itself is restarted and translates under the new epoch.
+    """
     bench = env.bench
     enclave, checker, initiator = 5, 1, 0
-    space, pages, _ = await enclave_space(env, enclave, asid=5, pages=4, nodes=[checker])
-    vas = [va for va, _ in pages]
+    space = own if requester == enclave else env.space(requester, S1Mode.SV39, GMode.BARE,
+                                                       asid=requester)
     data_pa = env.data(PageSize.SIZE_2M) + 0x3000
-    env.own_page(data_pa, KB4, enclave, uniform=False)
-    va = VA_BASE + MB2
+    env.own_page(data_pa, KB4, enclave, key=enclave, state=OwnState.SHARED_READ, uniform=False)
+    va = VA_BASE + (ident + 1) * MB2
     space.map(va, data_pa, PageSize.SIZE_4K, "rwx")
-    await env.calibrate_irq(initiator)
     await env.arm_irq(initiator)
     await env.flush_ownership()
 
     # Accesses of enclave 5 outstanding at the checking instance, then a cold data-page check
+    await env.select(checker, own)
     env.hold([checker])
     held = await env.traffic(checker, vas, 6)
     bench.cores[checker].hold_tokens(False)
+    await env.select(checker, space)
     descriptor, word = own_words(env, data_pa)
     mark = len(bench.reads[checker].log)
     request = bench.cores[checker].load(va + 0x18, priv=1)
@@ -1973,6 +1978,7 @@ async def l2_5_check_across_shootdown(dut):
     # SHOOTDOWN in the next cycle. The held tokens come back five cycles after the write or,
     # if the checking instance has not bumped by then, once it has, because only tokens that
     # retire after the bump are waited for.
+    env.own.set_page(data_pa, owned_by(enclave, enclave))
     epoch = env.model.epoch(checker, enclave)
     write = env.ports[initiator].issue(True, regs.SHOOTDOWN, enclave | SCOPE_ALL,
                                        at_cycle=start + 1)
@@ -1988,23 +1994,41 @@ async def l2_5_check_across_shootdown(dut):
     env.require(len(released) == len(held) and last is not None and last < done,
                 f"DONE at cycle {done}, the last of {len(released)} held tokens at {last}")
     check_reads = reads_of(env, checker, {descriptor, word}, mark)
-    bench.log.info("check reads at %s, SHOOTDOWN written at %d, bump seen at instance %d by "
-                   "%d, last token at %d, DONE at %d",
+    bench.log.info("requester %d: check reads at %s, SHOOTDOWN written at %d, bump seen at "
+                   "instance %d by %d, last token at %d, DONE at %d", requester,
                    [(item["cycle"], item.get("resp_cycle")) for item in check_reads],
                    write["cycle"], checker, bumped, last, done)
-    ok = env.measure("l2_5_idle_from_write", done - write["cycle"], IDLE_TARGET)
-    ok &= env.measure("l2_5_after_last_token", done - last, TRAFFIC_TARGET)
+    ok &= env.measure(f"l2_5_requester{requester}_idle_from_write", done - write["cycle"],
+                      IDLE_TARGET)
+    ok &= env.measure(f"l2_5_requester{requester}_after_last_token", done - last,
+                      TRAFFIC_TARGET)
     env.require(not waited, f"instance {checker} bumped by cycle {bumped}, after the check's "
                             f"descriptor read returned at {first_read['resp_cycle']}, so the "
                             f"bump waited for memory")
 
-    # The check spanned the bump of its requester, so the walk answers under the new epoch
+    # The walk answers from the entry as it stands after the bump
     await bench.wait_request(request, 3000)
-    epoch = env.model.epoch(checker, enclave)
-    env.require(not request.fault and request.resp["paddr"] == data_pa + 0x18
-                and request.epoch_tag == (enclave, epoch),
+    outcome = env.expected(checker, va + 0x18, Access.LOAD)
+    epoch = env.model.epoch(checker, requester)
+    if outcome.ok:
+        good = not request.fault and request.resp["paddr"] == outcome.paddr
+    else:
+        good = request.fault and request.resp["cause"] == outcome.cause
+    env.require(good and request.epoch_tag == (requester, epoch),
                 f"the walk whose check spanned the shootdown answered {request.describe()}, "
-                f"expected {data_pa + 0x18:#x} under epoch {epoch}")
+                f"expected {outcome.describe()} under epoch {epoch} of enclave {requester}")
+    return ok
+
+
+@cocotb.test()
+async def l2_5_check_across_shootdown(dut):
+    env = await begin(dut, 231, watchdog=30000)
+    own, pages, _ = await enclave_space(env, 5, asid=5, pages=4, nodes=[1])
+    vas = [va for va, _ in pages]
+    await env.calibrate_irq(0)
+    ok = True
+    for ident, requester in enumerate((7, 5)):
+        ok = await check_across_shootdown(env, own, vas, requester, ident, ok)
     env.require(ok, "a shootdown target was missed with a data-page check in progress")
     await env.finish()
 
@@ -2012,19 +2036,26 @@ async def l2_5_check_across_shootdown(dut):
 async def bumps_in_one_check(env, node, latency, ident, owner, bumped):
     """A host load of a page that owner shares, with two EPOCH_BUMPs of bumped within its check.
 
-    When bumped is the owner, the first bump comes while the check reads its descriptor and the
-    second once the check has been sent again. Otherwise both come within the first pass.
-    Returns the two writes, the request and the check's reads.
+    When bumped is the owner, the page has an entry in a word of page entries, the first bump
+    comes while the check reads its descriptor and the second once the check has been sent
+    again. Otherwise the region is uniform, so the check reads its descriptor alone, and both
+    bumps come while that read is in flight. Returns the two writes, the request and the
+    check's reads.
     """
     bench = env.bench
+    named = bumped == owner
     space = env.space(0, S1Mode.SV39, GMode.BARE, asid=40 + ident)
-    data_pa = env.data(PageSize.SIZE_2M) + 0x5000
-    env.own_page(data_pa, KB4, owner, key=owner, state=OwnState.SHARED_READ, uniform=False)
+    block = env.data(PageSize.SIZE_2M)
+    data_pa = block + 0x5000
+    if named:
+        env.own_page(data_pa, KB4, owner, key=owner, state=OwnState.SHARED_READ, uniform=False)
+    else:
+        env.own_page(block, MB2, owner, key=owner, state=OwnState.SHARED_READ)
     va = VA_BASE + ident * MB2
     space.map(va, data_pa, PageSize.SIZE_4K, "rwx")
     await env.select(node, space)
     await env.flush_ownership()
-    words = set(own_words(env, data_pa))
+    words = set(own_words(env, data_pa)) if named else {own_words(env, data_pa)[0]}
     mark = len(bench.reads[node].log)
     request = bench.cores[node].load(va + 0x28, priv=1)
 
@@ -2032,13 +2063,12 @@ async def bumps_in_one_check(env, node, latency, ident, owner, bumped):
                                  "the first read of the data page's check")
     first = env.ports[node].issue(True, regs.EPOCH_BUMP, bumped, at_cycle=start + 1)
     await env.ports[node].wait(first)
-    if bumped == owner:
+    if named:
         again = await bench.wait_for(lambda: len(reads_of(env, node, words, mark)) >= 3,
                                      4 * latency + 400,
                                      "the check sent again after the first bump of its owner")
     else:
-        again = await bench.wait_for(lambda: len(reads_of(env, node, words, mark)) >= 2,
-                                     4 * latency + 400, "the second read of the check")
+        again = bench.cycle
     second = env.ports[node].issue(True, regs.EPOCH_BUMP, bumped, at_cycle=again + 1)
     await env.ports[node].wait(second, limit=8 * latency + 400)
     await bench.wait_request(request, 8 * latency + 400)
@@ -2079,16 +2109,17 @@ async def two_bumps_in_one_check(dut):
                     f"latency {latency}: the second bump took effect at cycle {second['cycle']}, "
                     f"before the answer of the check sent again at {request.resp_cycle}")
 
-        # Bumps of an enclave that the check does not name: neither waits, and the check stands
+        # Bumps of an enclave that the check of a uniform region does not name: neither
+        # waits, and the check stands
         first, second, request, reads = await bumps_in_one_check(env, node, latency,
                                                                  2 * ident + 1, owner, other)
         ok &= env.measure(f"unnamed_bumps_wait_states_latency{latency}",
                           max(first["wait_states"], second["wait_states"]),
                           bump_wait_states(latency, 0))
-        env.require(len(reads) == 2 and second["cycle"] < reads[-1][1],
+        env.require(len(reads) == 1 and second["cycle"] < reads[0][1],
                     f"latency {latency}: bumps of enclave {other} within a check of a page of "
-                    f"enclave {owner} gave the check reads {reads}, expected two, the second "
-                    f"still in flight when the second bump took effect at {second['cycle']}")
+                    f"enclave {owner} gave the descriptor reads {reads}, expected one, still "
+                    f"in flight when the second bump took effect at {second['cycle']}")
     env.require(ok, "a bump within an ownership check waited past the specification's bound")
     await env.finish()
 
