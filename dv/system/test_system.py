@@ -2003,8 +2003,8 @@ async def check_across_shootdown(env, own, vas, requester, ident, ok):
     ok &= env.measure(f"l2_5_requester{requester}_after_last_token", done - last,
                       TRAFFIC_TARGET)
     env.require(not waited, f"instance {checker} bumped by cycle {bumped}, after the check's "
-                            f"descriptor read returned at {first_read['resp_cycle']}, so the "
-                            f"bump waited for memory")
+                            f"descriptor read returned at {first_read.get('resp_cycle')}, so "
+                            f"the bump waited for memory")
 
     # The walk answers from the entry as it stands after the bump
     await bench.wait_request(request, 3000)
@@ -2055,7 +2055,8 @@ async def bumps_in_one_check(env, node, latency, ident, owner, bumped):
     space.map(va, data_pa, PageSize.SIZE_4K, "rwx")
     await env.select(node, space)
     await env.flush_ownership()
-    words = set(own_words(env, data_pa)) if named else {own_words(env, data_pa)[0]}
+    descriptor = env.own.descriptor_address(env.own.region_of(data_pa))
+    words = set(own_words(env, data_pa)) if named else {descriptor}
     mark = len(bench.reads[node].log)
     request = bench.cores[node].load(va + 0x28, priv=1)
 
