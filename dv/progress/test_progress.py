@@ -302,7 +302,7 @@ async def hold_translations(env, space, vas, nodes=range(NODES)):
 
 
 def uniform_page(env, walk, owner, state=OwnState.PRIVATE):
-    """Move the walk's data page into a region owned uniformly by owner; returns the
+    """Move the walk's data page into a region that owner owns uniformly, and return the
     address of the region's descriptor."""
     block = env.data(PageSize.SIZE_2M)
     env.own_page(block, MB2, owner, key=owner, state=state)
@@ -672,7 +672,9 @@ async def hold_check(env, node, pa, request_va):
 
 
 def hold_again(env, node, pa):
-    """Hold the next read of pa's ownership word; returns a count of the reads since the last."""
+    """Let the held read of pa's ownership word go and hold the next one.
+
+    Returns a function that lists the reads of the word from the one let go on."""
     read = env.bench.reads[node]
     word = env.own.page_entry_address(pa) & ~7
     mark = max(index for index, item in enumerate(read.log) if item["addr"] == word)
