@@ -975,9 +975,8 @@ async def stale_walk_across_shootdown(dut):
     await reclaim_across(va, pte, lambda: space.stage1.map(va, new_pa, PageSize.SIZE_4K, "rwx"),
                          "PTE read held")
 
-    # Ownership word of the data page held, then the page given away. A bump marks the check in
-    # progress instead of waiting for it, so the local EPOCH_BUMP and the shootdown both finish
-    # while the read is held.
+    # Ownership word of the data page held, then the page given away. A bump does not wait for
+    # the check in progress, so the local EPOCH_BUMP and the shootdown finish with the read held.
     initiator = 2
     data_block = env.data(PageSize.SIZE_2M)
     data_pa = data_block + 0x5000
@@ -985,34 +984,30 @@ async def stale_walk_across_shootdown(dut):
     va = pages[3][0] + 0x10_0000
     space.map(va, data_pa, PageSize.SIZE_4K, "rwx")
     await env.flush_ownership()
-    old = env.expected(node, va, Access.LOAD)
     old_epoch = env.model.epoch(node, enclave)
-    env.require(old.ok, f"the page is not mapped for the enclave: {old.describe()}")
+    env.require(env.expected(node, va, Access.LOAD).ok, "the page is not mapped for the enclave")
     word = env.own.page_entry_address(data_pa) & ~7
     reads = bench.reads[node]
     reads.hold = hold_once(word)
-    env.hold([node])
     request = bench.cores[node].load(va, priv=1)
     await bench.wait_for(lambda: reads.held, 2000, f"the held read of {word:#x}")
     env.own.set_page(data_pa, owned_by(7, key=7))
     denied = env.expected(node, va, Access.LOAD)
     env.require(not denied.ok, f"the page given away still translates: {denied.describe()}")
     await env.epoch_bump(node, enclave)
-    record = await env.shootdown(initiator, enclave, limit=3000)
-    env.require(reads.held, f"DONE at cycle {record['done_cycle']} came after the read's release")
+    await env.shootdown(initiator, enclave, limit=400)
     env.require(request.resp is None, f"answered with its read held: {request.describe()}")
 
-    # The old word ends a check marked with the load's own enclave, so the check is dropped, the
-    # walk restarts and the load is denied by the new owner's entry
+    # The old word ends a check that names the bumped enclave, so the check is sent again and
+    # the load is denied
     reads.hold = None
     reads.release()
     await bench.wait_request(request, 3000)
-    bench.log.info("ownership read held: %s; the model gave %s before the change and %s after",
-                   request.describe(), old.describe(), denied.describe())
+    count = sum(1 for item in reads.log if item["addr"] == word)
+    bench.log.info("ownership read held: %s after %d reads of the word", request.describe(), count)
     env.require(request.fault and request.resp["cause"] == denied.cause,
                 f"ownership read held: {request.describe()}, the model denies with cause "
                 f"{denied.cause}")
-    env.release(node)
 
     # The EPOCH_BUMP and the shootdown's part may have been taken as one bump at the node of
     # the held read, so its epoch comes from the model once DONE has settled the count.
@@ -2000,4 +1995,355 @@ async def walk_faults_on_every_walker(dut):
     await burst(host_cases + root_cases, "hgatp root past 40 bits")
     env.require(not problems, f"{len(problems)} faulting walks answered wrongly: "
                               + "; ".join(problems[:4]))
+    await env.finish()
+
+
+# Ownership checks across bumps
+
+def own_words(env, pa):
+    """Addresses of the region descriptor and the page-entry word that a check of pa reads."""
+    return env.own.descriptor_address(env.own.region_of(pa)), env.own.page_entry_address(pa) & ~7
+
+
+def reads_of(env, node, addresses, since=0):
+    return [item for item in env.bench.reads[node].log[since:] if item["addr"] & ~7 in addresses]
+
+
+def bump_wait_states(latency, resent):
+    """Most wait states of an EPOCH_BUMP that finds no bump ahead of it, with that many checks
+    sent again in progress: the specification's bump wait plus two."""
+    if resent == 0:
+        return 32 + 2
+    if resent <= 4:
+        return 3 * (latency + 16) + 32 + 2
+    return (2 + (resent + 1) // 2) * (latency + 16) + 32 + 2
+
+
+async def check_across_shootdown(env, own, vas, requester, ident, ok):
+    """The case of the L2-5 finding, with the walk of the requester at instance 1.
+
+    The data page is shared by enclave 5 with the requester and made private to enclave 5
+    just before SHOOTDOWN enc=5, so the walk of another requester ends in a denial and that
+    of enclave 5 itself is restarted and translates under the new epoch.
+    """
+    bench = env.bench
+    enclave, checker, initiator = 5, 1, 0
+    space = own if requester == enclave else env.space(requester, S1Mode.SV39, GMode.BARE,
+                                                       asid=requester)
+    data_pa = env.data(PageSize.SIZE_2M) + 0x3000
+    env.own_page(data_pa, KB4, enclave, key=enclave, state=OwnState.SHARED_READ, uniform=False)
+    va = VA_BASE + (ident + 1) * MB2
+    space.map(va, data_pa, PageSize.SIZE_4K, "rwx")
+    await env.arm_irq(initiator)
+    await env.flush_ownership()
+
+    # Accesses of enclave 5 outstanding at the checking instance, then a cold data-page check
+    await env.select(checker, own)
+    env.hold([checker])
+    held = await env.traffic(checker, vas, 6)
+    bench.cores[checker].hold_tokens(False)
+    await env.select(checker, space)
+    descriptor, word = own_words(env, data_pa)
+    mark = len(bench.reads[checker].log)
+    request = bench.cores[checker].load(va + 0x18, priv=1)
+    start = await bench.wait_for(lambda: reads_of(env, checker, {descriptor}, mark), 2000,
+                                 "the descriptor read of the data page's check")
+
+    # SHOOTDOWN in the next cycle. The held tokens come back five cycles after the write or,
+    # if the checking instance has not bumped by then, once it has, because only tokens that
+    # retire after the bump are waited for.
+    env.own.set_page(data_pa, owned_by(enclave, enclave))
+    epoch = env.model.epoch(checker, enclave)
+    write = env.ports[initiator].issue(True, regs.SHOOTDOWN, enclave | SCOPE_ALL,
+                                       at_cycle=start + 1)
+    bumped = await wait_epoch_moved(env, checker, enclave, epoch, 400)
+    released = env.release(checker, lambda item: item in held,
+                           delay=max(0, start + 6 - bench.cycle - 1))
+    first_read = reads_of(env, checker, {descriptor}, mark)[0]
+    waited = first_read.get("resp_cycle") is not None and bumped > first_read["resp_cycle"]
+    await env.ports[initiator].wait(write)
+    record = await env.wait_done(initiator, limit=3000)
+    done = await env.done_cycle(initiator, record)
+    last = last_retire(released)
+    env.require(len(released) == len(held) and last is not None and last < done,
+                f"DONE at cycle {done}, the last of {len(released)} held tokens at {last}")
+    check_reads = reads_of(env, checker, {descriptor, word}, mark)
+    bench.log.info("requester %d: check reads at %s, SHOOTDOWN written at %d, bump seen at "
+                   "instance %d by %d, last token at %d, DONE at %d", requester,
+                   [(item["cycle"], item.get("resp_cycle")) for item in check_reads],
+                   write["cycle"], checker, bumped, last, done)
+    ok &= env.measure(f"l2_5_requester{requester}_idle_from_write", done - write["cycle"],
+                      IDLE_TARGET)
+    ok &= env.measure(f"l2_5_requester{requester}_after_last_token", done - last,
+                      TRAFFIC_TARGET)
+    env.require(not waited, f"instance {checker} bumped by cycle {bumped}, after the check's "
+                            f"descriptor read returned at {first_read.get('resp_cycle')}, so "
+                            f"the bump waited for memory")
+
+    # The walk answers from the entry as it stands after the bump
+    await bench.wait_request(request, 3000)
+    outcome = env.expected(checker, va + 0x18, Access.LOAD)
+    epoch = env.model.epoch(checker, requester)
+    if outcome.ok:
+        good = not request.fault and request.resp["paddr"] == outcome.paddr
+    else:
+        good = request.fault and request.resp["cause"] == outcome.cause
+    env.require(good and request.epoch_tag == (requester, epoch),
+                f"the walk whose check spanned the shootdown answered {request.describe()}, "
+                f"expected {outcome.describe()} under epoch {epoch} of enclave {requester}")
+    return ok
+
+
+@cocotb.test()
+async def l2_5_check_across_shootdown(dut):
+    env = await begin(dut, 231, watchdog=30000)
+    own, pages, _ = await enclave_space(env, 5, asid=5, pages=4, nodes=[1])
+    vas = [va for va, _ in pages]
+    await env.calibrate_irq(0)
+    ok = True
+    for ident, requester in enumerate((7, 5)):
+        ok = await check_across_shootdown(env, own, vas, requester, ident, ok)
+    env.require(ok, "a shootdown target was missed with a data-page check in progress")
+    await env.finish()
+
+
+async def bumps_in_one_check(env, node, latency, ident, owner, bumped):
+    """A host load of a page that owner shares, with two EPOCH_BUMPs of bumped within its check.
+
+    When bumped is the owner, the page has an entry in a word of page entries, the first bump
+    comes while the check reads its descriptor and the second once the check has been sent
+    again. Otherwise the region is uniform, so the check reads its descriptor alone, and both
+    bumps come while that read is in flight. Returns the two writes, the request and the
+    check's reads.
+    """
+    bench = env.bench
+    named = bumped == owner
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=40 + ident)
+    block = env.data(PageSize.SIZE_2M)
+    data_pa = block + 0x5000
+    if named:
+        env.own_page(data_pa, KB4, owner, key=owner, state=OwnState.SHARED_READ, uniform=False)
+    else:
+        env.own_page(block, MB2, owner, key=owner, state=OwnState.SHARED_READ)
+    va = VA_BASE + ident * MB2
+    space.map(va, data_pa, PageSize.SIZE_4K, "rwx")
+    await env.select(node, space)
+    await env.flush_ownership()
+    descriptor = env.own.descriptor_address(env.own.region_of(data_pa))
+    words = set(own_words(env, data_pa)) if named else {descriptor}
+    mark = len(bench.reads[node].log)
+    request = bench.cores[node].load(va + 0x28, priv=1)
+
+    start = await bench.wait_for(lambda: reads_of(env, node, words, mark), 40 * latency,
+                                 "the first read of the data page's check")
+    first = env.ports[node].issue(True, regs.EPOCH_BUMP, bumped, at_cycle=start + 1)
+    await env.ports[node].wait(first)
+    if named:
+        again = await bench.wait_for(lambda: len(reads_of(env, node, words, mark)) >= 3,
+                                     4 * latency + 400,
+                                     "the check sent again after the first bump of its owner")
+    else:
+        again = bench.cycle
+    second = env.ports[node].issue(True, regs.EPOCH_BUMP, bumped, at_cycle=again + 1)
+    await env.ports[node].wait(second, limit=8 * latency + 400)
+    await bench.wait_request(request, 8 * latency + 400)
+    await bench.cycles(4 * latency)
+    reads = [(item["cycle"], item.get("resp_cycle")) for item in reads_of(env, node, words, mark)]
+    bench.log.info("latency %d, owner %d, bumps of %d: check reads %s, bumps %d..%d and %d..%d, "
+                   "answer at %d", latency, owner, bumped, reads, first["setup_cycle"],
+                   first["cycle"], second["setup_cycle"], second["cycle"], request.resp_cycle)
+    expected = data_pa + 0x28
+    env.require(not request.fault and request.resp["paddr"] == expected
+                and request.resp["key"] == owner,
+                f"the load of a page shared by enclave {owner} answered {request.describe()}, "
+                f"expected {expected:#x} with key {owner}")
+    return first, second, request, reads
+
+
+@cocotb.test()
+async def two_bumps_in_one_check(dut):
+    env = await begin(dut, 232, watchdog=60000)
+    bench = env.bench
+    node, owner, other = 0, 7, 9
+    ok = True
+    for ident, latency in enumerate((40, 200)):
+        for read in bench.reads:
+            read.latency = latency
+
+        # The first bump names the entry's owner, so the second waits for the check sent again
+        first, second, request, reads = await bumps_in_one_check(env, node, latency, 2 * ident,
+                                                                 owner, owner)
+        ok &= env.measure(f"first_bump_wait_states_latency{latency}", first["wait_states"],
+                          bump_wait_states(latency, 0))
+        ok &= env.measure(f"second_bump_wait_states_latency{latency}", second["wait_states"],
+                          bump_wait_states(latency, 1))
+        env.require(reads[0][1] is None or first["cycle"] < reads[0][1],
+                    f"latency {latency}: the first bump took effect at cycle {first['cycle']}, "
+                    f"after the check's first read returned at {reads[0][1]}")
+        env.require(request.resp_cycle < second["cycle"],
+                    f"latency {latency}: the second bump took effect at cycle {second['cycle']}, "
+                    f"before the answer of the check sent again at {request.resp_cycle}")
+
+        # Bumps of an enclave that the check of a uniform region does not name: neither
+        # waits, and the check stands
+        first, second, request, reads = await bumps_in_one_check(env, node, latency,
+                                                                 2 * ident + 1, owner, other)
+        ok &= env.measure(f"unnamed_bumps_wait_states_latency{latency}",
+                          max(first["wait_states"], second["wait_states"]),
+                          bump_wait_states(latency, 0))
+        env.require(len(reads) == 1 and second["cycle"] < reads[0][1],
+                    f"latency {latency}: bumps of enclave {other} within a check of a page of "
+                    f"enclave {owner} gave the descriptor reads {reads}, expected one, still "
+                    f"in flight when the second bump took effect at {second['cycle']}")
+    env.require(ok, "a bump within an ownership check waited past the specification's bound")
+    await env.finish()
+
+
+@cocotb.test()
+async def done_stream(dut):
+    env = await begin(dut, 233, watchdog=40000)
+    bench = env.bench
+    enclave, initiator, holders = 5, 0, (1, 2)
+    space, pages, _ = await enclave_space(env, enclave, asid=5, pages=4)
+    vas = [va for va, _ in pages]
+    for node in holders:
+        await env.warm(node, vas)
+    await bench.drain()
+    await env.calibrate_irq(initiator)
+    ok = True
+    for count in (16, 64):
+        env.hold(holders)
+        held = []
+        for node in holders:
+            held += await env.traffic(node, vas, 6)
+        await env.arm_irq(initiator)
+        write = await env.shootdown(initiator, enclave, wait=False)
+
+        # EPOCH_BUMPs of the enclave back to back on every monitor port
+        streams = [[env.ports[node].issue(True, regs.EPOCH_BUMP, enclave) for _ in range(count)]
+                   for node in range(NODES)]
+        await bench.cycles(10)
+        released = []
+        for node in holders:
+            released += env.release(node)
+        for node, stream in enumerate(streams):
+            await env.ports[node].wait(stream[-1], limit=40 * count + 2000)
+        record = await env.wait_done(initiator, limit=3000)
+        done = await env.done_cycle(initiator, record)
+        last = last_retire(released)
+        stream_end = max(stream[-1]["cycle"] for stream in streams)
+        env.require(len(released) == len(held) and last is not None and last < done,
+                    f"{count} bumps: DONE at cycle {done}, the last held token at {last}")
+        bench.log.info("%d bumps on every port up to cycle %d, SHOOTDOWN at %d, last token at "
+                       "%d, DONE at %d", count, stream_end, write["cycle"], last, done)
+        # DONE within 48 cycles of the last EPOCH_BUMP, or 8 of the last token if that is later
+        if last + TRAFFIC_TARGET > stream_end + IDLE_TARGET:
+            ok &= env.measure(f"done_stream{count}_after_last_token", done - last,
+                              TRAFFIC_TARGET)
+        else:
+            ok &= env.measure(f"done_stream{count}_after_last_bump", done - stream_end,
+                              IDLE_TARGET)
+        for node in range(NODES):
+            await env.check_epoch(node, enclave, f"after a stream of {count} bumps")
+    env.require(ok, "DONE came late once a stream of EPOCH_BUMPs stopped")
+    await env.finish()
+
+
+@cocotb.test()
+async def pointer_descriptor_across_bump(dut):
+    env = await begin(dut, 234, watchdog=30000)
+    bench = env.bench
+    node, initiator, requester, owner = 1, 0, 3, 5
+    space = env.space(requester, S1Mode.SV39, GMode.BARE, asid=3)
+    await env.select(node, space)
+
+    # Page p of region R is shared by enclave 5 through R's array of page entries
+    region_base = env.data(PageSize.SIZE_2M)
+    pa = region_base + 0x7000
+    env.own.set_page(pa, owned_by(owner, owner, OwnState.SHARED_READ))
+    region = env.own.region_of(pa)
+    array = env.own.tables[region]
+    other_base = env.data(PageSize.SIZE_2M)
+    va = VA_BASE + 0x40_0000
+    space.map(va, pa, PageSize.SIZE_4K, "rw")
+    await env.flush_ownership()
+
+    # The check of p reads R's descriptor, and its word read is kept from the bus until the end
+    reads = bench.reads[node]
+    descriptor = env.own.descriptor_address(region)
+    mark = len(reads.log)
+    request = bench.cores[node].load(va + 0x20, priv=1)
+    await bench.wait_for(lambda: reads_of(env, node, {descriptor}, mark), 2000,
+                         "the descriptor read of the check of p")
+    reads.stall = 1.0
+    await bench.wait_for(lambda: reads_of(env, node, {descriptor}, mark)[0].get("resp_cycle"),
+                         2000, "the descriptor of R")
+
+    # R becomes uniform to the host and enclave 5 is shot down. R's array is then reused for
+    # region Z, whose pages were free, with p's slot giving Z's page to the requester.
+    env.own.set_uniform(region, owned_by(0, 0))
+    await env.shootdown(initiator, owner, limit=400)
+    env.own.set_table(env.own.region_of(other_base), table=array)
+    env.own.set_page(other_base + (pa - region_base), owned_by(requester, requester))
+    env.require(request.resp is None, f"answered while its word read was held back: "
+                                      f"{request.describe()}")
+    outcome = env.expected(node, va + 0x20, Access.LOAD)
+    reads.stall = 0.0
+    await bench.wait_request(request, 2000)
+    env.require(request.fault and request.resp["cause"] == outcome.cause,
+                f"a check that read R's descriptor before the bump and the reused array after it "
+                f"answered {request.describe()}, the table gives {outcome.describe()}")
+    await env.finish()
+
+
+@cocotb.test()
+async def word_read_in_broadcast_cycle(dut):
+    env = await begin(dut, 235, watchdog=40000)
+    bench = env.bench
+    node, requester, owner = 1, 8, 5
+    port = env.ports[node]
+    reads = bench.reads[node]
+    space = env.space(requester, S1Mode.SV39, GMode.BARE, asid=8)
+    await env.select(node, space)
+
+    # Cycles from the setup of an EPOCH_BUMP to its broadcast with nothing to wait for
+    bump = await port.write(regs.EPOCH_BUMP, owner)
+    broadcast = bump["cycle"] - bump["setup_cycle"]
+
+    # The word of a page of enclave 5 arrives around the broadcast of the bump that reclaims it
+    arrivals = []
+    for index, offset in enumerate(range(-3, 4)):
+        pa = env.data(PageSize.SIZE_2M) + 0x9000
+        env.own_page(pa, KB4, owner, key=owner, state=OwnState.SHARED_WRITE, uniform=False)
+        va = VA_BASE + index * MB2
+        space.map(va, pa, PageSize.SIZE_4K, "rw")
+        await env.flush_ownership()
+        word = env.own.page_entry_address(pa) & ~7
+        reads.hold = lambda item, word=word: item["addr"] == word
+        request = bench.cores[node].load(va + 0x30, priv=1)
+        await bench.wait_for(lambda: reads.held, 2000, "the word read of the page")
+        reads.hold = None
+        env.own.set_page(pa, owned_by(0, 0))
+        setup = bench.cycle + 12
+        bump = port.issue(True, regs.EPOCH_BUMP, owner, at_cycle=setup)
+        latency = reads.latency
+        await bench.until(setup + broadcast + offset - 4)
+        reads.latency = 4
+        reads.release()
+        reads.latency = latency
+        await port.wait(bump)
+        await bench.wait_request(request, 2000)
+        held = [item for item in reads.log if item["addr"] == word][0]
+        arrivals.append(held["resp_cycle"] - bump["cycle"])
+        broadcast = bump["cycle"] - bump["setup_cycle"]
+        env.require(request.fault or request.resp_cycle <= bump["cycle"],
+                    f"data arriving {arrivals[-1]} cycles after the broadcast: "
+                    f"{request.describe()} after the bump, the page was reclaimed")
+
+        # A later check of the page must not find the old word in the ownership cache
+        again = await env.access(node, LOAD, va + 0x38, priv=1)
+        env.require(again.fault, f"data arriving {arrivals[-1]} cycles after the broadcast: a "
+                                 f"later load answered {again.describe()}, the page was reclaimed")
+    bench.log.info("word data arrived at %s cycles from the broadcast", arrivals)
+    env.require(0 in arrivals, f"no word arrived in the broadcast cycle: {arrivals}")
     await env.finish()

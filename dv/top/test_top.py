@@ -617,7 +617,6 @@ async def dr1_table_read_across_reclaim(dut):
     old_epoch = env.model.epoch(node, enclave)
     require(env, old.ok, f"the page is not mapped for the enclave: {old.describe()}")
     core = env.bench.cores[node]
-    core.hold_tokens()
 
     # Ownership read of the data page's entry held in the memory
     word = env.own.page_entry_address(pa) & ~7
@@ -627,35 +626,30 @@ async def dr1_table_read_across_reclaim(dut):
     await env.bench.wait_for(lambda: read.held, 2000, "the ownership read of the data page")
     read.hold = None
 
-    # Reclaim with the read held. A bump marks the check in progress instead of waiting for it,
-    # so the local EPOCH_BUMP and the shootdown both finish while the read is held.
+    # Reclaim with the read held. A bump does not wait for a check in progress, so the local
+    # EPOCH_BUMP and the shootdown both finish while the read is held.
     env.set_own_entry(pa, FREE)
     env.own_dirty = False
     denied = expected(env, node, va + 0x30, Access.LOAD)
     require(env, not denied.ok, f"the freed page still translates: {denied.describe()}")
     await env.epoch_bump(node, enclave)
-    record = await env.shootdown(initiator, enclave)
-    require(env, read.held, "the ownership read was released before DONE")
+    record = await env.shootdown(initiator, enclave, limit=400)
     require(env, request.resp is None, f"answered with its read held: {request.describe()}")
 
-    # The old word ends a check marked with the load's own enclave, so the check is dropped, the
-    # walk restarts and the load is denied by the freed entry
+    # The old word ends a check that names the bumped enclave, so the check is sent again and
+    # the load is denied under the new epoch
     read.release()
     await env.bench.wait_request(request)
-    require(env, request.fault and request.resp["cause"] == denied.cause,
+    epoch = env.model.epoch(node, enclave)
+    require(env, request.fault and request.resp["cause"] == denied.cause
+            and request.epoch_tag == (enclave, epoch) and epoch != old_epoch,
             f"load across the reclaim: {request.describe()}, the model denies with cause "
-            f"{denied.cause}")
-    core.release_tokens()
+            f"{denied.cause} under epoch {epoch}")
     dut._log.info(f"load across the reclaim: {request.describe()}; DONE at {record['done_cycle']}")
 
-    # The EPOCH_BUMP and the shootdown's part may have been taken as one bump at this node, so
-    # the epoch comes from the model once DONE has let it settle the count from EPOCH_VALUE.
     again = await faulted(env, node, LOAD, va + 0x38)
-    require(env, again.resp["cause"] == denied.cause, f"reclaimed page after DONE: {again.describe()}")
-    epoch = env.model.epoch(node, enclave)
-    require(env, again.epoch_tag == (enclave, epoch) and epoch != old_epoch,
-            f"reclaimed page after DONE: {again.describe()}, the model has epoch {epoch} after "
-            f"{old_epoch}")
+    require(env, again.resp["cause"] == denied.cause and again.epoch_tag == (enclave, epoch),
+            f"reclaimed page after DONE: {again.describe()}, the model has epoch {epoch}")
     await env.finish()
 
 
