@@ -80,11 +80,15 @@ and multiply driven nets, and `make test` runs the reference model's unit
 tests and every cocotb bench on the simulator and fails on any failed or
 missing test. Each test runs in a simulation of its own, as many at once as
 the machine has cores (`TEST_JOBS`). `make formal` runs the
-SymbiYosys proofs, `make coverage` reruns the benches on Verilator for line
-and branch coverage, the test plan's cover points and the covergroups of the
-parameter range in `dv/cover/`, and `make mutants`
-runs the table of deliberate one-line RTL faults in `dv/mutants/mutants.tsv`
-against copies of the RTL. `make model` runs the Murphi models of the
+SymbiYosys proofs side by side, `make coverage` reruns the top-level,
+system, progress and unit benches on Verilator for line and branch coverage,
+the test plan's cover points and the covergroups of the parameter range in
+`dv/cover/`, and `make mutants` runs the table of deliberate one-line RTL
+faults in `dv/mutants/mutants.tsv` against copies of the RTL. Coverage leaves
+out the corner and stress benches to keep CI short, and `dv/coverage.mk`
+gives the reason. The mutant runner takes the unmutated result of a test
+from `make test` when it ran after the last source change, and it checks the
+line of a mutant proved equivalent without running it. `make model` runs the Murphi models of the
 shootdown protocol and the epoch pipeline, `make iss` the QEMU cross-check
 of the reference model, `make synth` synthesizes the full design, and
 `make mutant-equiv` and `make mutant-proofs` prove the equivalent mutants,
@@ -120,11 +124,12 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | 9 of 10 units met (table below); the L2 TLB misses by 4.1 to 4.5 ns, and its detailed routing reached the 3-hour limit with 158 violations left (see known issues) | `make pnr` |
 | Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.001 ns to spare, worst slack before repair -8.5487 ns, on commit 3f91082 | `make synth` |
 | Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 3f91082 | `make gate` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 96.9% of lines and 97.9% of branches, no exclusions, 23 of 23 cover points | `make coverage` |
-| Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons | `make coverage` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 95.2% of lines and 97.1% of branches, no exclusions, 23 of 23 cover points, on the coverage subset, merged from two runs (see below) | `make coverage` |
+| Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the coverage subset | `make coverage` |
 | Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 30 rows: 23 killed, 5 proved equivalent, 2 waived | `make mutants`, `make mutant-equiv`, `make mutant-proofs` |
 | Protocol models | no error | no error (2,330,729 and 6,524 states) | `make model` |
 | Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness bounded at 14 | `make formal` |
+| CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 100 minutes held to two cores | 81 minutes and 103 CPU-minutes on 8 cores at a load average of 21 to 56 from other runs, before progress joined the coverage subset; idle and two-core runs not measured | `env -i PATH="$PATH" HOME= bash .ci/run` |
 | Reference model against QEMU | agree | 729 of 733 accesses agree, 4 are QEMU departures from the privileged specification | `make iss` |
 
 `make pnr` lays out every unit with logic, each from the same flow
@@ -176,6 +181,46 @@ the estimate as evidence that the clock is met. Commit 3f91082 predates the
 parked-bump change in the epoch unit, ring node and register block and the
 round-robin pick of the L1 miss slots; `make synth` and `make gate` were not
 run again after them.
+
+### CI time
+
+The times below are for `.ci/run` on a clean clone with an empty HOME
+(`git clone` of the branch, then `env -i PATH="$PATH" HOME= bash .ci/run`),
+which prints each step's wall and CPU time. The machine has 8 cores but was
+shared with other runs, so the wall times are loaded and the CPU time
+(user and system) is the figure to compare. The earlier run is of the tree
+before the changes below, timed step by step with `/usr/bin/time`.
+
+| step | before: wall (s) | before: CPU (s) | after: wall (s) | after: CPU (s) |
+| --- | --- | --- | --- | --- |
+| lint | 35 | 36 | 129 | 64 |
+| elab | 1 | 1 | 2 | 1 |
+| test | 551 | 2,449 | 765 | 2,073 |
+| formal | 117 | 318 | 915 | 486 |
+| coverage | not finished | not measured | 3,034 | 3,447 |
+| mutants | not run | not measured | 38 | 125 |
+| all | | | 4,883 | 6,196 |
+| load average | 0.1 to 18 | | 21 to 56 | |
+
+The earlier run's coverage step was stopped after 39 minutes, when its
+`log_overflow_saturates` alone had run for 1,480 s on Verilator. The CI now
+preloads that test's overflow count, measures coverage on a subset of the
+benches, takes the unmutated result of each mutant's test from `make test`,
+does not run the mutants proved equivalent, and lints the builds side by
+side.
+
+The run above measured coverage on the top-level, system and unit benches,
+which missed one cover point (`cover_inval_drops_waiting_fill`), so its
+coverage step failed. The progress bench, whose
+`waiting_fill_dropped_by_bump_and_fence` test reaches it, was then added to
+the subset. The coverage figures in the results table merge that run's data
+with the progress bench's data from the earlier full run at the same RTL,
+counted by the coverage script's own functions. A `make coverage` run on the
+final subset and a CI run with it have not been made yet. Adding the progress
+bench costs a third top-level Verilator build and its seven tests, which we
+estimate at 20 to 25 CPU-minutes, so a full run should take about 125
+CPU-minutes. Held to two cores that is about 65 minutes, which is an
+estimate, because no run held to two cores has been measured.
 
 ## Known issues
 
