@@ -230,7 +230,7 @@ module pgo_l1_tlb
   end
 
   // Response register of the hits, and the response with its epoch capture. A slot answers
-  // only while the register is empty, which the ready rule makes the normal case.
+  // only while the register is empty. The ready rule keeps it so, and the checker asserts it.
   logic        [PORTS-1:0] log_valid_q;
   xlate_resp_t [PORTS-1:0] resp_q;
   log_record_t [PORTS-1:0] log_q;
