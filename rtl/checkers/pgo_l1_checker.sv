@@ -84,8 +84,10 @@ module pgo_l1_checker
   localparam logic [2:0] STATE_DONE = 3'd6;
   localparam logic [2:0] STATE_ANSWER = 3'd7;
 
-  // Cycles from a wake-up to the answer cycle of the slot's new lookup
+  // Cycles from a wake-up to the answer cycle of the slot's new lookup, and cycles that a
+  // lookup spends in its channel register and address cycle
   localparam int unsigned WAKE_LIMIT = 12;
+  localparam int unsigned LOOKUP_LIMIT = 5;
 
   // Identical entries
   logic duplicate;
@@ -346,6 +348,24 @@ module pgo_l1_checker
     a_lookup_answered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (slot_state[s] == STATE_ANSWER) |-> answered_here);
+
+    // A lookup taken into a channel register is not lost: the L2 grants the register within
+    // four cycles of loading it and compares the lookup in the next cycle
+    logic [2:0] lookup_age_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lookup_age_q <= '0;
+      end else if (slot_state[s] != STATE_LOOKUP) begin
+        lookup_age_q <= '0;
+      end else if (lookup_age_q != '1) begin
+        lookup_age_q <= lookup_age_q + 3'd1;
+      end
+    end
+
+    a_lookup_compared :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (slot_state[s] == STATE_LOOKUP) |-> (lookup_age_q < 3'(LOOKUP_LIMIT)));
   end
 
   // Refused misses. The checker keeps the number of refused misses of both TLBs that still
