@@ -1,6 +1,7 @@
 # Poggio-MMU timing constraints, one 80 MHz core clock at the slow corner
 
 set clock_period 12.5
+set setup_uncertainty 0.30
 set clock_port [get_ports clk_i]
 
 create_clock -name clk_i -period $clock_period $clock_port
@@ -8,7 +9,7 @@ create_clock -name clk_i -period $clock_period $clock_port
 # Clock quality before the clock tree is built
 # The setup uncertainty covers the core clock's jitter and the skew that the
 # clock tree will add. Hold keeps a smaller margin for skew only.
-set_clock_uncertainty -setup 0.30 [get_clocks clk_i]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk_i]
 set_clock_uncertainty -hold 0.10 [get_clocks clk_i]
 set_clock_transition 0.20 [get_clocks clk_i]
 
@@ -19,17 +20,10 @@ set data_inputs [all_inputs -no_clocks]
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X $data_inputs
 set_load 0.020 [all_outputs]
 
-# Default budget between units
-# This applies only when one unit is synthesized alone, where each port faces
-# another unit of the block. We assume the other side spends a third of the
-# period on its own logic, so a path through the unit keeps a third for itself.
-# The earliest arrival is a flop's clock-to-output right at the boundary.
-set_input_delay -max [expr {$clock_period * 0.33}] -clock clk_i $data_inputs
+# Earliest arrival on every port
+# A flop's clock-to-output right at the boundary, which the budgets below keep.
 set_input_delay -min 0.20 -clock clk_i $data_inputs
-set_output_delay -max [expr {$clock_period * 0.33}] -clock clk_i [all_outputs]
 set_output_delay -min -0.10 -clock clk_i [all_outputs]
-
-# The budgets below replace the default on the ports of the whole block.
 
 # Core requests, retire tokens, fences and context writes
 # The core launches these from the register at the end of its address stage,
@@ -65,13 +59,14 @@ if {[llength $apb_outputs] > 0} {
 
 # Memory port
 # The interconnect places a register slice at each manager port, so both
-# directions see a flop with its route and the slice's handshake logic.
-set axi_inputs [get_ports -quiet axi_*_i]
+# directions see a flop with its route and the slice's handshake logic. The
+# patterns name the five AXI channels only, not the manager's internal ports.
+set axi_inputs [get_ports -quiet {axi_a*_i axi_w*_i axi_b*_i axi_r*_i}]
 if {[llength $axi_inputs] > 0} {
   set_input_delay -max 3.00 -clock clk_i $axi_inputs
   set_input_delay -min 0.20 -clock clk_i $axi_inputs
 }
-set axi_outputs [get_ports -quiet axi_*_o]
+set axi_outputs [get_ports -quiet {axi_a*_o axi_w*_o axi_b*_o axi_r*_o}]
 if {[llength $axi_outputs] > 0} {
   set_output_delay -max 3.00 -clock clk_i $axi_outputs
   set_output_delay -min -0.10 -clock clk_i $axi_outputs
@@ -116,3 +111,163 @@ if {[llength $irq_outputs] > 0} {
   set_output_delay -max 3.00 -clock clk_i $irq_outputs
   set_output_delay -min -0.10 -clock clk_i $irq_outputs
 }
+
+# Budgets between units
+# These apply when a unit is synthesized or laid out alone, where its ports
+# face other units, and the full design times the same paths whole. Each
+# signal between two units is one path cut at the port. The time given is
+# when the signal is valid at the boundary, which becomes the receiving
+# unit's input delay, and the rest of the period less the setup uncertainty
+# becomes the driving unit's output delay, so the two sides of a path add up
+# to exactly that. A signal that passes through a unit arrives later on its
+# way out, so the chains below are read in order. Names are given without
+# their _i or _o suffix, with both sides' spellings where they differ.
+set path_time [expr {$clock_period - $setup_uncertainty}]
+
+proc boundary {arrival names} {
+  global path_time
+  foreach name $names {
+    set outputs [get_ports -quiet ${name}_o]
+    if {[llength $outputs] > 0} {
+      set_output_delay -max [expr {$path_time - $arrival}] -clock clk_i $outputs
+    }
+    set inputs [get_ports -quiet ${name}_i]
+    if {[llength $inputs] > 0} {
+      set_input_delay -max $arrival -clock clk_i $inputs
+    }
+  }
+}
+
+# A register's output at a port is valid after its clock-to-output (about
+# 0.5 ns at the slow corner) and the output buffer and route to the edge of
+# its unit. A register that feeds several units gets more for the longer net.
+set register_out 2.00
+set register_broadcast 2.50
+
+# Context CSRs and monitor commands from the register block
+# Every one of these leaves a register of the block (csr_q, the monitor
+# registers, the APB access registers) through at most one gate. They feed
+# the L1s' lookup context, the ownership checker's table address, the ring
+# node's command registers, the epoch read-back select and the log writer.
+boundary $register_broadcast regs_tlb_csr
+boundary $register_out {regs_own_config regs_epoch_enclave regs_fault_config}
+boundary $register_out {regs_sdn_bump_valid regs_sdn_bump_enclave regs_sdn_shootdown_valid}
+boundary $register_out {regs_sdn_shootdown regs_sdn_timeout}
+
+# The flush leaves the access and address-decode registers through the
+# commit term. That term also takes the ring node's bump ready, which cannot
+# change a flush because EPOCH_BUMP and the ownership registers decode
+# different addresses, so that path is cut in the register block alone.
+boundary 3.00 regs_own_flush
+set bump_ready_in [get_ports -quiet sdn_regs_bump_ready_i]
+set flush_out [get_ports -quiet regs_own_flush_o]
+if {[llength $bump_ready_in] > 0 && [llength $flush_out] > 0} {
+  set_false_path -from $bump_ready_in -to $flush_out
+}
+
+# Ring node to the register block and the epoch unit
+# Bump ready is decided in the cycle of the monitor's offer (its enclave,
+# parked or not) and feeds APB PREADY, so it gets 2.5 ns after the offer.
+# Shootdown accept is the initiator's busy register, or its own command
+# arriving in the same cycle. Status and the bump to the epoch unit are
+# registers.
+boundary 4.50 sdn_regs_bump_ready
+boundary 3.50 sdn_regs_shootdown_accept
+boundary $register_out {sdn_regs_status sdn_epoch_bump_valid sdn_epoch_bump_enclave}
+
+# Epoch unit to the ring node and the register block
+# Bump ready reads the offered enclave's previous counter and wrap state in
+# the cycle of the offer, 4.5 ns after the offer's registers. The drained
+# flags also count this cycle's captures of an old epoch, so they are given
+# with the capture chain below. Read-back is the monitor's enclave select
+# through the 64-way epoch and counter read.
+boundary 6.50 epoch_sdn_bump_ready
+boundary 5.50 epoch_regs_readback
+boundary $register_out {epoch_parked epoch_regs_parked epoch_sdn_parked epoch_regs_underflow}
+
+# Bump broadcast, hold and the busy flags
+# The bump leaves registers and reaches every TLB level, the walkers, the
+# ownership checker and the ring node. The busy flags are decodes of state
+# registers, which the epoch unit registers after an OR.
+boundary $register_broadcast {epoch_bump_valid epoch_bump}
+boundary $register_out {epoch_hold epoch_tlb_accept l2_epoch_busy}
+boundary 3.00 {own_epoch_busy ptw_epoch_busy tlb_epoch_busy itlb_epoch_busy dtlb_epoch_busy}
+
+# Invalidations
+# The fence queue's head entry is read through its pointer, and the L2's
+# ready and busy are sweep state registers. Valid, command and ready reach
+# both L1s, the L2 and the walkers, where each decides staleness from them.
+boundary $register_broadcast {sdn_inval_valid sdn_inval l2_sdn_inval_ready}
+boundary $register_out l2_sdn_inval_busy
+
+# L1 offers to the L2 channel registers
+# A new miss is offered in the cycle that it misses, so the offer follows
+# the core request (2.5 ns), the compare with every entry and the merge with
+# waiting slots, 5.5 ns in the L1. The L2 takes it into a channel register
+# and reads its set's 64 KiB flag (a 256-to-1 read) in the remaining 4.2 ns.
+boundary 8.00 {tlb_l2_req_valid itlb_l2_req_valid dtlb_l2_req_valid}
+boundary 8.00 {tlb_l2_req itlb_l2_req dtlb_l2_req}
+
+# L2 ready, compare, announcement, walk result and wake-up
+# Ready is the grant of the registered channel requests. The compare cycle's
+# lane, the walk result and the wake-up leave registers, and the
+# announcement reads the finished entry's slot masks through its index. The
+# L1 turns them into its ports' ready and its slot state.
+boundary 3.00 {l2_tlb_req_ready l2_itlb_req_ready l2_dtlb_req_ready}
+boundary $register_out {l2_tlb_compare_valid l2_tlb_compare l2_tlb_lookup_valid}
+boundary $register_out {l2_tlb_walk_valid l2_tlb_walk_resp l2_tlb_wake_valid l2_tlb_wake}
+boundary $register_broadcast {l2_tlb_announce_valid l2_tlb_announce}
+
+# Answer cycle and epoch capture
+# One chain runs from the bump and invalidation broadcast through the L2's
+# answer, the L1's answer select, the epoch unit's read and back through the
+# L1 into the core response, which the core needs 5.0 ns before its clock.
+# These shares use the whole period. The L2 drives the entry from its answer
+# registers and decides the status 1.0 ns after the broadcast. The L1 decodes
+# the status, checks the entry and picks each port's answer and enclave in
+# 2.0 ns. The epoch unit reads that enclave's epoch in 1.5 ns and returns it
+# for the response, and adds the capture to a counter register in the 6.7 ns
+# left to it. The drained flags to the ring node follow a capture by 2.0 ns.
+boundary 3.50 l2_tlb_lookup_resp
+boundary 5.50 {tlb_epoch_capture_valid itlb_epoch_capture_valid dtlb_epoch_capture_valid}
+boundary 5.50 {tlb_epoch_capture_enclave itlb_epoch_capture_enclave dtlb_epoch_capture_enclave}
+boundary 7.00 {epoch_tlb_capture_epoch epoch_itlb_capture_epoch epoch_dtlb_capture_epoch}
+boundary 7.50 epoch_sdn_prev_zero
+
+# Violation log records
+# The L1 registers each record a cycle after its faulting response, and the
+# log writer queues it in registers of its own.
+boundary $register_out {tlb_fault_log_valid itlb_fault_log_valid dtlb_fault_log_valid}
+boundary $register_out {tlb_fault_log itlb_fault_log dtlb_fault_log}
+
+# Miss queue and walkers
+# The miss queue reads the walk to start out of its entry registers. The
+# walkers' ready follows their idle and restart state, and a finished walk
+# is picked among the completion slots and read out of them, held off in
+# bump and invalidation cycles, before the miss queue registers it.
+boundary 3.00 {l2_ptw_walk_valid l2_ptw_walk_req}
+boundary 5.00 ptw_l2_walk_ready
+boundary 6.00 {ptw_l2_walk_valid ptw_l2_walk_resp}
+
+# Walkers and the ownership checker
+# Requests leave the walkers' two-entry buffer, read through its head
+# pointer, and answers leave the checker's response registers. Ready is a
+# free check slot and no hold.
+boundary $register_out {ptw_own_req_valid own_ptw_resp_valid own_ptw_resp}
+boundary 2.50 ptw_own_req
+boundary 3.00 own_ptw_req_ready
+
+# Reads to the AXI manager
+# A walker's read is granted among the walkers and its address read out of
+# the granted walker. The ownership checker reads its issue queue's head.
+# The manager's ready for either follows its free read IDs and the other
+# requester's valid, and its responses and write handshakes are registers.
+boundary 4.50 ptw_axi_read_valid
+boundary 6.00 ptw_axi_read
+boundary $register_out own_axi_read_valid
+boundary 3.50 own_axi_read
+boundary 6.00 {axi_ptw_read_ready axi_own_read_ready}
+boundary $register_out {axi_ptw_resp_valid axi_ptw_resp axi_own_resp_valid axi_own_resp}
+boundary $register_out {fault_axi_write_valid fault_axi_write axi_fault_write_done}
+boundary $register_out {axi_fault_write_error fault_regs_status}
+boundary 2.50 axi_fault_write_ready
