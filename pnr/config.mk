@@ -9,7 +9,8 @@ pnr_here := $(PNR_ROOT)/pnr
 pnr_sram := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 pnr_macro := RM_IHPSG13_2P_256x32_c2_bm_bist
 
-export DESIGN_NAME = $(PNR_UNIT)
+# A part cut out of a larger unit keeps that unit's module name.
+export DESIGN_NAME = $(or $(PNR_TOP),$(PNR_UNIT))
 export DESIGN_NICKNAME = $(PNR_UNIT)
 export PLATFORM = ihp-sg13g2
 
@@ -39,18 +40,37 @@ export POST_FINAL_REPORT_TCL = $(pnr_here)/signoff.tcl
 # Unit sizes
 # Small units keep the default utilization. The TLBs and walkers are mostly
 # flops in wide compare trees and get more room to route.
-ifneq ($(filter pgo_itlb pgo_dtlb pgo_ptw pgo_own,$(PNR_UNIT)),)
+ifneq ($(filter pgo_itlb pgo_dtlb pgo_ptw pgo_own pgo_l2_super,$(PNR_UNIT)),)
 export CORE_UTILIZATION = 40
 endif
 
-# L2 TLB with its SRAM macros
+# Parts of the L2 with few cells and wide ports
+# The rest of the L2 meets the other three parts on about 4,000 pins and
+# the miss queue has about 1,700, so their dies are sized for the pins.
+ifeq ($(PNR_UNIT),pgo_l2tlb_rest)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 1200 1200
+export CORE_AREA = 20 20 1180 1180
+endif
+ifeq ($(PNR_UNIT),pgo_l2_missq)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 900 900
+export CORE_AREA = 20 20 880 880
+endif
+
+# L2 TLB, or its array alone, with the SRAM macros
 # Eighteen 256x32 dual-port macros in two columns of nine, with the logic
 # between the columns and in the channels. Each macro has one port's pins on
 # its top edge and the other's on its bottom edge, so every row keeps a channel.
-ifeq ($(PNR_UNIT),pgo_l2tlb)
+ifneq ($(filter pgo_l2tlb pgo_l2_array,$(PNR_UNIT)),)
 export CORE_UTILIZATION =
+ifeq ($(PNR_UNIT),pgo_l2tlb)
 export DIE_AREA = 0 0 3100 3100
 export CORE_AREA = 40 40 3060 3060
+else
+export DIE_AREA = 0 0 2200 2200
+export CORE_AREA = 40 40 2160 2160
+endif
 export MACRO_PLACE_HALO = 8 8
 export MACRO_PLACEMENT_TCL = $(pnr_here)/l2tlb_macros.tcl
 export PDN_TCL = $(pnr_here)/pdn.tcl

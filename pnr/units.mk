@@ -8,7 +8,14 @@ PNR_UNITS ?= pgo_regs pgo_epoch pgo_fault pgo_axi pgo_sdn pgo_own pgo_itlb pgo_d
 PNR_REDUCED_UNITS := pgo_itlb pgo_dtlb pgo_own pgo_ptw
 PNR_REDUCED_DEFINE := PGO_LAYOUT_SIZES
 
-# Wall-clock limit of one layout in seconds. The L2 TLB is laid out at full
-# size (about 280,000 cells and 18 macros), and on four shared cores it had
-# not finished its clock-tree repair after 40 minutes.
+# The L2 TLB is laid out in four parts, because as a whole (about 280,000
+# cells and 18 macros) its detailed routing had not finished after three
+# hours. The array holds the macros with their valid, owner and flag flops,
+# and the rest is the L2 with the three others cut out as ports.
+PNR_PARTS_pgo_l2tlb := pgo_l2_array pgo_l2_super pgo_l2_missq pgo_l2tlb_rest
+PNR_TOP_pgo_l2tlb_rest := pgo_l2tlb
+PNR_BOXES_pgo_l2tlb_rest := pgo_l2_array pgo_l2_super pgo_l2_missq
+
+# Wall-clock limit of one layout in seconds
 PNR_TIMEOUT_pgo_l2tlb := 10800
+PNR_TIMEOUT_pgo_l2_array := 10800

@@ -271,3 +271,91 @@ boundary $register_out {axi_ptw_resp_valid axi_ptw_resp axi_own_resp_valid axi_o
 boundary $register_out {fault_axi_write_valid fault_axi_write axi_fault_write_done}
 boundary $register_out {axi_fault_write_error fault_regs_status}
 boundary 2.50 axi_fault_write_ready
+
+# Parts of the L2 TLB
+# These apply when the L2 is laid out in parts. The array, the superpage
+# array and the miss queue are laid out alone with their own port names, and
+# the rest of the L2 meets them on ports named after the part's instance and
+# pin (from_ for the part's outputs, to_ for its inputs). Each line gives the
+# time at the cut, the part's ports first.
+proc cut_budget {arrival outputs inputs} {
+  global path_time
+  set driving [get_ports -quiet $outputs]
+  if {[llength $driving] > 0} {
+    set_output_delay -max [expr {$path_time - $arrival}] -clock clk_i $driving
+  }
+  set receiving [get_ports -quiet $inputs]
+  if {[llength $receiving] > 0} {
+    set_input_delay -max $arrival -clock clk_i $receiving
+  }
+}
+
+# Array ports from the rest
+# Lookups take the ports from the grant of the channel registers, and the
+# sweep and the fill take what is left, so the addresses are ready 5.0 ns in
+# and the array fans them out to the 18 macros. The fill's way follows the
+# array's own victim answer (below) by 1.0 ns.
+cut_budget 5.00 {to_u_array_port_enable_i to_u_array_port_write_i to_u_array_port_set_i} \
+  {port_enable_i port_write_i port_set_i}
+cut_budget 5.00 to_u_array_port_entry_i port_entry_i
+cut_budget 7.50 to_u_array_port_way_i port_way_i
+
+# Array read data
+# The macros give their data 5.3 ns after the clock at the slow corner, and
+# the rest compares the tags and registers the outcome. The valid bits are
+# read out of flops by the registered set, and the set itself is a register.
+cut_budget 6.00 port_entry_o from_u_array_port_entry_o
+cut_budget 3.50 port_valid_o from_u_array_port_valid_o
+cut_budget $register_out port_set_o from_u_array_port_set_o
+
+# 64 KiB flags
+# The offered request's set reaches the array as part of the L1 offer, which
+# is valid 8.0 ns in. The array reads one of 256 flags in 2.0 ns, and the rest
+# registers it beside the request.
+cut_budget 8.00 {} flag_set_i
+cut_budget 10.00 flag_o from_u_array_flag_o
+
+# Fill set, victim and hits
+# The fill's set comes from the miss queue's entry registers through the
+# fill pick. The array answers with the set's valid bits and pseudo-LRU
+# victim. Hits of the compare cycle follow the read data and the compare,
+# and the array registers them for the pseudo-LRU update.
+cut_budget 4.50 to_u_array_query_set_i query_set_i
+cut_budget 6.50 {query_valid_o query_victim_o} {from_u_array_query_valid_o from_u_array_query_victim_o}
+cut_budget 10.00 {to_u_array_touch_valid_i to_u_array_touch_set_i to_u_array_touch_way_i} \
+  {touch_valid_i touch_set_i touch_way_i}
+
+# Clears
+# The bump reaches the array straight from the L2's ports. The flush is a
+# sweep register, and the sweep's clears follow the read data through the
+# invalidation match.
+cut_budget $register_broadcast {} {bump_valid_i bump_i}
+cut_budget 3.00 to_u_array_flush_i flush_i
+cut_budget 9.00 to_u_array_sweep_clear_i sweep_clear_i
+
+# Superpage array
+# Every channel register is compared with all 64 entries, and the lanes'
+# valid, skip and channel are registers. The search answer is the registered
+# match masked by the valid bits, the lowest match picked and its entry read
+# out, 5.0 ns in. A fill is picked among the miss queue's entry registers and
+# held off by the broadcast.
+cut_budget $register_broadcast {to_u_super_probe_vpn_i to_u_super_probe_ctx_i} {probe_vpn_i probe_ctx_i}
+cut_budget $register_out {to_u_super_search_valid_i to_u_super_search_skip_i to_u_super_search_channel_i} \
+  {search_valid_i search_skip_i search_channel_i}
+cut_budget 5.00 {search_hit_o search_entry_o} {from_u_super_search_hit_o from_u_super_search_entry_o}
+cut_budget 3.50 to_u_super_fill_valid_i fill_valid_i
+cut_budget 4.00 to_u_super_fill_entry_i fill_entry_i
+cut_budget 3.00 to_u_super_inval_valid_i inval_valid_i
+cut_budget $register_broadcast {} inval_i
+
+# Miss queue
+# Lookups come from the answer registers. Whether a lookup missed follows
+# the broadcast through the covering compare, and the queue's join, take or
+# refuse then follows it and the fills freed in this cycle. The fill
+# requests and entries are registers of the queue.
+cut_budget $register_out {to_u_missq_lookup_valid_i to_u_missq_lookup_req_i} {lookup_valid_i lookup_req_i}
+cut_budget 4.00 {to_u_missq_miss_valid_i to_u_missq_stale_i to_u_missq_fill_release_i} \
+  {miss_valid_i stale_i fill_release_i}
+cut_budget 5.50 miss_status_o from_u_missq_miss_status_o
+cut_budget $register_out {fill_sram_o fill_super_o fill_entry_o} \
+  {from_u_missq_fill_sram_o from_u_missq_fill_super_o from_u_missq_fill_entry_o}
