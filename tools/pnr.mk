@@ -16,8 +16,15 @@ pnr_sources = $(synth_packages) $(synth_modules)
 pnr_comma := ,
 pnr_lib_list := $(subst ' ','$(pnr_comma) ',$(patsubst %,'%',$(pnr_libs)))
 
-# Units and size sets come from pnr/units.mk.
+# Units, size sets and parts come from pnr/units.mk. A part cut out of a
+# larger unit is synthesized as that unit with its other parts as black boxes,
+# which pnr/carve.py then turns into ports, and it is put back together with
+# the boxes for the equivalence check.
 pnr_defines = PGO_SRAM_MACROS $(if $(filter $(1),$(PNR_REDUCED_UNITS)),$(PNR_REDUCED_DEFINE))
+pnr_top = $(or $(PNR_TOP_$(1)),$(1))
+pnr_boxes = $(PNR_BOXES_$(1))
+pnr_parts = $(or $(PNR_PARTS_$(1)),$(1))
+pnr_box_sources = $(foreach box,$(call pnr_boxes,$(1)),rtl/$(box).sv)
 
 pnr_unit_dir = $(PNR_DIR)/$(1)
 pnr_results = $(PNR_DIR)/$(1)/flow/results/ihp-sg13g2/$(1)/base
@@ -31,26 +38,39 @@ pnr:
 	@$(MAKE) --no-print-directory pnr-report
 
 pnr-report:
-	@$(PYTHON) pnr/report.py --dir $(PNR_DIR) $(PNR_UNITS)
+	@$(PYTHON) pnr/report.py --dir $(PNR_DIR) $(foreach unit,$(PNR_UNITS),$(call pnr_parts,$(unit)))
+
+# A unit laid out in parts is done when every part is.
+define pnr_split_rule
+pnr-$(1): $(addprefix pnr-,$(PNR_PARTS_$(1)))
+	@echo "pnr $(1): every part laid out and checked"
+endef
+$(foreach unit,$(PNR_UNITS),$(if $(PNR_PARTS_$(unit)),$(eval $(call pnr_split_rule,$(unit)))))
 
 pnr-%: pnr-synth-% pnr-layout-% pnr-equiv-%
 	@echo "pnr $*: synthesis, layout and equivalence check done"
 
 # Synthesis at the slow corner, with the stage hints that the equivalence check reads
 pnr-synth-%:
-	@test -f rtl/$*.sv || { echo "pnr $*: rtl/$*.sv is not written"; exit 1; }
+	@test -f rtl/$(call pnr_top,$*).sv || { echo "pnr $*: rtl/$(call pnr_top,$*).sv is not written"; exit 1; }
 	@rm -rf $(call pnr_unit_dir,$*)/synth $(call pnr_unit_dir,$*)/check
 	@mkdir -p $(call pnr_unit_dir,$*)/synth $(call pnr_unit_dir,$*)/check/in
-	@gatesyn --top $* $(addprefix --lib ,$(pnr_libs)) $(addprefix --lef ,$(pnr_lefs)) \
+	@gatesyn --top $(call pnr_top,$*) $(addprefix --blackbox ,$(call pnr_boxes,$*)) \
+		$(addprefix --lib ,$(pnr_libs)) $(addprefix --lef ,$(pnr_lefs)) \
 		--dont-use sg13g2_lgcp_1 --dont-use sg13g2_sighold --dont-use sg13g2_slgcp_1 --dont-use sg13g2_dfrbp_2 \
 		--tie-cells sg13g2_tielo L_LO sg13g2_tiehi L_HI --reset rst_ni --same-polarity --sdc $(SYNTH_SDC) \
 		$(addprefix -D,$(call pnr_defines,$*)) --threads $(PNR_CORES) \
-		--stages $(call pnr_unit_dir,$*)/check/in/stages -o $(call pnr_unit_dir,$*)/synth/$*.v $(pnr_sources) \
+		--stages $(call pnr_unit_dir,$*)/check/in/stages -o $(call pnr_unit_dir,$*)/synth/$*.whole.v $(pnr_sources) \
 		> $(call pnr_unit_dir,$*)/synth/synth.log 2>&1 || \
 		{ grep -E '^(ERROR|Error)' $(call pnr_unit_dir,$*)/synth/synth.log | head; \
 		echo "pnr $*: synthesis failed, see $(call pnr_unit_dir,$*)/synth/synth.log"; exit 1; }
 	@if grep -q 'SDC-002' $(call pnr_unit_dir,$*)/synth/synth.log; then grep 'SDC-002' $(call pnr_unit_dir,$*)/synth/synth.log; \
 		echo "pnr $*: a constraint was not applied in synthesis"; exit 1; fi
+	@if [ -n "$(call pnr_boxes,$*)" ]; then \
+		$(PYTHON) pnr/carve.py cut $(addprefix --box ,$(call pnr_boxes,$*)) --rtl $(call pnr_box_sources,$*) \
+			--map $(call pnr_unit_dir,$*)/synth/carve.json \
+			$(call pnr_unit_dir,$*)/synth/$*.whole.v $(call pnr_unit_dir,$*)/synth/$*.v || exit 1; \
+	else mv $(call pnr_unit_dir,$*)/synth/$*.whole.v $(call pnr_unit_dir,$*)/synth/$*.v; fi
 	@echo "pnr $*: synthesized, $$(grep -c '^ *sg13g2_\|^ *RM_IHPSG13' $(call pnr_unit_dir,$*)/synth/$*.v) cell instances"
 
 # Layout from the netlist to the final GDS
@@ -63,7 +83,7 @@ pnr-layout-%:
 	@mkdir -p $(call pnr_unit_dir,$*)/flow
 	@echo "pnr $*: layout on $(PNR_CORES) cores, log in $(call pnr_unit_dir,$*)/flow/flow.log"
 	@timeout $(call pnr_timeout,$*) env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
-		DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PNR_ROOT=$(CURDIR) PNR_UNIT=$* \
+		DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PNR_ROOT=$(CURDIR) PNR_UNIT=$* PNR_TOP=$(call pnr_top,$*) \
 		PNR_NETLIST=$(CURDIR)/$(call pnr_unit_dir,$*)/synth/$*.v \
 		WORK_HOME=$(CURDIR)/$(call pnr_unit_dir,$*)/flow \
 		OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) finish \
@@ -81,13 +101,17 @@ pnr-equiv-%:
 	@test -f $(call pnr_results,$*)/6_final.v || { echo "pnr $*: no routed netlist, run make pnr-layout-$*"; exit 1; }
 	@rm -f $(call pnr_unit_dir,$*)/equivalence.status
 	@mkdir -p $(call pnr_unit_dir,$*)/check/in
-	@cp $(call pnr_results,$*)/6_final.v $(call pnr_unit_dir,$*)/check/in/net.v
-	@gatesyn ref --top $* $(addprefix --lib ,$(pnr_libs)) $(addprefix -D,$(call pnr_defines,$*)) \
+	@if [ -n "$(call pnr_boxes,$*)" ]; then \
+		$(PYTHON) pnr/carve.py restore --map $(call pnr_unit_dir,$*)/synth/carve.json \
+			$(call pnr_results,$*)/6_final.v $(call pnr_unit_dir,$*)/check/in/net.v || exit 1; \
+	else cp $(call pnr_results,$*)/6_final.v $(call pnr_unit_dir,$*)/check/in/net.v; fi
+	@gatesyn ref --top $(call pnr_top,$*) $(addprefix --blackbox ,$(call pnr_boxes,$*)) \
+		$(addprefix --lib ,$(pnr_libs)) $(addprefix -D,$(call pnr_defines,$*)) \
 		--findings $(call pnr_unit_dir,$*)/check/in/ref.findings -o $(call pnr_unit_dir,$*)/check/in/ref.v $(pnr_sources) \
 		> $(call pnr_unit_dir,$*)/check/ref.log 2>&1 || \
 		{ echo "failed: no reference" > $(call pnr_unit_dir,$*)/equivalence.status; \
 		echo "pnr $*: the reference was not written, see $(call pnr_unit_dir,$*)/check/ref.log"; exit 1; }
-	@sed -e 's|@TOP@|$*|' -e "s|@LIBS@|$(pnr_lib_list)|" \
+	@sed -e 's|@TOP@|$(call pnr_top,$*)|' -e "s|@LIBS@|$(pnr_lib_list)|" \
 		-e 's|@WALL@|$(PNR_EQUIV_WALL)|' -e 's|@THREADS@|$(PNR_CORES)|' \
 		tools/pnr/equiv.yaml > $(call pnr_unit_dir,$*)/check/job.yaml
 	@cd $(call pnr_unit_dir,$*)/check && eqcheck --config job.yaml > eqcheck.out 2>&1; status=$$?; \
