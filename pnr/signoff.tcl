@@ -57,9 +57,13 @@ puts $signoff_file "open_wiring [check_wiring]"
 # Design rules of the final layout, as the router checks them
 set drc_file $::env(REPORTS_DIR)/signoff_drc.rpt
 drt::check_drc -output_file $drc_file
+# Only the check's own category counts, because global routing leaves its
+# congestion markers in the block too.
 set markers 0
 foreach category [$block getMarkerCategories] {
-  incr markers [$category getMarkerCount]
+  if { [$category getName] == "DRC" } {
+    incr markers [$category getMarkerCount]
+  }
 }
 puts $signoff_file "drc_violations $markers"
 
