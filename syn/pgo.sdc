@@ -213,7 +213,7 @@ boundary 8.00 {tlb_l2_req itlb_l2_req dtlb_l2_req}
 # lane, the walk result and the wake-up leave registers, and the
 # announcement reads the finished entry's slot masks through its index. The
 # L1 turns them into its ports' ready and its slot state.
-boundary 3.00 {l2_tlb_req_ready l2_itlb_req_ready l2_dtlb_req_ready}
+boundary 3.50 {l2_tlb_req_ready l2_itlb_req_ready l2_dtlb_req_ready}
 boundary $register_out {l2_tlb_compare_valid l2_tlb_compare l2_tlb_lookup_valid}
 boundary $register_out {l2_tlb_walk_valid l2_tlb_walk_resp l2_tlb_wake_valid l2_tlb_wake}
 boundary $register_broadcast {l2_tlb_announce_valid l2_tlb_announce}
@@ -241,11 +241,12 @@ boundary $register_out {tlb_fault_log_valid itlb_fault_log_valid dtlb_fault_log_
 boundary $register_out {tlb_fault_log itlb_fault_log dtlb_fault_log}
 
 # Miss queue and walkers
-# The miss queue reads the walk to start out of its entry registers. The
-# walkers' ready follows their idle and restart state, and a finished walk
-# is picked among the completion slots and read out of them, held off in
-# bump and invalidation cycles, before the miss queue registers it.
-boundary 3.00 {l2_ptw_walk_valid l2_ptw_walk_req}
+# The miss queue picks the walk to start among its entries and reads it out
+# of their registers, 4.0 ns in. The walkers' ready follows their idle and
+# restart state, and a finished walk is picked among the completion slots
+# and read out of them, held off in bump and invalidation cycles, before the
+# miss queue registers it.
+boundary 4.00 {l2_ptw_walk_valid l2_ptw_walk_req}
 boundary 5.00 ptw_l2_walk_ready
 boundary 6.00 {ptw_l2_walk_valid ptw_l2_walk_resp}
 
@@ -292,13 +293,13 @@ proc cut_budget {arrival outputs inputs} {
 
 # Array ports from the rest
 # Lookups take the ports from the grant of the channel registers, and the
-# sweep and the fill take what is left, so the addresses are ready 5.0 ns in
-# and the array fans them out to the 18 macros. The fill's way follows the
-# array's own victim answer (below) by 1.0 ns.
-cut_budget 5.00 {to_u_array_port_enable_i to_u_array_port_write_i to_u_array_port_set_i} \
+# sweep and the fill take what is left, so the addresses are ready 5.75 ns
+# in and the array fans them out to the 18 macros. The fill's way follows
+# the array's own victim answer (below) by 1.0 ns.
+cut_budget 5.75 {to_u_array_port_enable_i to_u_array_port_write_i to_u_array_port_set_i} \
   {port_enable_i port_write_i port_set_i}
-cut_budget 5.00 to_u_array_port_entry_i port_entry_i
-cut_budget 7.50 to_u_array_port_way_i port_way_i
+cut_budget 5.75 to_u_array_port_entry_i port_entry_i
+cut_budget 8.00 to_u_array_port_way_i port_way_i
 
 # Array read data
 # The macros give their data 5.3 ns after the clock at the slow corner, and
@@ -320,9 +321,9 @@ cut_budget 10.00 flag_o from_u_array_flag_o
 # fill pick. The array answers with the set's valid bits and pseudo-LRU
 # victim. Hits of the compare cycle follow the read data and the compare,
 # and the array registers them for the pseudo-LRU update.
-cut_budget 4.50 to_u_array_query_set_i query_set_i
-cut_budget 6.50 {query_valid_o query_victim_o} {from_u_array_query_valid_o from_u_array_query_victim_o}
-cut_budget 10.00 {to_u_array_touch_valid_i to_u_array_touch_set_i to_u_array_touch_way_i} \
+cut_budget 5.00 to_u_array_query_set_i query_set_i
+cut_budget 7.00 {query_valid_o query_victim_o} {from_u_array_query_valid_o from_u_array_query_victim_o}
+cut_budget 10.50 {to_u_array_touch_valid_i to_u_array_touch_set_i to_u_array_touch_way_i} \
   {touch_valid_i touch_set_i touch_way_i}
 
 # Clears
@@ -330,32 +331,34 @@ cut_budget 10.00 {to_u_array_touch_valid_i to_u_array_touch_set_i to_u_array_tou
 # sweep register, and the sweep's clears follow the read data through the
 # invalidation match.
 cut_budget $register_broadcast {} {bump_valid_i bump_i}
-cut_budget 3.00 to_u_array_flush_i flush_i
-cut_budget 9.00 to_u_array_sweep_clear_i sweep_clear_i
+cut_budget 3.50 to_u_array_flush_i flush_i
+cut_budget 9.50 to_u_array_sweep_clear_i sweep_clear_i
 
 # Superpage array
 # Every channel register is compared with all 64 entries, and the lanes'
 # valid, skip and channel are registers. The search answer is the registered
 # match masked by the valid bits, the lowest match picked and its entry read
-# out, 5.0 ns in. A fill is picked among the miss queue's entry registers and
-# held off by the broadcast.
+# out, 6.0 ns in like the SRAM data it is picked with. A fill is picked among
+# the miss queue's entry registers and held off by the broadcast.
 cut_budget $register_broadcast {to_u_super_probe_vpn_i to_u_super_probe_ctx_i} {probe_vpn_i probe_ctx_i}
 cut_budget $register_out {to_u_super_search_valid_i to_u_super_search_skip_i to_u_super_search_channel_i} \
   {search_valid_i search_skip_i search_channel_i}
-cut_budget 5.00 {search_hit_o search_entry_o} {from_u_super_search_hit_o from_u_super_search_entry_o}
-cut_budget 3.50 to_u_super_fill_valid_i fill_valid_i
-cut_budget 4.00 to_u_super_fill_entry_i fill_entry_i
-cut_budget 3.00 to_u_super_inval_valid_i inval_valid_i
+cut_budget 6.00 {search_hit_o search_entry_o} {from_u_super_search_hit_o from_u_super_search_entry_o}
+cut_budget 4.00 to_u_super_fill_valid_i fill_valid_i
+cut_budget 4.50 to_u_super_fill_entry_i fill_entry_i
+cut_budget 3.50 to_u_super_inval_valid_i inval_valid_i
 cut_budget $register_broadcast {} inval_i
 
 # Miss queue
 # Lookups come from the answer registers. Whether a lookup missed follows
 # the broadcast through the covering compare, and the queue's join, take or
-# refuse then follows it and the fills freed in this cycle. The fill
-# requests and entries are registers of the queue.
+# refuse follows that by 2.1 ns, so the status leaves the L2 later than the
+# L2's budget above and this cut puts the whole shortfall at the L2's port.
+# Freed fills and staleness only reach the queue's registers. The fill
+# entries are registers of the queue, and its fill requests decode them.
 cut_budget $register_out {to_u_missq_lookup_valid_i to_u_missq_lookup_req_i} {lookup_valid_i lookup_req_i}
-cut_budget 4.00 {to_u_missq_miss_valid_i to_u_missq_stale_i to_u_missq_fill_release_i} \
-  {miss_valid_i stale_i fill_release_i}
-cut_budget 5.50 miss_status_o from_u_missq_miss_status_o
-cut_budget $register_out {fill_sram_o fill_super_o fill_entry_o} \
-  {from_u_missq_fill_sram_o from_u_missq_fill_super_o from_u_missq_fill_entry_o}
+cut_budget 4.30 to_u_missq_miss_valid_i miss_valid_i
+cut_budget 4.75 {to_u_missq_stale_i to_u_missq_fill_release_i} {stale_i fill_release_i}
+cut_budget 6.40 miss_status_o from_u_missq_miss_status_o
+cut_budget $register_out fill_entry_o from_u_missq_fill_entry_o
+cut_budget 2.50 {fill_sram_o fill_super_o} {from_u_missq_fill_sram_o from_u_missq_fill_super_o}
