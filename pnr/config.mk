@@ -68,8 +68,12 @@ ifeq ($(PNR_UNIT),pgo_l2tlb)
 export DIE_AREA = 0 0 3100 3100
 export CORE_AREA = 40 40 3060 3060
 else
-export DIE_AREA = 0 0 2200 2200
-export CORE_AREA = 40 40 2160 2160
+# On a 2200 um die the array's read multiplexers left half of it short of
+# routing tracks in global routing, so the array gets the whole L2's die
+# and spreads its cells evenly.
+export DIE_AREA = 0 0 3000 3000
+export CORE_AREA = 40 40 2960 2960
+export PLACE_DENSITY_LB_ADDON = 0.05
 endif
 export MACRO_PLACE_HALO = 8 8
 export MACRO_PLACEMENT_TCL = $(pnr_here)/l2tlb_macros.tcl
