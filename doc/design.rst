@@ -677,23 +677,93 @@ any, has finished.
 Clock
 -----
 
-Nine of the ten units meet 80 MHz at both corners in their own layouts
-(``make pnr``). The L2 TLB does not, and the cause is the interface between
-the L1s and the L2 rather than one unit's logic. Take the refill path of the
-pipeline table above. The SRAM macros give their read data 5.25 ns after the
-clock at the slow corner (their timing library), the L2 compares the tags and
-picks one hit, and the L1 writes its array and its miss slot from that answer
-in the same cycle. In the L2 TLB's layout the answer reaches the unit's ports
-about 12.5 ns after the clock, a whole period, and the routed data TLB
-(``make pnr-pgo_dtlb``, read with the static timing analyzer) needs another
-6 ns from its inputs to those registers. The request side has the same shape
-in the other direction: the worst path of ``make synth`` runs from a data-TLB
-miss slot through the L2's port grant to the address pins of all 18 macros.
+The block runs on one 80 MHz clock, and every unit is synthesized and laid
+out alone from one set of timing constraints (``syn/pgo.sdc``), so the
+constraints give each path between two units a budget at the ports. The
+path is cut at the port, and each side gets a share of the 12.2 ns that the
+period leaves after the clock uncertainty. The constraints write the share
+as the time at which the signal is valid at the port. That time is the
+receiving unit's input delay, and the rest of the 12.2 ns is the driving
+unit's output delay, so the two sides of a path always add up to the
+period. A register's output counts as valid 2.0 ns after the clock, or
+2.5 ns where it reaches several units. For example, the walk result leaves
+the L2's registers at 2.0 ns, and the L1 has the rest to answer the core,
+which wants its response 5.0 ns before the clock, and to update its slots.
 
-Both paths come from one case of the L2-hit target. When the fetch, load and
-store ports miss together and every lookup needs both probes, the third
-lookup is issued in t+3, so its compare and its L1 refill have to share t+4.
-Registering the L2's answer would cut the refill path in two, but that case
-would then answer in t+6 instead of t+5. We have kept the target and listed
-the clock as missed, with the figures, in the known-issues list, because the
-choice between the two belongs to the customer.
+Three boundaries have logic on both sides, and each of their shares is
+tighter than the logic behind it:
+
+* The L1 offers a new miss in the cycle it misses, so the offer follows the
+  core's request (valid at 2.5 ns), the compare with every entry and the
+  merge with waiting slots, and is valid at 8.0 ns. The L2 then has 4.2 ns
+  to take it into a channel register and read the set's 64 KiB flag.
+* The L2's answer status follows the bump and invalidation broadcast
+  through the covering compare and the miss queue's join, take or refuse,
+  so it does not come from registers alone. Its budget is 1.0 ns after the
+  broadcast.
+* The epoch capture runs from that status through the L1's answer select
+  (2.0 ns), the epoch unit's read of the enclave's epoch (1.5 ns) and back
+  through the L1 into the core response.
+
+The three-cycle lookup keeps the SRAM read data out of the L1. The data is
+valid at 6.0 ns (the macros give it 5.3 ns after the clock at the slow
+corner, by their timing library), and the L2 compares, picks and registers
+the outcome in the 6.2 ns left. The L2 is laid out in four parts: the array
+with its 18 macros and its valid, owner and flag flops, the superpage array,
+the miss queue, and the rest, from which the other three are cut out as
+ports. The constraints give each of those cuts a share in the same way.
+
+The results below are at the slow corner unless a corner is named. The
+first layouts ran on commit e190d18. The rest of the L2 and its miss queue
+were laid out again on a9c5eab, after the L2's internal cuts were moved to
+where the first layouts put their logic, and the full-design synthesis ran
+on d008380. The three commits hold the same RTL of the L1s and the L2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - run
+     - figure
+     - worst path
+   * - ``make synth``, full design
+     - -3.342 ns before repair, layout estimate missed by 0.26 ns
+     - before repair, from the L2's round-robin pointer through the grant to
+       a channel's 64 KiB flag register (``u_l2tlb.u_issue.flag_q[0]``),
+       and the same grant reaches the address pins of all 18 macros
+       (-3.111 ns). In the estimate, from a data-TLB slot's leader register
+       to the load response.
+   * - ``make pnr-pgo_itlb``, layout size
+     - +0.152 ns setup, +0.044 ns hold, +0.180 and +0.018 ns at the fast
+       corner
+     - the epoch's answer passed into the fetch response
+   * - ``make pnr-pgo_dtlb``, layout size
+     - +0.151 ns setup, +0.044 ns hold, +0.180 and +0.018 ns at the fast
+       corner
+     - the epoch's answer passed into the load and store responses
+   * - ``make pnr-pgo_l2_missq``
+     - -0.026 ns setup, +1.340 ns at the fast corner
+     - the join, take or refuse decision to the lookup status
+   * - ``make pnr-pgo_l2tlb_rest``
+     - -3.277 ns setup, -3.061 ns at the fast corner
+     - the miss queue's status to the L2's answer port, which carries the
+       whole shortfall of the status budget
+   * - ``make pnr-pgo_l2_super``, first cuts
+     - -0.815 ns setup, +1.401 ns at the fast corner
+     - the search answer, the fill of an entry after its match against all
+       64 entries, and the compare of a channel register with every entry
+   * - ``make pnr-pgo_l2_array``, first cuts, 2200 um die
+     - stopped in global routing
+     - half of the die short of routing tracks, worst beside the macros
+
+Before repair, the full design's worst register input of each unit is in
+the L2 (-3.342 ns, above), the walkers (-2.171 ns, a G-stage cache entry
+from its own valid bits), the epoch unit (-1.632 ns, the outstanding total
+from the bump select), the instruction TLB (-1.194 ns, its fill victim from
+the L2's answer registers), the data TLB (-1.183 ns, an entry from its
+probe register), the ring node (-0.517 ns, a shootdown's drained flag from
+a data-TLB slot through the epoch capture), the log writer (-0.508 ns)
+and, with positive slack, the ownership checker, the register block and the
+AXI manager. The layouts of the other seven units in the README were made
+with the earlier constraints, which gave each side of every boundary a third
+of the period.

@@ -117,8 +117,8 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles, also with walks running and with another enclave parked at its wrap | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target, progress: shootdown_targets_with_walks, parked_wrap_lets_others_pass) |
 | Walks while two monitors hand host pages out, nine mode pairs on four nodes | every walk finishes, none restarted | all finish, none restarted; worst walk 2,418 and 10,418 cycles, worst bump wait 95 and 421, worst DONE 114 and 438, at 40 and 200 cycles of memory latency | `make test` (progress: handout_storm_latency40, handout_storm_latency200) |
 | Walks under fences of other contexts every 50 cycles | none restarted | none restarted, worst walk 1,354 cycles, worst fence 132 cycles | `make test` (progress: other_context_fences) |
-| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | 9 of 10 units met (table below); the L2 TLB misses by 4.1 to 4.5 ns, and its detailed routing reached the 3-hour limit with 158 violations left (see known issues) | `make pnr` |
-| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.001 ns to spare, worst slack before repair -8.5487 ns, on commit 3f91082 | `make synth` |
+| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | both L1 TLBs met on commit e190d18 and seven other units met under the earlier constraints (table below); the L2 TLB, laid out in four parts, misses: its rest by 3.277 ns and its miss queue by 0.026 ns on commit a9c5eab, and its superpage array and array had not finished (see known issues) | `make pnr`, `make pnr-pgo_itlb`, `make pnr-pgo_dtlb`, `make pnr-pgo_l2tlb` |
+| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate missed by 0.26 ns, worst slack before repair -3.342 ns, on commit d008380 | `make synth` |
 | Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 3f91082 | `make gate` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 96.9% of lines and 97.9% of branches, no exclusions, 23 of 23 cover points | `make coverage` |
 | Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons | `make coverage` |
@@ -135,12 +135,17 @@ cells at full size, so they are laid out at the package's layout sizes
 (`PGO_LAYOUT_SIZES`: 16 instruction-TLB entries, 8 data-TLB entries and 4
 miss slots, an ownership cache of 32, 2 walkers with walk caches of 8 and
 16), and their full-size timing is shown only by `make synth`. The L2 TLB is
-laid out at full size with its 18 dual-port SRAM macros placed.
+laid out at full size in four parts (`pnr/units.mk`): the array with its 18
+dual-port SRAM macros, the superpage array, the miss queue, and the rest of
+the L2 with the other three cut out as ports, because as a whole its
+detailed routing had not finished after three hours. The SDC gives every
+port between two units, and between two parts of the L2, the budget of its
+register split (the design notes' Clock section explains it).
 
 | unit | size | setup slow (ns) | hold slow (ns) | setup fast (ns) | hold fast (ns) | cells | area (um2) | macros |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| pgo_itlb | layout size | 2.353 | 0.451 | 2.772 | 0.191 | 44,339 | 587,980 | 0 |
-| pgo_dtlb | layout size | 1.993 | 0.469 | 2.732 | 0.191 | 45,989 | 575,506 | 0 |
+| pgo_itlb | layout size | 0.152 | 0.044 | 0.180 | 0.018 | 45,510 | 604,672 | 0 |
+| pgo_dtlb | layout size | 0.151 | 0.044 | 0.180 | 0.018 | 51,183 | 615,847 | 0 |
 | pgo_ptw (with walk caches) | layout size | 2.186 | 0.375 | 3.204 | 0.175 | 54,057 | 810,952 | 0 |
 | pgo_own | layout size | 2.439 | 0.368 | 3.664 | 0.180 | 33,319 | 498,702 | 0 |
 | pgo_epoch | full | 0.497 | 0.458 | 2.517 | 0.183 | 29,846 | 354,815 | 0 |
@@ -148,34 +153,43 @@ laid out at full size with its 18 dual-port SRAM macros placed.
 | pgo_axi | full | 4.388 | 0.408 | 4.791 | 0.186 | 3,609 | 51,923 | 0 |
 | pgo_regs | full | 2.982 | 0.357 | 3.539 | 0.184 | 3,367 | 48,067 | 0 |
 | pgo_fault | full | 2.920 | 0.398 | 5.947 | 0.185 | 7,546 | 110,238 | 0 |
-| pgo_l2tlb | full | -4.11 after clock-tree repair, -4.53 after global routing | not routed: detailed routing stopped at the 3-hour limit with 158 violations left | | | 285,749 after synthesis | | 18 |
+| pgo_l2tlb rest | full | -3.277 | 0.352 | -3.061 | 0.151 | 25,769 | 323,021 | 0 |
+| pgo_l2tlb miss queue | full | -0.026 | 0.432 | 1.340 | 0.186 | 28,442 | 403,914 | 0 |
+| pgo_l2tlb superpage array | full, first cuts | -0.815 | 0.595 | 1.401 | 0.187 | 146,685 | 1,758,105 | 0 |
+| pgo_l2tlb array | full, first cuts | not routed: global routing found half of the 2200 um die short of tracks | | | | 119,366 after synthesis | | 18 |
 
-Every routed unit has no router DRC violation and no unrouted net, and the
-equivalence checker found its routed netlist equal to its RTL at the ports.
+Every routed unit and part has no router DRC violation and no unrouted net,
+and the equivalence checker found its routed netlist equal to its RTL at the
+ports, the rest of the L2 with the other three parts compared at their pins.
 That check pairs registers freely and lets the RTL's registers start in any
 state, so it says nothing about the state after reset, which `make gate`
-covers for the full netlist. The instruction TLB, data TLB, epoch unit,
-ring node and register block were laid out again on the current RTL; the
-walkers, ownership checker, AXI manager and fault log have not changed since
-their layouts.
+covers for the full netlist. The instruction TLB, data TLB and the L2's
+parts were laid out on the three-cycle L2 RTL, the TLBs on commit e190d18
+and the rest and miss queue of the L2 again on a9c5eab, after the L2's
+internal cuts were moved to where the first layouts of the parts put their
+logic. The superpage array and the array are shown with the first cuts, and
+their second layouts (the array on a 3000 um die) had not finished when
+this was written. The other
+seven units were laid out under the earlier SDC, which gave each side of
+every unit port a third of the period, and have not been laid out again
+with the present budgets. The epoch unit and ownership checker have changed
+since their layouts.
 
-`make synth` reports 619,151 cells, 74,049 registers and 10,729,434 um2 for
-the full design before layout, on commit 3f91082. Its worst slack is taken
+`make synth` reports 628,075 cells, 75,845 registers and 10,897,481 um2 for
+the full design before layout, on commit d008380. Its worst slack is taken
 with ideal clocks and wires by fan-out before any buffering. The worst path
-runs from a data-TLB miss slot (`u_dtlb.u_tlb.u_miss.u_slots.hold_slot_q[0]`)
-to address pin `B_ADDR[6]` of all 18 L2 SRAM macros, and its last gate, one
-unbuffered NAND driving 19 pins, costs 4.66 ns of it. The layout estimate
-counts wires, the clock tree and repair, and its latest path runs from the L2
-miss queue (`u_l2tlb.u_missq.fill_q[4]`) to the superpage array
-(`u_l2tlb.u_super.entry_q[8065]`). Before repair, the worst register inputs
-inside the units are in the L2 TLB (-5.5643 ns), the epoch unit (-1.6517 ns),
-the data TLB (-1.0830 ns) and the instruction TLB (-0.5197 ns), and those of
-every other unit have positive slack. The layout estimate meets the clock by
-0.001 ns, while the L2 TLB's own layout misses it by 4.1 ns, so we do not take
-the estimate as evidence that the clock is met. Commit 3f91082 predates the
-parked-bump change in the epoch unit, ring node and register block and the
-round-robin pick of the L1 miss slots; `make synth` and `make gate` were not
-run again after them.
+runs from the L2's round-robin pointer (`u_l2tlb.u_issue.pointer_q[1]`)
+through the grant to a channel's 64 KiB flag register
+(`u_l2tlb.u_issue.flag_q[0]`, -3.342 ns), and the same grant reaches the
+address pin `B_ADDR[6]` of all 18 macros (-3.111 ns). One unbuffered NAND
+that drives 22 pins costs 2.65 ns of it. The layout estimate counts wires, the
+clock tree and repair, and its latest path runs from a data-TLB slot's
+leader register (`u_dtlb.u_tlb.u_miss.u_slots.leader_q[19]`) to the load
+response. The worst register inputs of the other units before repair are in
+the walkers (-2.171 ns), the epoch unit (-1.632 ns), the instruction TLB
+(-1.194 ns), the data TLB (-1.183 ns), the ring node (-0.517 ns) and the log
+writer (-0.508 ns), and those of the ownership checker, register block and
+AXI manager have positive slack. `make gate` was not run on this netlist.
 
 ## Known issues
 
