@@ -306,9 +306,11 @@ cut_budget 8.00 to_u_array_port_way_i port_way_i
 # the rest compares the tags and registers the outcome. The valid bits are
 # read out of 1,024 flops spread over the array's die by the registered set,
 # which took about 7 ns in the array's layout, and the rest ANDs them into
-# each way's hit last. The set itself is a register.
+# each way's hit and then picks the entry. The two together need about half
+# a nanosecond more than the period, which this cut shares between them.
+# The set itself is a register.
 cut_budget 6.00 port_entry_o from_u_array_port_entry_o
-cut_budget 7.00 port_valid_o from_u_array_port_valid_o
+cut_budget 6.50 port_valid_o from_u_array_port_valid_o
 cut_budget $register_out port_set_o from_u_array_port_set_o
 
 # 64 KiB flags
