@@ -714,10 +714,12 @@ the miss queue, and the rest, from which the other three are cut out as
 ports. The constraints give each of those cuts a share in the same way.
 
 The results below are at the slow corner unless a corner is named. The
-first layouts ran on commit e190d18. The rest of the L2 and its miss queue
-were laid out again on a9c5eab, after the L2's internal cuts were moved to
-where the first layouts put their logic, and the full-design synthesis ran
-on d008380. The three commits hold the same RTL of the L1s and the L2.
+L1s were laid out on commit e190d18. The L2's parts were laid out a second
+time after their internal cuts were moved to where the first layouts put
+their logic (the superpage array and miss queue on a9c5eab, the array on
+bdafc39 with a larger die, since on 2200 um half of it was short of routing
+tracks), and the rest a third time on 47e1417. The full-design synthesis ran
+on d008380. All these commits hold the same RTL of the L1s and the L2.
 
 .. list-table::
    :header-rows: 1
@@ -741,20 +743,29 @@ on d008380. The three commits hold the same RTL of the L1s and the L2.
      - +0.151 ns setup, +0.044 ns hold, +0.180 and +0.018 ns at the fast
        corner
      - the epoch's answer passed into the load and store responses
+   * - ``make pnr-pgo_l2tlb_rest``
+     - -3.286 ns setup, -3.065 ns at the fast corner
+     - the miss queue's status to the L2's answer port, which carries the
+       whole shortfall of the status budget. Nothing else misses by more
+       than 0.01 ns.
+   * - ``make pnr-pgo_l2_array``
+     - -3.002 ns setup, +0.188 ns at the fast corner
+     - the routes between the macros and the die's edge, where the cut puts
+       the array's ports (read data 2.1 ns late, set and victim reads 2.0
+       to 2.5 ns late), and the pseudo-LRU update from the hits
+   * - ``make pnr-pgo_l2_super``
+     - -0.955 ns setup, +1.954 ns at the fast corner
+     - the search answer (1.1 ns late), the fill of an entry after its match
+       against all 64 entries, and the compare of a channel register with
+       every entry
    * - ``make pnr-pgo_l2_missq``
      - -0.026 ns setup, +1.340 ns at the fast corner
      - the join, take or refuse decision to the lookup status
-   * - ``make pnr-pgo_l2tlb_rest``
-     - -3.277 ns setup, -3.061 ns at the fast corner
-     - the miss queue's status to the L2's answer port, which carries the
-       whole shortfall of the status budget
-   * - ``make pnr-pgo_l2_super``, first cuts
-     - -0.815 ns setup, +1.401 ns at the fast corner
-     - the search answer, the fill of an entry after its match against all
-       64 entries, and the compare of a channel register with every entry
-   * - ``make pnr-pgo_l2_array``, first cuts, 2200 um die
-     - stopped in global routing
-     - half of the die short of routing tracks, worst beside the macros
+
+Every part of the L2 routed with no unrouted net and no router DRC violation,
+and each routed netlist was proved equal to its RTL. In their first layouts,
+on commit e190d18, the rest missed by 2.410 ns and the superpage array by
+0.815 ns, which are their best figures, and the array did not route.
 
 Before repair, the full design's worst register input of each unit is in
 the L2 (-3.342 ns, above), the walkers (-2.171 ns, a G-stage cache entry

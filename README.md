@@ -117,7 +117,7 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles, also with walks running and with another enclave parked at its wrap | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target, progress: shootdown_targets_with_walks, parked_wrap_lets_others_pass) |
 | Walks while two monitors hand host pages out, nine mode pairs on four nodes | every walk finishes, none restarted | all finish, none restarted; worst walk 2,418 and 10,418 cycles, worst bump wait 95 and 421, worst DONE 114 and 438, at 40 and 200 cycles of memory latency | `make test` (progress: handout_storm_latency40, handout_storm_latency200) |
 | Walks under fences of other contexts every 50 cycles | none restarted | none restarted, worst walk 1,354 cycles, worst fence 132 cycles | `make test` (progress: other_context_fences) |
-| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | both L1 TLBs met on commit e190d18 and seven other units met under the earlier constraints (table below); the L2 TLB, laid out in four parts, misses: its rest by 3.277 ns and its miss queue by 0.026 ns on commit a9c5eab, and its superpage array and array had not finished (see known issues) | `make pnr`, `make pnr-pgo_itlb`, `make pnr-pgo_dtlb`, `make pnr-pgo_l2tlb` |
+| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | both L1 TLBs met on commit e190d18 and seven other units met under the earlier constraints (table below); the L2 TLB, laid out in four parts, misses at the slow corner in every part, its rest by 3.286 ns (commit 47e1417, also 3.065 ns at the fast corner), its array by 3.002 ns (bdafc39), its superpage array by 0.955 ns and its miss queue by 0.026 ns (a9c5eab) (see known issues) | `make pnr`, `make pnr-pgo_itlb`, `make pnr-pgo_dtlb`, `make pnr-pgo_l2tlb` |
 | Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate missed by 0.26 ns, worst slack before repair -3.342 ns, on commit d008380 | `make synth` |
 | Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 3f91082 | `make gate` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 96.9% of lines and 97.9% of branches, no exclusions, 23 of 23 cover points | `make coverage` |
@@ -153,10 +153,10 @@ register split (the design notes' Clock section explains it).
 | pgo_axi | full | 4.388 | 0.408 | 4.791 | 0.186 | 3,609 | 51,923 | 0 |
 | pgo_regs | full | 2.982 | 0.357 | 3.539 | 0.184 | 3,367 | 48,067 | 0 |
 | pgo_fault | full | 2.920 | 0.398 | 5.947 | 0.185 | 7,546 | 110,238 | 0 |
-| pgo_l2tlb rest | full | -3.277 | 0.352 | -3.061 | 0.151 | 25,769 | 323,021 | 0 |
+| pgo_l2tlb rest | full | -3.286 | 0.362 | -3.065 | 0.155 | 25,646 | 320,900 | 0 |
+| pgo_l2tlb array | full | -3.002 | 0.575 | 0.188 | 0.171 | 173,791 | 4,097,418 | 18 |
+| pgo_l2tlb superpage array | full | -0.955 | 0.565 | 1.954 | 0.183 | 154,170 | 1,804,239 | 0 |
 | pgo_l2tlb miss queue | full | -0.026 | 0.432 | 1.340 | 0.186 | 28,442 | 403,914 | 0 |
-| pgo_l2tlb superpage array | full, first cuts | -0.815 | 0.595 | 1.401 | 0.187 | 146,685 | 1,758,105 | 0 |
-| pgo_l2tlb array | full, first cuts | not routed: global routing found half of the 2200 um die short of tracks | | | | 119,366 after synthesis | | 18 |
 
 Every routed unit and part has no router DRC violation and no unrouted net,
 and the equivalence checker found its routed netlist equal to its RTL at the
@@ -164,12 +164,12 @@ ports, the rest of the L2 with the other three parts compared at their pins.
 That check pairs registers freely and lets the RTL's registers start in any
 state, so it says nothing about the state after reset, which `make gate`
 covers for the full netlist. The instruction TLB, data TLB and the L2's
-parts were laid out on the three-cycle L2 RTL, the TLBs on commit e190d18
-and the rest and miss queue of the L2 again on a9c5eab, after the L2's
-internal cuts were moved to where the first layouts of the parts put their
-logic. The superpage array and the array are shown with the first cuts, and
-their second layouts (the array on a 3000 um die) had not finished when
-this was written. The other
+parts were laid out on the three-cycle L2 RTL, the TLBs on commit e190d18.
+The L2's parts were laid out a second time after their internal cuts were
+moved to where the first layouts put their logic, the superpage array and
+miss queue on a9c5eab, the array on bdafc39 with a 3000 um die, since on
+2200 um its global routing found half of the die short of tracks, and the
+rest a third time on 47e1417. These commits hold the same RTL. The other
 seven units were laid out under the earlier SDC, which gave each side of
 every unit port a third of the period, and have not been laid out again
 with the present budgets. The epoch unit and ownership checker have changed
