@@ -278,7 +278,7 @@ boundary 2.50 axi_fault_write_ready
 # array and the miss queue are laid out alone with their own port names, and
 # the rest of the L2 meets them on ports named after the part's instance and
 # pin (from_ for the part's outputs, to_ for its inputs). Each line gives the
-# time at the cut, the part's ports first.
+# time at the cut, then the driving side's ports and the receiving side's.
 proc cut_budget {arrival outputs inputs} {
   global path_time
   set driving [get_ports -quiet $outputs]
