@@ -42,6 +42,9 @@ The design as written provides:
 - A 32-entry instruction TLB, a 48-entry data TLB with a load and a store
   lookup every cycle, a 1,024-entry 4-way L2 TLB in dual-port SRAM with a
   64-entry superpage array, and an 8-entry miss queue that merges misses.
+  The L2 looks up in three cycles (address, compare, answer), and the L1
+  answers a missed request from the L2's registered outcome in the answer
+  cycle. Misses refused by a full queue are served in the order of refusal.
 - Four nested walkers with a 32-entry stage-1 non-leaf cache and a 64-entry
   G-stage cache.
 - An ownership checker with a 64-entry cache over a two-level table in memory.
