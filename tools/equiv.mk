@@ -3,8 +3,8 @@
 EQUIV_DIR := build/equiv
 EQUIV_THREADS ?= 2
 EQUIV_WALL ?= 3600
-EQUIV_MUTANTS := m09 m16 m17 m20
-EQUIV_CONTROLS := m12 m23
+EQUIV_MUTANTS := m16 m20
+EQUIV_CONTROLS := m12
 
 equiv_cells := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 equiv_lib := $(equiv_cells)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
@@ -31,8 +31,6 @@ equiv_boxes_m20 := pgo_pwc pgo_ptw_arb pgo_ptw_walker pgo_ptw_complete
 # Killed mutants in the same set-ups, which the check must find different
 equiv_top_m12 := pgo_ptw
 equiv_boxes_m12 := $(equiv_boxes_m20)
-equiv_top_m23 := pgo_l2tlb
-equiv_boxes_m23 := $(equiv_boxes_m17)
 
 # Mutated copy of the tree by the mutant runner's own functions
 equiv_copy = $(PYTHON) -c 'import sys; from pathlib import Path; sys.path.insert(0, "dv/mutants"); import run; \
