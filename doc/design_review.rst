@@ -5,8 +5,13 @@ Before any design work, the architecture was reviewed independently by
 working concrete cases through it. A second review of the architecture added
 the cases R2-1 to R2-6. The walk-progress change of the architecture (WP-1 to
 WP-4) was reviewed again against the specification, which added R3-1 to
-R3-6. Each row gives the failing case, its severity, the
-fix now in the design and the test or run that covers it.
+R3-6. The three-cycle L2 lookup and the order of refused misses (L2-1 to L2-4
+in the architecture's review) were reviewed once more against the
+specification by working cases by hand, which added L2R-1 to L2R-9. The
+change that lets a bump wait only for results already checked (L2-5 of the
+architecture's review) was reviewed against the specification and the epoch
+pipeline model, which added OWR-1 to OWR-7. Each row gives the failing case,
+its severity, the fix now in the design and the test or run that covers it.
 
 A test named as bench: test runs in ``make test``, and alone with ``make bench
 BENCH_NAME=bench TESTCASE=test``. The protocol models run in ``make model``
@@ -27,15 +32,16 @@ bench whose file list binds them.
        the bump's cache flush, fills the cache, and the restarted walk grants
        the reclaimed page under the new epoch.
      - critical
-     - A bump takes effect only once every check in progress has been
-       answered and no table read is in flight (see WP-1), so no read crosses
-       it. An ownership-register write still makes every table read and check
-       in flight stale. Stale data fills nothing and answers nothing, the
-       check is sent again, and nothing merges onto a stale read.
+     - A table read in flight when a bump takes effect, or returning in its
+       broadcast cycle, is marked. It fills nothing and takes no merge, and
+       the checks waiting on it are judged by their marks when they end (see
+       OWR-1 and OWR-2). An ownership-register write still makes every table
+       read and check in flight stale. Stale data fills nothing and answers
+       nothing, the check is sent again, and nothing merges onto a stale read.
      - top: dr1_table_read_across_reclaim; system:
        stale_walk_across_shootdown (the read is held across EPOCH_BUMP and
-       SHOOTDOWN, DONE must not come while it is held, and the page is denied
-       after DONE); ``make formal``: pgo_own
+       SHOOTDOWN, DONE comes while it is held, and the load is denied after
+       its release and after DONE); ``make formal``: pgo_own
    * - DR-2
      - Misses merged by page alone give the host the enclave's page and key
        after an enclave exit, or one ASID's page to another.
@@ -178,14 +184,15 @@ bench whose file list binds them.
        needs two reads, so a walk of enclave 7 that depends on nothing the
        monitors touch never finishes.
      - major
-     - A bump waits until every check in progress has been answered and
-       every result checked before it has reached the core, and no new check
-       starts meanwhile. Nothing is in flight across a bump.
+     - A bump waits until every result checked before it has reached the
+       core, and no check starts or steps in its first pass meanwhile. Checks
+       in progress are marked and judged when they end (L2-5), and a check
+       sent again once is waited for rather than discarded again.
      - progress: handout_storm_latency40, handout_storm_latency200 (every
        walk of the nine mode pairs finishes on all four nodes, none
        restarted, worst walk, bump wait and DONE printed); sdn:
-       bump_waits_for_busy; the epoch checker's bounded-wait and
-       no-read-at-bump assertions in every bench
+       bump_waits_for_busy; the epoch checker's bounded-wait assertion and the ownership
+       checker's empty-pipeline-at-bump assertion in every bench
    * - WP-2
      - Deferring bumps and fences behind protected walks holds a SHOOTDOWN of
        an enclave with nothing outstanding behind a cold host walk, and the
@@ -260,17 +267,206 @@ bench whose file list binds them.
        the bump for about two memory reads, so DONE comes later than 48
        cycles after the write, or than 8 cycles after the last token.
      - major
-     - No fix in the design, because the architecture accepts the check
-       window. The specification states the targets with no check in
-       progress, and the known-issues list keeps the case open for the
-       customer.
-     - progress: shootdown_targets_with_walks (16 cycles with walks held at a
-       PTE read, 44 to 48 cycles at a 40-cycle memory with a check in
-       progress, printed and not asserted)
+     - A bump no longer waits for a check in its first pass (L2-5), so the
+       targets hold with checks in progress. The one wait left is for a check
+       that an earlier bump sent again.
+     - progress: shootdown_targets_with_walks (both figures asserted with
+       checks in progress at every node, at 40 and 200 cycles of memory
+       latency)
    * - R3-6
      - The specification pointed to a bound on the bump wait that it did not
        give, and the architecture's two reads hold only for one check.
      - minor
-     - The interface specification states the bound for up to eight checks,
-       and for one.
-     - sdn: bump_waits_for_busy; the epoch checker's wait-bound assertion
+     - The interface specification states the bound by the number of checks
+       sent again that are in progress when the bump enters its wait.
+     - sdn: bump_waits_for_busy; the wait-bound assertions of the epoch and
+       top checkers
+   * - L2-1
+     - A store waiting on a load's L2 lookup is answered with it, while the
+       store port, whose ready was high, also answers a new hit in that
+       cycle. A held answer can then be passed over by hits for ever.
+     - hang
+     - A port drops ready in every cycle before one in which any of its
+       slots can be answered, including slots that wait on another port's
+       lookup, and answers go out one a cycle.
+     - stress: l2_1_same_page_misses_in_hit_stream; the L1 checker's
+       one-response-per-port assertion
+   * - L2-2
+     - With the queue full, refused misses that need both probes resend in
+       turn, hold both SRAM ports every cycle, and starve the fills that
+       would free an entry.
+     - hang
+     - A refused slot sends nothing until it is woken for a kept entry, and
+       a fill or sweep step that has waited four cycles is granted its ports
+       ahead of lookups.
+     - stress: l2_2_full_queue_napot_sets; l2tlb:
+       refused_slots_leave_ports_to_fills
+   * - L2-3
+     - With one entry free, two lanes that miss on one page in one cycle
+       both see the free entry in the compare cycle. One takes it, and the
+       other can neither join nor take and is never resent.
+     - hang
+     - The compare cycle registers only hit or miss. The answer cycle
+       decides join, take or refuse from registers, with the other lane's
+       decision and the cycle's freed entries forwarded.
+     - top: l2_3_two_lanes_one_free_entry; l2tlb: one_free_entry_two_lanes
+   * - L2-4
+     - Refused fetch P, load P and store Q. The entry kept for the load is
+       never released when the load joins the fetch's walk, so every later
+       miss is refused.
+     - hang
+     - The first answer to a woken slot's lookup that does not take the kept
+       entry (a hit, a join, a stale lookup) passes it to the next refused
+       miss, or frees it.
+     - stress: l2_4_kept_entry_passed_on_join; l2tlb:
+       refused_misses_served_in_order; the L2 checker's kept-entry
+       assertions
+   * - L2R-1
+     - Three L2 hits of one load page answer one a cycle, and a bump takes
+       effect after the first. The third goes out two cycles after the bump
+       with the new epoch, so a shootdown can complete while it is
+       outstanding. A flush fence meets the same gap.
+     - critical
+     - A bump drops every held answer that came from an L2 hit, and a taken
+       invalidation drops every held answer whose slot context it covers.
+       The slots are looked up again.
+     - top: l2_held_answers_across_bump, l2_lookup_across_bump,
+       l2_lookup_across_fence; the L1 checker
+   * - L2R-2
+     - A fetch misses on page P and joins walk W in the cycle of W's
+       announcement, which was registered without it, so the fetch waits
+       for a result that has already gone.
+     - hang
+     - A walk takes joins up to its completion cycle and the announcement
+       carries them. A later miss of its page starts a walk of its own or is
+       refused.
+     - l2tlb: miss_in_announcement_cycle, and random_traffic with the masks
+       of every announcement and delivery checked against the model; the
+       miss-queue proof
+   * - L2R-3
+     - A covering fence taken in a walk result's announcement cycle, with no
+       fence in its delivery cycle, lets the L1 install a translation that
+       began before the fence after the fence is done.
+     - critical
+     - The L1 drops a walk result when a covering invalidation is taken in
+       its announcement or its delivery cycle, and the slot is looked up
+       again.
+     - top: l2_lookup_across_fence; the L1 checker
+   * - L2R-4
+     - A lookup resent after a stale answer hits an entry that a running
+       ASID sweep has not reached yet, and the L1 keeps it after the fence is
+       done.
+     - critical
+     - While a probe or sweep runs, every compare cycle treats the entries
+       that it covers as invalid, until its last clear is in the valid bits.
+     - l2tlb: sweep_blocks_covered_hits; the L2 checker's
+       sweep_covered_no_hit assertion
+   * - L2R-5
+     - An L2 hit of the three-miss case, or one behind four older answers of
+       its port, goes out behind them, after t+5.
+     - target missed
+     - An L2 hit goes out in its answer cycle ahead of held answers and walk
+       results. Two L2 hits of one port in one answer cycle go out in two
+       cycles, the older first.
+     - top: l2_hit_target, l2_answer_cycle_hits, l2_hit_beside_walk_answers
+       (an L2 hit whose answer cycle falls among four answers of one walk
+       is answered in t+3)
+   * - L2R-6
+     - Every invalidation made every lookup in its three cycles stale, so a
+       loop of Svinval probes every two or three cycles kept every L1 miss of
+       every context from being answered.
+     - major
+     - Only a bump or an invalidation that covers the lookup's captured
+       context makes it stale.
+     - top: l2_lookup_across_fence; l2tlb: lookup_stale_by_cycle (covering
+       and other fences in each cycle)
+   * - L2R-7
+     - The epoch capture was described as coming from the L1's response
+       register, which an answer-cycle response does not pass.
+     - minor
+     - The design notes say that the capture comes from whatever gives the
+       response, and why a missed request's answer needs no correction.
+     - top: l2_lookup_across_bump; the epoch checker
+   * - L2R-8
+     - If a channel register could block a fill in a hold cycle, a fill
+       that waited for that request would hold the lookups for ever.
+     - minor
+     - No channel register blocks a fill in a hold cycle, and the sweep
+       takes the free ports ahead of a fill.
+     - l2tlb: fill_beside_lone_lookups, refused_slots_leave_ports_to_fills
+   * - L2R-9
+     - The interface answered requests waiting on one page one a cycle,
+       while the design answers a load and a store waiting on one lookup in
+       the same cycle.
+     - minor
+     - The interface now says one a cycle per port.
+     - stress: l2_1_same_page_misses_in_hit_stream
+   * - OWR-1
+     - A check reads a descriptor that points to array X, a bump marks it,
+       the monitor reuses X for a region whose pages were free once DONE
+       reads 1, and the check's word read finds an entry that gives the page
+       to the requester, naming no bumped enclave, so the check stands.
+     - critical
+     - A check marked after it read a table descriptor and before it had its
+       word of page entries is discarded whatever the entry names. The
+       specification says when software may reuse an array page.
+     - system: array_page_reused_after_reclaim (the word read waits at a
+       stalled read port across the shootdown and the reuse, and the load is
+       denied); ``make formal``: pgo_own (word_after_descriptor)
+   * - OWR-2
+     - A table read whose data returns in the broadcast cycle fills the
+       cache after the flush, and a later check of the reclaimed page hits
+       the old word.
+     - critical
+     - Such a read counts as marked and fills nothing, and a flush wins over
+       a fill in the same cycle, in the specification and in the cache.
+     - ``make formal``: pgo_own; the ownership checker's fill assertion in
+       every bench
+   * - OWR-3
+     - Eight checked results each wait for an L2 fill whose RAM ports are
+       taken by lookups, so a bump with no check sent again waits longer
+       than 32 cycles and DONE comes later than 48 cycles after the write.
+     - target missed
+     - No change to the bound. The miss queue forwards a walk result to its
+       L1 slots from a register in the cycle after the completion, whether
+       or not its fill has found a port, and a fill still waiting when a bump
+       takes effect is dropped (R3-1), so no answer waits for a fill. The
+       specification now derives the 32 cycles from the completion slots'
+       response port and the L1 ports' answers.
+     - the top checker's assertion that a bump with no check sent again in
+       progress takes effect within 32 cycles of the hold, in every bench of
+       the whole block; progress: shootdown_targets_with_walks
+   * - OWR-4
+     - The worked example of L2-5 gives the walk of enclave 5 an answer after
+       a bump of enclave 5, although that walk is stale.
+     - minor
+     - The example now uses a walk of enclave 7 on a page that enclave 5
+       shares, and says what enclave 5's own walk does.
+     - reading
+   * - OWR-5
+     - A check of a walk that the bump made stale is sent again for nothing,
+       and the next bump waits for it.
+     - minor
+     - Such a check is dropped with an answer that the stale walk ignores,
+       and the walk restarts from the root.
+     - ptw: requester_bump_restarts_walk; the ownership checker's assertion
+       that a dropped check belongs to a bumped enclave requester
+   * - OWR-6
+     - The epoch pipeline model never lets a check end in the checker's
+       pipeline during a wait, has every check name the enclave, and its
+       variant without the wait for a check sent again fails on another
+       rule.
+     - minor
+     - The model has the checker's pipeline, walks of the enclave and of
+       another requester, entries that name the enclave or another owner, and
+       the variant fails on an answered check sent again. The protocol
+       models page lists what the model leaves out.
+     - ``make model``: epoch_pipeline and its variant rows
+   * - OWR-7
+     - The text on two bumps within one check, the read latency and the
+       bound for five to eight checks sent again was loose.
+     - minor
+     - The specification says that either bump can discard the check, counts
+       cycles with ARREADY low in the latency, and tightens the bound for
+       five to eight checks.
+     - reading

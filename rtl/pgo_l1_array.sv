@@ -1,19 +1,22 @@
 // Fully associative first-level TLB array
 //
 // Every lookup port compares its page with all entries and keeps only the lowest-index match,
-// so overlapping entries left behind by a partial fence never mix. The context part of the
-// compare and the permission check of each entry are ready before the request arrives. Fills
-// first clear every entry that already hits their page in their context, as the probe
-// registers hold it, and then take the lowest such entry, or else the not-recently-used victim.
+// so overlapping entries left behind by a partial fence never mix. The L2 hits of this cycle,
+// which are written at its end, are compared beside the entries and rank after them. The
+// context part of the compare and the permission check of each entry are ready before the
+// request arrives. Fills first clear every entry that already hits their page in their
+// context, as the probe registers hold it, and then take the lowest such entry, or else the
+// not-recently-used victim.
 // Invalidations and bumps clear their matching entries at the end of the cycle they are taken.
 
 module pgo_l1_array
   import pgo_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 32,
-    parameter int unsigned LOOKUPS = 1,
-    parameter int unsigned WRITES  = 1,
-    parameter int unsigned PROBES  = 1
+    parameter int unsigned ENTRIES  = 32,
+    parameter int unsigned LOOKUPS  = 1,
+    parameter int unsigned WRITES   = 1,
+    parameter int unsigned PROBES   = 1,
+    parameter int unsigned ARRIVALS = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,6 +33,10 @@ module pgo_l1_array
     output logic       [LOOKUPS-1:0]            lookup_hit_o,
     output logic       [LOOKUPS-1:0]            lookup_pass_o,
     output tlb_entry_t [LOOKUPS-1:0]            lookup_entry_o,
+
+    // Entries written at the end of this cycle: the L2 hits and the waiting walk fill
+    input logic       [ARRIVALS-1:0] arrive_valid_i,
+    input tlb_entry_t [ARRIVALS-1:0] arrive_entry_i,
 
     // Probes for the fill targets, registered: the page given in one cycle is matched
     // against the array as it stands in the next
@@ -160,18 +167,37 @@ module pgo_l1_array
   // per-entry fan-out. The select is then unused in that cycle.
   always_comb begin
     for (int p = 0; p < LOOKUPS; p++) begin
+      logic [ARRIVALS-1:0] arrive_match;
+      logic [ARRIVALS-1:0] arrive_allowed;
+      logic [ARRIVALS-1:0] arrive_select;
+      logic                array_hit;
       for (int i = 0; i < ENTRIES; i++) begin
         lookup_match[p][i] = valid_q[i] && context_q[i][lookup_ctx_i[p].virt] &&
             page_match(entry_q[i], lookup_vpn_i[p]);
         lookup_allowed[p][i] = entry_check(entry_q[i], lookup_access_i[p], lookup_hlvx_i[p],
                                            lookup_ctx_i[p]) == WALK_LEAF;
       end
+      for (int a = 0; a < ARRIVALS; a++) begin
+        arrive_match[a] = arrive_valid_i[a] &&
+            entry_match(arrive_entry_i[a], lookup_vpn_i[p], lookup_ctx_i[p]);
+        arrive_allowed[a] = entry_check(arrive_entry_i[a], lookup_access_i[p], lookup_hlvx_i[p],
+                                        lookup_ctx_i[p]) == WALK_LEAF;
+      end
+      array_hit         = |lookup_match[p];
+      arrive_select     = arrive_match & (~arrive_match + ARRIVALS'(1));
       lookup_select[p]  = lowest(lookup_match[p]);
-      lookup_hit_o[p]   = !context_stale && (|lookup_match[p]);
-      lookup_pass_o[p]  = !context_stale && (|(lookup_select[p] & lookup_allowed[p]));
+      lookup_hit_o[p]   = !context_stale && (array_hit || (|arrive_match));
       lookup_entry_o[p] = '0;
       for (int i = 0; i < ENTRIES; i++) begin
         lookup_entry_o[p] = lookup_entry_o[p] | (lookup_select[p][i] ? entry_q[i] : '0);
+      end
+      if (array_hit) begin
+        lookup_pass_o[p] = !context_stale && (|(lookup_select[p] & lookup_allowed[p]));
+      end else begin
+        lookup_pass_o[p] = !context_stale && (|(arrive_select & arrive_allowed));
+        for (int a = 0; a < ARRIVALS; a++) begin
+          lookup_entry_o[p] = lookup_entry_o[p] | (arrive_select[a] ? arrive_entry_i[a] : '0);
+        end
       end
     end
   end
@@ -189,8 +215,10 @@ module pgo_l1_array
 
   // Two victims, chosen a cycle ahead from registered state and held in registers, so that
   // the fill targets wait only for the probe results. Entries used in the last cycle are not
-  // yet in the recency bits, and the victims held now may be written in this cycle, so both
-  // are kept out of the next choice. The first and second choice of each of the three pools
+  // yet in the recency bits. The victims held now are kept out of the next choice only in a
+  // cycle with a fill, which may write them. Excluding them in every cycle would make the
+  // choice alternate when two entries are free, and a fill in the other phase would then evict
+  // a valid entry. The first and second choice of each of the three pools
   // (free, not recent, not just used) are found side by side and selected afterwards.
   logic [ENTRIES-1:0]              victim_first_q;
   logic [ENTRIES-1:0]              victim_second_q;
@@ -224,7 +252,7 @@ module pgo_l1_array
     logic [1:0][ENTRIES-1:0] idle_pick;
     logic [ENTRIES-1:0] free_second;
     logic [ENTRIES-1:0] old_second;
-    held      = victim_first_q | victim_second_q;
+    held      = (|write_load_i) ? (victim_first_q | victim_second_q) : '0;
     free_pool = ~valid_q & ~held;
     old_pool  = ~(recent_q | touched_q | held);
     idle_pool = ~(touched_q | held);

@@ -42,13 +42,18 @@ The design as written provides:
 - A 32-entry instruction TLB, a 48-entry data TLB with a load and a store
   lookup every cycle, a 1,024-entry 4-way L2 TLB in dual-port SRAM with a
   64-entry superpage array, and an 8-entry miss queue that merges misses.
+  The L2 looks up in three cycles (address, compare, answer), and the L1
+  answers a missed request from the L2's registered outcome in the answer
+  cycle. Misses refused by a full queue are served in the order of refusal.
 - Four nested walkers with a 32-entry stage-1 non-leaf cache and a 64-entry
   G-stage cache.
 - An ownership checker with a 64-entry cache over a two-level table in memory.
 - Per-enclave 8-bit epochs with outstanding-access counters fed by retire
-  tokens. A bump waits until the ownership checks in progress and the
-  results already checked have reached the core, and a bump that must wait
-  for an epoch wrap is parked for its enclave while others pass it. The
+  tokens. A bump waits only until the results already checked have reached
+  the core. Ownership checks in progress are marked with the bumped enclave
+  and, when their data may be old, discarded and sent again once, and a
+  bump waits for memory only for a check already sent again. A bump that
+  must wait for an epoch wrap is parked for its enclave while others pass it. The
   monitor's write of such a bump completes at once, and EPOCH_VALUE shows
   the parked bump until it takes effect.
 - Walks that keep going under fences and bumps: a fence restarts only the
@@ -80,14 +85,18 @@ and multiply driven nets, and `make test` runs the reference model's unit
 tests and every cocotb bench on the simulator and fails on any failed or
 missing test. Each test runs in a simulation of its own, as many at once as
 the machine has cores (`TEST_JOBS`). `make formal` runs the
-SymbiYosys proofs, `make coverage` reruns the benches on Verilator for line
-and branch coverage, the test plan's cover points and the covergroups of the
-parameter range in `dv/cover/`, and `make mutants`
-runs the table of deliberate one-line RTL faults in `dv/mutants/mutants.tsv`
-against copies of the RTL. `make model` runs the Murphi models of the
+SymbiYosys proofs side by side, `make coverage` reruns the top-level,
+system, progress and unit benches on Verilator for line and branch coverage,
+the test plan's cover points and the covergroups of the parameter range in
+`dv/cover/`, and `make mutants` runs the table of deliberate one-line RTL
+faults in `dv/mutants/mutants.tsv` against copies of the RTL. Coverage leaves
+out the corner and stress benches to keep CI short, and `dv/coverage.mk`
+gives the reason. The mutant runner takes the unmutated result of a test
+from `make test` when it ran after the last source change, and it checks the
+line of a mutant proved equivalent without running it. `make model` runs the Murphi models of the
 shootdown protocol and the epoch pipeline, `make iss` the QEMU cross-check
 of the reference model, `make synth` synthesizes the full design, and
-`make mutant-equiv` and `make mutant-proofs` prove the equivalent mutants,
+`make mutant-equiv` proves the equivalent mutants,
 `make pnr` lays out each unit at both corners and proves each routed netlist
 equal to its RTL, and `make gate` runs the synthesized netlist from unknown
 state through reset and one top-level test, all outside CI. QEMU stands in for Spike, for which the
@@ -113,29 +122,31 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Refill interval, 40-cycle memory, Sv39 and Sv48 | at most 16 cycles | 12.9 cycles | `make test` (top: walk_throughput) |
 | Refill interval, Sv39 over Sv39x4 and Sv48 over Sv48x4 | at most 16 cycles | 14.1 cycles | `make test` (top: walk_throughput) |
 | Idle four-instance shootdown, every initiator, epoch wrap included, no ownership check in progress | 48 cycles | 15 to 16 cycles, also with walks in flight held at a PTE read | `make test` (top: shootdown_idle_target, system: idle_shootdown_target, progress: shootdown_targets_with_walks) |
-| Idle shootdown with an ownership check in progress, 40-cycle memory | 48 cycles | 44 to 48 cycles, printed and not asserted (see known issues) | `make test` (progress: shootdown_targets_with_walks) |
-| Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles, also with walks running and with another enclave parked at its wrap | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target, progress: shootdown_targets_with_walks, parked_wrap_lets_others_pass) |
-| Walks while two monitors hand host pages out, nine mode pairs on four nodes | every walk finishes, none restarted | all finish, none restarted; worst walk 2,418 and 10,418 cycles, worst bump wait 95 and 421, worst DONE 114 and 438, at 40 and 200 cycles of memory latency | `make test` (progress: handout_storm_latency40, handout_storm_latency200) |
+| Idle shootdown with ownership checks in progress on every instance, 40 and 200 cycles of memory latency | 48 cycles | 16 cycles; 18 cycles with a data-page check at another instance (the L2-5 case) | `make test` (progress: shootdown_targets_with_walks, system: l2_5_check_across_shootdown) |
+| Bump wait at the monitor port, with no check sent again and with one check sent again | 32 and 3(L + 16) + 32 cycles, plus two wait states | 3 wait states; 47 and 207 wait states at 40 and 200 cycles of memory latency | `make test` (system: two_bumps_in_one_check) |
+| DONE after a stream of EPOCH_BUMPs of the shot-down enclave on every instance | 48 cycles after the last one completes | DONE came within the stream, 59 and 299 cycles before its end | `make test` (system: done_stream) |
+| Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles, also with walks running, with ownership checks in progress on every instance, in the L2-5 case and with another enclave parked at its wrap | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target, l2_5_check_across_shootdown, progress: shootdown_targets_with_walks, parked_wrap_lets_others_pass) |
+| Walks while two monitors hand host pages out, nine mode pairs on four nodes | every walk finishes, none restarted | all finish, none restarted; worst walk 2,517 and 10,836 cycles, worst bump wait 104 and 411, worst DONE 118 and 440, at 40 and 200 cycles of memory latency | `make test` (progress: handout_storm_latency40, handout_storm_latency200) |
 | Walks under fences of other contexts every 50 cycles | none restarted | none restarted, worst walk 1,354 cycles, worst fence 132 cycles | `make test` (progress: other_context_fences) |
-| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | 10 of 11 layouts met (table below); the L2 TLB misses by 4.1 to 4.5 ns, and its detailed routing reached the 3-hour limit with 158 violations left (see known issues) | `make pnr` |
-| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.001 ns to spare, worst slack before repair -8.5487 ns, on commit 3f91082 | `make synth` |
+| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | both L1 TLBs met on commit e190d18 and seven other units met under the earlier constraints (table below); the L2 TLB, laid out in four parts, misses at the slow corner in every part, its rest by 3.286 ns (commit 47e1417, also 3.065 ns at the fast corner), its array by 3.002 ns (bdafc39), its superpage array by 0.955 ns and its miss queue by 0.026 ns (a9c5eab) (see known issues) | `make pnr`, `make pnr-pgo_itlb`, `make pnr-pgo_dtlb`, `make pnr-pgo_l2tlb` |
+| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate missed by 0.26 ns, worst slack before repair -3.342 ns, on commit d008380 | `make synth` |
 | Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 3f91082 | `make gate` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 96.9% of lines and 97.9% of branches, no exclusions, 23 of 23 cover points | `make coverage` |
-| Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons | `make coverage` |
-| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 30 rows: 23 killed, 5 proved equivalent, 2 waived | `make mutants`, `make mutant-equiv`, `make mutant-proofs` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 95.2% of lines and 97.1% of branches, no exclusions, 23 of 23 cover points, on the coverage subset, merged from two runs (see below) | `make coverage` |
+| Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the coverage subset | `make coverage` |
+| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 30 rows: 23 killed, 5 proved equivalent, 2 waived | `make mutants`, `make mutant-equiv` |
 | Protocol models | no error | no error (2,330,729 and 6,524 states) | `make model` |
-| Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness bounded at 14 | `make formal` |
+| Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness and marked checks bounded at 14 | `make formal` |
+| CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 100 minutes held to two cores | 81 minutes and 103 CPU-minutes on 8 cores at a load average of 21 to 56 from other runs, before progress joined the coverage subset; idle and two-core runs not measured | `env -i PATH="$PATH" HOME= bash .ci/run` |
 | Reference model against QEMU | agree | 729 of 733 accesses agree, 4 are QEMU departures from the privileged specification | `make iss` |
 
 `make pnr` lays out every unit with logic, each from the same flow
 configuration (`pnr/config.mk`) and SDC (`syn/pgo.sdc`), at IHP SG13G2's slow
 and fast corners, and proves each routed netlist equal to its RTL. The
-register block, epoch unit, fault log, AXI manager, ring node and L2 TLB are
-laid out whole at full size, the L2 TLB with its 18 dual-port SRAM macros
-placed. The instruction TLB, data TLB, ownership checker and walkers' unit
-(`pgo_ptw`, with the walk caches) are past 40,000 cells at full size, so
-they are laid out at the package's layout sizes (`PGO_LAYOUT_SIZES`: 16
-instruction-TLB entries, 8 data-TLB entries and 4 miss slots, an ownership
+register block, epoch unit, fault log, AXI manager and ring node are laid
+out whole at full size. The instruction TLB, data TLB, ownership checker and
+walkers' unit (`pgo_ptw`, with the walk caches) are past 40,000 cells at full
+size, so they are laid out at the package's layout sizes (`PGO_LAYOUT_SIZES`:
+16 instruction-TLB entries, 8 data-TLB entries and 4 miss slots, an ownership
 cache of 32, 2 walkers with walk caches of 8 and 16), and their full-size
 timing is shown only by `make synth`. The walkers' unit is still past 40,000
 cells after layout at those sizes, so the walkers are also laid out unit by
@@ -143,11 +154,17 @@ unit. One walker with its G-stage translator (`pgo_ptw_walker`) is laid out
 alone at full size by `make pnr-pgo_ptw_walker`, built as each of the four
 walkers of the full design is, but for its index. The rest of the walkers'
 unit (walk caches, completion slots and arbiters) has no layout of its own.
+The L2 TLB is laid out at full size in four parts (`pnr/units.mk`): the array
+with its 18 dual-port SRAM macros, the superpage array, the miss queue, and
+the rest of the L2 with the other three cut out as ports, because as a whole
+its detailed routing had not finished after three hours. The SDC gives every
+port between two units, and between two parts of the L2, the budget of its
+register split (the design notes' Clock section explains it).
 
 | unit | size | setup slow (ns) | hold slow (ns) | setup fast (ns) | hold fast (ns) | cells | area (um2) | macros |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| pgo_itlb | layout size | 2.353 | 0.451 | 2.772 | 0.191 | 44,339 | 587,980 | 0 |
-| pgo_dtlb | layout size | 1.993 | 0.469 | 2.732 | 0.191 | 45,989 | 575,506 | 0 |
+| pgo_itlb | layout size | 0.152 | 0.044 | 0.180 | 0.018 | 45,510 | 604,672 | 0 |
+| pgo_dtlb | layout size | 0.151 | 0.044 | 0.180 | 0.018 | 51,183 | 615,847 | 0 |
 | pgo_ptw (with walk caches) | layout size | 2.186 | 0.375 | 3.204 | 0.175 | 54,057 | 810,952 | 0 |
 | pgo_ptw_walker | full, alone | 2.281 | 0.394 | 3.262 | 0.177 | 6,537 | 89,617 | 0 |
 | pgo_own | layout size | 2.439 | 0.368 | 3.664 | 0.180 | 33,319 | 498,702 | 0 |
@@ -156,36 +173,84 @@ unit (walk caches, completion slots and arbiters) has no layout of its own.
 | pgo_axi | full | 4.388 | 0.408 | 4.791 | 0.186 | 3,609 | 51,923 | 0 |
 | pgo_regs | full | 2.982 | 0.357 | 3.539 | 0.184 | 3,367 | 48,067 | 0 |
 | pgo_fault | full | 2.920 | 0.398 | 5.947 | 0.185 | 7,546 | 110,238 | 0 |
-| pgo_l2tlb | full | -4.11 after clock-tree repair, -4.53 after global routing | not routed: detailed routing stopped at the 3-hour limit with 158 violations left | | | 285,749 after synthesis | | 18 |
+| pgo_l2tlb rest | full | -3.286 | 0.362 | -3.065 | 0.155 | 25,646 | 320,900 | 0 |
+| pgo_l2tlb array | full | -3.002 | 0.575 | 0.188 | 0.171 | 173,791 | 4,097,418 | 18 |
+| pgo_l2tlb superpage array | full | -0.955 | 0.565 | 1.954 | 0.183 | 154,170 | 1,804,239 | 0 |
+| pgo_l2tlb miss queue | full | -0.026 | 0.432 | 1.340 | 0.186 | 28,442 | 403,914 | 0 |
 
-Every routed unit has no router DRC violation and no unrouted net, and the
-equivalence checker found its routed netlist equal to its RTL at the ports.
+Every routed unit and part has no router DRC violation and no unrouted net,
+and the equivalence checker found its routed netlist equal to its RTL at the
+ports, the rest of the L2 with the other three parts compared at their pins.
 That check pairs registers freely and lets the RTL's registers start in any
 state, so it says nothing about the state after reset, which `make gate`
-covers for the full netlist. The instruction TLB, data TLB, epoch unit,
-ring node and register block were laid out again on the current RTL, the
-last two on commit 4aa3e7a with 2 cores, and the walkers, ownership checker,
-AXI manager and fault log have not changed since their layouts. The lone
-walker was laid out with 2 cores on the walker RTL of commit df8bfef, and its
-figures hold for that RTL only.
+covers for the full netlist. The instruction TLB, data TLB and the L2's
+parts were laid out on the three-cycle L2 RTL, the TLBs on commit e190d18.
+The L2's parts were laid out a second time after their internal cuts were
+moved to where the first layouts put their logic, the superpage array and
+miss queue on a9c5eab, the array on bdafc39 with a 3000 um die, since on
+2200 um its global routing found half of the die short of tracks, and the
+rest a third time on 47e1417. These commits hold the same RTL. The other
+units were laid out under the earlier SDC, which gave each side of every
+unit port a third of the period, and have not been laid out again with the
+present budgets: the ring node and register block on commit 4aa3e7a, the
+lone walker on the walker RTL of commit df8bfef, and the rest earlier. The
+epoch unit and ownership checker have changed since their layouts.
 
-`make synth` reports 619,151 cells, 74,049 registers and 10,729,434 um2 for
-the full design before layout, on commit 3f91082. Its worst slack is taken
+`make synth` reports 628,075 cells, 75,845 registers and 10,897,481 um2 for
+the full design before layout, on commit d008380. Its worst slack is taken
 with ideal clocks and wires by fan-out before any buffering. The worst path
-runs from a data-TLB miss slot (`u_dtlb.u_tlb.u_miss.u_slots.hold_slot_q[0]`)
-to address pin `B_ADDR[6]` of all 18 L2 SRAM macros, and its last gate, one
-unbuffered NAND driving 19 pins, costs 4.66 ns of it. The layout estimate
-counts wires, the clock tree and repair, and its latest path runs from the L2
-miss queue (`u_l2tlb.u_missq.fill_q[4]`) to the superpage array
-(`u_l2tlb.u_super.entry_q[8065]`). Before repair, the worst register inputs
-inside the units are in the L2 TLB (-5.5643 ns), the epoch unit (-1.6517 ns),
-the data TLB (-1.0830 ns) and the instruction TLB (-0.5197 ns), and those of
-every other unit have positive slack. The layout estimate meets the clock by
-0.001 ns, while the L2 TLB's own layout misses it by 4.1 ns, so we do not take
-the estimate as evidence that the clock is met. Commit 3f91082 predates the
-parked-bump change in the epoch unit, ring node and register block and the
-round-robin pick of the L1 miss slots; `make synth` and `make gate` were not
-run again after them.
+runs from the L2's round-robin pointer (`u_l2tlb.u_issue.pointer_q[1]`)
+through the grant to a channel's 64 KiB flag register
+(`u_l2tlb.u_issue.flag_q[0]`, -3.342 ns), and the same grant reaches the
+address pin `B_ADDR[6]` of all 18 macros (-3.111 ns). One unbuffered NAND
+that drives 22 pins costs 2.65 ns of it. The layout estimate counts wires, the
+clock tree and repair, and its latest path runs from a data-TLB slot's
+leader register (`u_dtlb.u_tlb.u_miss.u_slots.leader_q[19]`) to the load
+response. The worst register inputs of the other units before repair are in
+the walkers (-2.171 ns), the epoch unit (-1.632 ns), the instruction TLB
+(-1.194 ns), the data TLB (-1.183 ns), the ring node (-0.517 ns) and the log
+writer (-0.508 ns), and those of the ownership checker, register block and
+AXI manager have positive slack. `make gate` was not run on this netlist.
+
+### CI time
+
+The times below are for `.ci/run` on a clean clone with an empty HOME
+(`git clone` of the branch, then `env -i PATH="$PATH" HOME= bash .ci/run`),
+which prints each step's wall and CPU time. The machine has 8 cores but was
+shared with other runs, so the wall times are loaded and the CPU time
+(user and system) is the figure to compare. The earlier run is of the tree
+before the changes below, timed step by step with `/usr/bin/time`.
+
+| step | before: wall (s) | before: CPU (s) | after: wall (s) | after: CPU (s) |
+| --- | --- | --- | --- | --- |
+| lint | 35 | 36 | 129 | 64 |
+| elab | 1 | 1 | 2 | 1 |
+| test | 551 | 2,449 | 765 | 2,073 |
+| formal | 117 | 318 | 915 | 486 |
+| coverage | not finished | not measured | 3,034 | 3,447 |
+| mutants | not run | not measured | 38 | 125 |
+| all | | | 4,883 | 6,196 |
+| load average | 0.1 to 18 | | 21 to 56 | |
+
+The earlier run's coverage step was stopped after 39 minutes, when its
+`log_overflow_saturates` alone had run for 1,480 s on Verilator. The CI now
+preloads that test's overflow count, measures coverage on a subset of the
+benches, takes the unmutated result of each mutant's test from `make test`,
+does not run the mutants proved equivalent, and lints the builds side by
+side.
+
+The run above measured coverage on the top-level, system and unit benches,
+which missed one cover point (`cover_inval_drops_waiting_fill`), so its
+coverage step failed. The progress bench, whose
+`waiting_fill_dropped_by_bump_and_fence` test reaches it, was then added to
+the subset. The coverage figures in the results table merge that run's data
+with the progress bench's data from the earlier full run at the same RTL,
+counted by the coverage script's own functions. A `make coverage` run on the
+final subset and a CI run with it have not been made yet. Adding the progress
+bench costs a third top-level Verilator build and its seven tests, which we
+estimate at 20 to 25 CPU-minutes, so a full run should take about 125
+CPU-minutes. Held to two cores that is about 65 minutes, which is an
+estimate, because no run held to two cores has been measured.
 
 ## Known issues
 
