@@ -120,7 +120,7 @@ target that measured it. The tests print every target as a `TARGET` line.
 | L2 hit, fetch, load and store missing in one cycle | refill by the end of t+4, answer by t+5 | t+4 (4 KiB, 2 MiB), t+5 (64 KiB) | `make test` (top: l2_hit_target) |
 | L2 hit while the miss queue is full | refill by the end of t+4, answer by t+5 | t+3 | `make test` (top: l2_hit_target) |
 | Refill interval, 40-cycle memory, Sv39 and Sv48 | at most 16 cycles | 12.9 cycles | `make test` (top: walk_throughput) |
-| Refill interval, Sv39 over Sv39x4 and Sv48 over Sv48x4 | at most 16 cycles | 14.1 cycles | `make test` (top: walk_throughput) |
+| Refill interval, Sv39 over Sv39x4 and Sv48 over Sv48x4 | at most 16 cycles | 13.3 and 13.4 cycles | `make test` (top: walk_throughput) |
 | Idle four-instance shootdown, every initiator, epoch wrap included, no ownership check in progress | 48 cycles | 15 to 16 cycles, also with walks in flight held at a PTE read | `make test` (top: shootdown_idle_target, system: idle_shootdown_target, progress: shootdown_targets_with_walks) |
 | Idle shootdown with ownership checks in progress on every instance, 40 and 200 cycles of memory latency | 48 cycles | 16 cycles; 18 cycles with a data-page check at another instance (the L2-5 case) | `make test` (progress: shootdown_targets_with_walks, system: l2_5_check_across_shootdown) |
 | Bump wait at the monitor port, with no check sent again and with one check sent again | 32 and 3(L + 16) + 32 cycles, plus two wait states | 3 wait states; 47 and 207 wait states at 40 and 200 cycles of memory latency | `make test` (system: two_bumps_in_one_check) |
@@ -131,12 +131,12 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | both L1 TLBs met on commit e190d18 and seven other units met under the earlier constraints (table below); the L2 TLB, laid out in four parts, misses at the slow corner in every part, its rest by 3.286 ns (commit 47e1417, also 3.065 ns at the fast corner), its array by 3.002 ns (bdafc39), its superpage array by 0.955 ns and its miss queue by 0.026 ns (a9c5eab) (see known issues) | `make pnr`, `make pnr-pgo_itlb`, `make pnr-pgo_dtlb`, `make pnr-pgo_l2tlb` |
 | Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate missed by 0.26 ns, worst slack before repair -3.342 ns, on commit d008380 | `make synth` |
 | Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 3f91082 | `make gate` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 95.2% of lines and 97.1% of branches, no exclusions, 23 of 23 cover points, on the coverage subset, merged from two runs (see below) | `make coverage` |
-| Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the coverage subset | `make coverage` |
-| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 30 rows: 23 killed, 5 proved equivalent, 2 waived | `make mutants`, `make mutant-equiv` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 95.4% of lines and 96.0% of branches, no exclusions, 23 of 23 cover points, on the coverage subset (top, system, progress, l2tlb, ptw and sdn benches), in the CI run on commit 09ea597 | `make coverage` |
+| Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the coverage subset, commit 09ea597 | `make coverage` |
+| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | not met: 30 rows, 22 killed, 1 proved equivalent, 2 waived, and 5 surviving (m09, m17, m26, m36, m37), each listed as a known issue, commit 09ea597 | `make mutants`, `make mutant-equiv` |
 | Protocol models | no error | no error (2,330,729 and 6,524 states) | `make model` |
 | Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness and marked checks bounded at 14 | `make formal` |
-| CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 100 minutes held to two cores | 81 minutes and 103 CPU-minutes on 8 cores at a load average of 21 to 56 from other runs, before progress joined the coverage subset; idle and two-core runs not measured | `env -i PATH="$PATH" HOME= bash .ci/run` |
+| CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 100 minutes held to two cores | 22.8 minutes (1,369 s) and 122 CPU-minutes on 8 cores with no other run on the machine, commit 09ea597; the run held to two cores has not been measured | `env -i PATH="$PATH" HOME= bash .ci/run` |
 | Reference model against QEMU | agree | 729 of 733 accesses agree, 4 are QEMU departures from the privileged specification | `make iss` |
 
 `make pnr` lays out every unit with logic, each from the same flow
@@ -214,43 +214,31 @@ AXI manager have positive slack. `make gate` was not run on this netlist.
 
 ### CI time
 
-The times below are for `.ci/run` on a clean clone with an empty HOME
-(`git clone` of the branch, then `env -i PATH="$PATH" HOME= bash .ci/run`),
-which prints each step's wall and CPU time. The machine has 8 cores but was
-shared with other runs, so the wall times are loaded and the CPU time
-(user and system) is the figure to compare. The earlier run is of the tree
-before the changes below, timed step by step with `/usr/bin/time`.
+`.ci/run` prints each step's wall and CPU time (user and system). The run
+below is of commit 09ea597 on a clean clone with an empty HOME (`git clone`,
+then `env -i PATH="$PATH" HOME= bash .ci/run`), on an 8-core machine with no
+other run on it. The earlier figures are of commit 08a0878, timed step by step
+with `/usr/bin/time` on the same machine while other runs shared it, so only
+their CPU time compares.
 
-| step | before: wall (s) | before: CPU (s) | after: wall (s) | after: CPU (s) |
+| step | 08a0878: wall (s) | 08a0878: CPU (s) | 09ea597: wall (s) | 09ea597: CPU (s) |
 | --- | --- | --- | --- | --- |
-| lint | 35 | 36 | 129 | 64 |
-| elab | 1 | 1 | 2 | 1 |
-| test | 551 | 2,449 | 765 | 2,073 |
-| formal | 117 | 318 | 915 | 486 |
-| coverage | not finished | not measured | 3,034 | 3,447 |
-| mutants | not run | not measured | 38 | 125 |
-| all | | | 4,883 | 6,196 |
-| load average | 0.1 to 18 | | 21 to 56 | |
+| lint | 35 | 36 | 17 | 53 |
+| elab | 1 | 1 | 1 | 1 |
+| test | 551 | 2,449 | 266 | 2,069 |
+| formal | 117 | 318 | 305 | 557 |
+| coverage | stopped after 39 minutes | not measured | 732 | 4,400 |
+| mutants | not run | not measured | 48 | 260 |
+| all | | | 1,369 | 7,340 |
 
-The earlier run's coverage step was stopped after 39 minutes, when its
-`log_overflow_saturates` alone had run for 1,480 s on Verilator. The CI now
-preloads that test's overflow count, measures coverage on a subset of the
-benches, takes the unmutated result of each mutant's test from `make test`,
-does not run the mutants proved equivalent, and lints the builds side by
-side.
-
-The run above measured coverage on the top-level, system and unit benches,
-which missed one cover point (`cover_inval_drops_waiting_fill`), so its
-coverage step failed. The progress bench, whose
-`waiting_fill_dropped_by_bump_and_fence` test reaches it, was then added to
-the subset. The coverage figures in the results table merge that run's data
-with the progress bench's data from the earlier full run at the same RTL,
-counted by the coverage script's own functions. A `make coverage` run on the
-final subset and a CI run with it have not been made yet. Adding the progress
-bench costs a third top-level Verilator build and its seven tests, which we
-estimate at 20 to 25 CPU-minutes, so a full run should take about 125
-CPU-minutes. Held to two cores that is about 65 minutes, which is an
-estimate, because no run held to two cores has been measured.
+The CI preloads the overflow count of `log_overflow_saturates`, which alone
+ran for 1,480 s on Verilator before, measures coverage on a subset of the
+benches (`dv/coverage.mk` gives the reason), takes the unmutated result of
+each mutant's test from `make test`, does not run the mutants proved
+equivalent, and lints the builds side by side. The run held to two cores has
+not been made. Its CPU time is 122 minutes, so it cannot take less than
+about 61 minutes, and the longest single steps (the ownership proof and the
+top-level coverage build) add to that.
 
 ## Known issues
 
