@@ -804,7 +804,10 @@ two removals below (RTL of commit bcd00af), ``make synth`` counted 359 bits in
 the note and 402 in the record, and after them (commit 4aa3e7a) 359 and 400.
 The note had not counted the two removed bits (``make synth-pgo_regs`` and
 ``make synth-pgo_sdn`` show them in the record alone), so its count did not
-fall, and the netlist keeps the same 74,059 registers.
+fall, and the netlist keeps the same 74,059 registers. On commit 09ea597, with the
+three-cycle L2 lookup and the marked ownership checks, ``make synth`` counts
+759 bits in the note and 819 in the record, and the table below has not been
+redone for that RTL.
 
 We removed state only where a unit's own logic made it constant. Most of the
 other bits are fields of the package's shared types (translation contexts,

@@ -129,7 +129,7 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Walks while two monitors hand host pages out, nine mode pairs on four nodes | every walk finishes, none restarted | all finish, none restarted; worst walk 2,517 and 10,836 cycles, worst bump wait 104 and 411, worst DONE 118 and 440, at 40 and 200 cycles of memory latency | `make test` (progress: handout_storm_latency40, handout_storm_latency200) |
 | Walks under fences of other contexts every 50 cycles | none restarted | none restarted, worst walk 1,354 cycles, worst fence 132 cycles | `make test` (progress: other_context_fences) |
 | Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | both L1 TLBs met on commit e190d18 and seven other units met under the earlier constraints (table below); the L2 TLB, laid out in four parts, misses at the slow corner in every part, its rest by 3.286 ns (commit 47e1417, also 3.065 ns at the fast corner), its array by 3.002 ns (bdafc39), its superpage array by 0.955 ns and its miss queue by 0.026 ns (a9c5eab) (see known issues) | `make pnr`, `make pnr-pgo_itlb`, `make pnr-pgo_dtlb`, `make pnr-pgo_l2tlb` |
-| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate missed by 0.26 ns, worst slack before repair -3.342 ns, on commit d008380 | `make synth` |
+| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate missed by 0.12 ns, worst slack before repair -3.214 ns, from the L2 array's written-entry register to address pin `B_ADDR[6]` of the macros, on commit 09ea597 (-3.342 ns and 0.26 ns on commit d008380) | `make synth` |
 | Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 3f91082 | `make gate` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 95.4% of lines and 96.0% of branches, no exclusions, 23 of 23 cover points, on the coverage subset (top, system, progress, l2tlb, ptw and sdn benches), in the CI run on commit 09ea597 | `make coverage` |
 | Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the coverage subset, commit 09ea597 | `make coverage` |
