@@ -332,6 +332,10 @@ class Model:
         return [(record.enclave, record.version) for record in self.instances[instance].bumps
                 if record.end is not None and record.end < before]
 
+    def bump_cuts(self, instance, before):
+        """Memory version at the start of the last bump of each enclave that ended before a time."""
+        return _latest(self._effective_bumps(instance, before))
+
     # Shootdowns of one enclave that wait at an instance at the same time
     def _cluster(self, instance, handle):
         """Unsettled shootdown bumps linked to the handle by overlapping waits."""
@@ -480,12 +484,12 @@ class Model:
         for fence, cut in fences:
             if fence.addr is None and fence.asid_or_vmid is None and _whole_context(fence, ctx):
                 floor = max(floor, cut)
-        cuts = _latest(self._effective_bumps(port.instance, port.accepted))
+        cuts = self.bump_cuts(port.instance, port.accepted)
         if ctx.enclave != 0:
             floor = max(floor, cuts.get(ctx.enclave, 0))
         # A data-page check in progress when a bump takes effect is sent again if it names
         # the bumped enclave, so bumps up to the response count for the check
-        check_cuts = _latest(self._effective_bumps(port.instance, now))
+        check_cuts = self.bump_cuts(port.instance, now)
 
         accepted = []
         version = self.memory.version_at(now)

@@ -474,17 +474,9 @@ class Env:
                 if entry.owned and entry.state != OwnState.RSVD and not answer.error:
                     stretches.append((newest, entry.owner, entry.key))
         self.read_keys[cache_key] = (floor, stretches, now)
-        cuts = self._bump_cuts(node)
+        cuts = self.model.bump_cuts(node, self.bench.cycle)
         return {key for newest, owner, key in stretches
                 if owner == 0 or newest >= cuts.get(owner, 0)}
-
-    def _bump_cuts(self, node):
-        """Memory version at the start of the last finished bump of each enclave at the node."""
-        cuts = {}
-        for record in self.model.instances[node].bumps:
-            if record.end is not None and record.end < self.bench.cycle:
-                cuts[record.enclave] = max(cuts.get(record.enclave, 0), record.version)
-        return cuts
 
     def _on_read(self, item):
         """A PTE read carries its table page's key index and an ownership-table read key 0."""
