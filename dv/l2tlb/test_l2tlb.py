@@ -1949,3 +1949,682 @@ async def miss_in_announcement_cycle(dut):
         assert h.slot(0, 0).answers[-1][1] == "walk", f"{name}: the fetch was not answered by a walk"
     h.summary()
 
+
+# Two-request channels, probe counts, answer choice and staleness marks
+def plan_page(h, rng, ctx, size, flagged, used):
+    """A page of the given size in sets that no other planned page uses, and the pages to fill for
+    it: its own and, when its 64 KiB probe set is to be flagged, a 64 KiB page in that set."""
+    while True:
+        set_large = rng.randrange(256)
+        set_small = ((set_large & 0xF) << 4) | rng.randrange(16)
+        if set_small != set_large and not {set_small, set_large} & used:
+            break
+    used |= {set_small, set_large}
+    vpn = (rng.randrange(1 << 24) << 12) | (set_large << 4) | (set_small & 0xF)
+    h.tables.force_size(ctx, vpn, size, size)
+    fills = [(vpn, ctx)]
+    if flagged and size != PageSize.SIZE_64K:
+        large = (rng.randrange(1 << 24) << 12) | (set_large << 4)
+        h.tables.force_size(ctx, large, PageSize.SIZE_64K, PageSize.SIZE_64K)
+        fills.insert(0, (large, ctx))
+    return vpn, fills
+
+
+async def make_resident(h, pages):
+    """Fill the pages and check that each one hits."""
+    await fill_batch(h, pages)
+    await h.run(20)
+    h.tables.fault_all = True
+    missed = await probe(h, pages)
+    h.tables.fault_all = False
+    assert not missed, f"{len(missed)} of {len(pages)} pages missed after their fill"
+
+
+def channel_slots(h, channel, count):
+    pool = h.itlb if channel == 0 else h.dtlb
+    idle = [slot for slot in pool if slot.state == "idle"]
+    assert len(idle) >= count, f"channel {channel}: only {len(idle)} idle slots"
+    return idle[:count]
+
+
+def slots_for(h, channels):
+    """One idle slot for each given channel, no two alike."""
+    chosen = []
+    for channel in channels:
+        pool = h.itlb if channel == 0 else h.dtlb
+        chosen.append(next(slot for slot in pool if slot.state == "idle" and slot not in chosen))
+    return chosen
+
+
+async def hold_queue(h, holders, ctx):
+    """Fill the miss queue with walks of the given slots that the walker does not take yet."""
+    h.walker_hold = True
+    base = 0x6000000 + h.cycle * 0x10000
+    for number, (dtlb, index) in enumerate(holders):
+        vpn = base + number * 0x1000 + 0x3
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+        h.request(dtlb, index, vpn, ctx)
+    await h.run(60, until=lambda: all(h.slot(*key).state == "waiting" for key in holders))
+    assert h.mq.open_count() == len(holders), f"{h.mq.open_count()} walks open"
+
+
+async def make_hit(h, vpn, ctx):
+    """Look the page up until it hits, and wait until no fill is left pending."""
+    for _ in range(3):
+        await quiet_fences(h)
+        slot = slots_for(h, [1])[0]
+        h.request(slot.dtlb, slot.index, vpn, ctx)
+        await h.settle()
+        await h.run(12)
+        if slot.answers[-1][1] == "hit":
+            return
+    raise AssertionError(f"page {vpn:#x} does not hit after its refill")
+
+
+async def consecutive_misses(h, channel, pages):
+    """Miss on the pages on one channel in consecutive cycles and give each slot with its miss cycle."""
+    sent = []
+    for slot, (vpn, ctx) in zip(channel_slots(h, channel, len(pages)), pages):
+        h.request(slot.dtlb, slot.index, vpn, ctx, channel=channel)
+        await h.step()
+        sent.append((slot, h.cycle))
+    return sent
+
+
+def check_consecutive(sent, label, displaced=0):
+    """Each miss is offered in its miss cycle, or up to displaced cycles later when a woken slot of the
+    same TLB offers first, taken when offered, and has its answer cycle by t+3 of its offer and within
+    the L2-hit target of its miss."""
+    for number, (slot, missed) in enumerate(sent):
+        answer = next((answer for answer in slot.answers if answer[0] > missed), None)
+        assert answer is not None, f"{label}: request {number} was not answered"
+        assert missed <= slot.first_valid <= missed + displaced and slot.accept_cycle == slot.first_valid, (
+            f"{label}: request {number} missed in {missed}, offered in {slot.first_valid} and taken in "
+            f"{slot.accept_cycle}")
+        assert answer[1] == "hit", f"{label}: request {number} answered {answer[1]}"
+        assert answer[2] <= LONE_LATENCY, f"{label}: request {number} answered {answer[2]} cycles after its offer"
+        assert answer[0] - missed <= HIT_LATENCY, \
+            f"{label}: request {number} answered {answer[0] - missed} cycles after its miss"
+
+
+@cocotb.test()
+async def two_request_channels(dut):
+    """Each channel takes requests in consecutive cycles, holds two and is ready exactly while it holds
+    fewer, and one channel missing on three pages in consecutive cycles has each answer cycle by its t+3."""
+    h = Harness(dut, 301)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(301)
+    ctx = CONTEXTS[0]
+    used = set()
+    kinds = {"4 KiB": (PageSize.SIZE_4K, False), "4 KiB in flagged sets": (PageSize.SIZE_4K, True),
+             "64 KiB": (PageSize.SIZE_64K, True), "2 MiB": (PageSize.SIZE_2M, False),
+             "1 GiB in flagged sets": (PageSize.SIZE_1G, True)}
+    groups = {}
+    fills = []
+    for name, (size, flagged) in kinds.items():
+        groups[name] = []
+        for _ in range(9):
+            vpn, page_fills = plan_page(h, rng, ctx, size, flagged, used)
+            groups[name].append((vpn, ctx))
+            fills += page_fills
+    await make_resident(h, fills)
+
+    # Every channel asks every cycle for pages that need both ports, so that each is granted about
+    # one cycle in three and its register fills up
+    start = h.cycle + 1
+    streams = Streams(h)
+    flagged_pages = groups["4 KiB in flagged sets"] + groups["64 KiB"]
+    for channel in range(3):
+        streams.add(channel, flagged_pages[channel * 6:channel * 6 + 6], start, start + 300)
+    await streams.run_until(start + 300)
+    await h.settle()
+    items = [item for item in h.trace if item.grant >= start]
+    assert items and all(item.kind == "hit" for item in items), \
+        f"resident pages missed: {[(item.vpn, item.kind) for item in items if item.kind != 'hit'][:4]}"
+    dut._log.info("cycles with two requests held per channel %s, taken in consecutive cycles %s",
+                  h.full_cycles, h.back_to_back)
+    assert min(h.full_cycles) >= 20, f"channels held two requests in only {h.full_cycles} cycles"
+    assert min(h.back_to_back) >= 20, f"channels took back to back only {h.back_to_back} times"
+
+    # One channel at a time misses on three pages in consecutive cycles
+    for channel in range(3):
+        for name, pages in groups.items():
+            trio = pages[channel * 3:channel * 3 + 3]
+            sent = await consecutive_misses(h, channel, trio)
+            await h.settle()
+            check_consecutive(sent, f"channel {channel}, {name}")
+    h.summary()
+
+
+@cocotb.test()
+async def consecutive_misses_queue_full(dut):
+    """With the miss queue full and a refused slot of the channel woken, three misses of that channel in
+    consecutive cycles still have each answer cycle by its t+3, wherever the woken slot's resend falls."""
+    h = Harness(dut, 302)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(302)
+    ctx = CONTEXTS[2]
+    used = set()
+    trios = {0: [], 1: []}
+    fills = []
+    for channel in trios:
+        for number in range(3):
+            size, flagged = ((PageSize.SIZE_4K, False), (PageSize.SIZE_64K, True), (PageSize.SIZE_2M, False))[number]
+            vpn, page_fills = plan_page(h, rng, ctx, size, flagged, used)
+            trios[channel].append((vpn, ctx))
+            fills += page_fills
+    await make_resident(h, fills)
+
+    seen = []
+    for channel, holders in ((0, [(1, index) for index in range(8)]),
+                             (1, [(0, index) for index in range(4)] + [(1, index) for index in range(4, 8)])):
+        for lead in range(-3, 5):
+            label = f"channel {channel}, misses from {lead:+d}"
+
+            # Full queue, then the channel's first slot refused and parked
+            await h.settle()
+            await h.run(20)
+            await hold_queue(h, holders, ctx)
+            refused = channel_slots(h, channel, 1)[0]
+            vpn = (0x5100 + len(seen)) << 16 | 0x33
+            h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+            h.request(refused.dtlb, refused.index, vpn, ctx, channel=channel)
+            await h.run(6)
+            assert refused.state == "parked", f"{label}: the miss was not refused"
+
+            # The walker takes the held walks and finishes one of them in a known cycle, whose entry
+            # is kept for the refused slot
+            h.walk_delay = (1000, 1000)
+            h.walker_hold = False
+            await h.run(12)
+            assert len(h.walk_pending) == len(holders), f"{label}: {len(h.walk_pending)} walks taken"
+            pending = sorted(h.walk_pending, key=lambda item: item[1])
+            completion = h.cycle + 8
+            pending[0][0] = completion
+            h.walk_pending.sort(key=lambda item: item[0])
+            await h.run(completion + lead - 1 - h.cycle)
+            full = h.mq.open_count()
+            sent = await consecutive_misses(h, channel, trios[channel])
+            await h.run(12)
+            h.walk_delay = (20, 20)
+            for item in h.walk_pending:
+                item[0] = min(item[0], h.cycle + 20)
+            await h.settle()
+
+            check_consecutive(sent, label, displaced=1)
+            answers = [answer[1] for answer in refused.answers]
+            assert answers[-3:] == ["full", "queued", "walk"], f"{label}: refused slot answered {answers}"
+            woken = [cycle for cycle, key in h.wake_log if key == refused.key][-1]
+            resend = next(item.grant for item in reversed(h.trace) if item.slot == refused.key)
+            seen.append((channel, lead, full, woken - sent[0][1], resend - 1 - sent[0][1]))
+    dut._log.info("(channel, lead, walks open at the first miss, wake-up and resend relative to the first "
+                  "miss) %s", seen)
+    assert any(0 <= resend <= 2 for _, _, _, _, resend in seen), "no resend fell among the three misses"
+    h.summary()
+
+
+# Flagged 64 KiB probe sets of the fetch, load and store lookups
+PROBE_CASES = ((False, False, False), (True, False, False), (False, True, False), (False, False, True),
+               (True, True, False), (True, False, True), (False, True, True), (True, True, True))
+
+
+@cocotb.test()
+async def three_lanes_probe_counts(dut):
+    """Fetch, load and store miss in one cycle on 4 KiB pages, with each lookup's 64 KiB probe set
+    flagged or not, after a lookup on each channel in turn: up to four probes answer by t+4, and five or
+    six probes, the known missed target, by t+5, with the answer cycles printed."""
+    h = Harness(dut, 303)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(303)
+    ctx = CONTEXTS[1]
+    used = set()
+    plans = []
+    fills = []
+    for flags in PROBE_CASES:
+        for _ in range(3):
+            pages = []
+            for flagged in flags:
+                vpn, page_fills = plan_page(h, rng, ctx, PageSize.SIZE_4K, flagged, used)
+                pages.append((vpn, ctx))
+                fills += page_fills
+            plans.append((flags, pages))
+    for start in range(0, len(fills), 24):
+        await make_resident(h, fills[start:start + 24])
+    _, other = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
+    await make_resident(h, other)
+
+    figures = {}
+    late = []
+    for number, (flags, pages) in enumerate(plans):
+        # A lone lookup on one channel moves the round-robin pointer past it
+        before = number % 3
+        slot = channel_slots(h, before, 1)[0]
+        h.request(slot.dtlb, slot.index, *other[0], channel=before)
+        await h.settle()
+        await h.run(2)
+
+        slots = slots_for(h, range(3))
+        for channel, (slot, (vpn, page_ctx)) in enumerate(zip(slots, pages)):
+            h.request(slot.dtlb, slot.index, vpn, page_ctx, channel=channel)
+        await h.step()
+        offered = h.cycle
+        await h.settle()
+        latencies = []
+        for channel, slot in enumerate(slots):
+            answer = slot.answers[-1]
+            assert slot.first_valid == offered, f"channel {channel} offered in {slot.first_valid}, not {offered}"
+            assert answer[1] == "hit", f"flags {flags}: channel {channel} answered {answer[1]}"
+            latencies.append(answer[2])
+        probes = sum(2 if flagged else 1 for flagged in flags)
+        bound = HIT_LATENCY if probes <= 4 else PROBE_BOUND_LATENCY
+        figures.setdefault(probes, []).append((before, flags, latencies))
+        if max(latencies) > bound:
+            late.append(f"{probes} probes {flags} after a lookup on channel {before}: answer cycles "
+                        f"t+{latencies[0]}, t+{latencies[1]}, t+{latencies[2]}")
+    for probes in sorted(figures):
+        worst = max(max(latencies) for _, _, latencies in figures[probes])
+        dut._log.info("%d probes: last answer cycle t+%d; (pointer channel, flags, answer cycles) %s",
+                      probes, worst, figures[probes])
+    assert not late, f"{len(late)} cases past their bound: {late}"
+    h.summary()
+
+
+@cocotb.test()
+async def superpage_answer_first(dut):
+    """A page held both as a fragment in the SRAM array and as a superpage, as after a change of its
+    leaf size that no fence covered, answers from the superpage entry on either lane; once a bump clears
+    the superpage alone, the fragment answers."""
+    h = Harness(dut, 304)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(304)
+    ctx = CONTEXTS[0]
+    rounds = []
+    for fragment_size in (PageSize.SIZE_4K, PageSize.SIZE_64K):
+        for superpage_size in (PageSize.SIZE_2M, PageSize.SIZE_1G):
+            for order in ("fragment first", "superpage first"):
+                # A region whose superpage and fragment have different owners, one of them not the
+                # requester, so that a bump can clear the superpage alone
+                while True:
+                    region = rng.randrange(1 << 18) * SIZE_PAGES[superpage_size]
+                    fragment_vpn = region + rng.randrange(16) * 16 + 3
+                    superpage_vpn = fragment_vpn + 16
+                    h.tables.force_size(ctx, region, superpage_size, superpage_size)
+                    superpage = h.tables.walk(superpage_vpn, ctx)["entry"]
+                    h.tables.force_size(ctx, region, fragment_size, superpage_size)
+                    fragment = h.tables.walk(fragment_vpn, ctx)["entry"]
+                    if superpage["owner"] not in (ctx.enclave, fragment["owner"]):
+                        break
+                rounds.append((fragment_size, superpage_size, order, region, fragment_vpn, superpage_vpn,
+                               superpage, fragment))
+
+    chosen = []
+    for fragment_size, superpage_size, order, region, fragment_vpn, superpage_vpn, superpage, fragment in rounds:
+        label = f"{fragment_size} fragment of a {superpage_size} leaf, {order}"
+        if order == "fragment first":
+            h.tables.force_size(ctx, region, fragment_size, superpage_size)
+            await fill_batch(h, [(fragment_vpn, ctx)])
+            h.tables.force_size(ctx, region, superpage_size, superpage_size)
+            await fill_batch(h, [(superpage_vpn, ctx)])
+        else:
+            h.tables.force_size(ctx, region, superpage_size, superpage_size)
+            await fill_batch(h, [(superpage_vpn, ctx)])
+            h.tables.force_size(ctx, region, fragment_size, superpage_size)
+            h.request(1, 0, fragment_vpn, ctx, force=True)
+            await h.settle()
+        await h.run(20)
+
+        # The fragment's page on each channel alone, then beside a lookup of the superpage's
+        mark = len(h.trace)
+        for channel in range(3):
+            slot = channel_slots(h, channel, 1)[0]
+            h.request(slot.dtlb, slot.index, fragment_vpn, ctx, channel=channel)
+            await h.settle()
+        for channel, beside in ((0, 1), (1, 2), (2, 0)):
+            first, second = slots_for(h, (channel, beside))
+            h.request(first.dtlb, first.index, fragment_vpn, ctx, channel=channel)
+            h.request(second.dtlb, second.index, superpage_vpn, ctx, channel=beside)
+            await h.settle()
+        items = [item for item in h.trace[mark:] if item.vpn == fragment_vpn]
+        assert all(item.kind == "hit" for item in items), f"{label}: {[item.kind for item in items]}"
+        wrong = [item.lane for item in items if entry_key(item.entry) != entry_key(superpage)]
+        assert not wrong, f"{label}: answered from another entry than the superpage on lanes {wrong}"
+        chosen += [item.lane for item in items]
+
+        # The fragment was there all along
+        h.bump_next = superpage["owner"]
+        await h.run(3)
+        h.request(1, 0, fragment_vpn, ctx)
+        await h.settle()
+        answer = h.slot(1, 0).answers[-1]
+        assert answer[1] == "hit" and entry_key(answer[3]) == entry_key(fragment), (
+            f"{label}: after the superpage was cleared the fragment's page answered {answer[1]}")
+
+        # Clear both before the next round
+        h.inval_pending = {"virt": 0, "g_stage": 0, "addr_valid": 1, "vpn": region, "asid_valid": 0,
+                           "asid": 0, "vmid_valid": 0, "vmid": 0}
+        await h.run(2)
+        await quiet_fences(h)
+    dut._log.info("superpage answers on lanes: %d on lane 0, %d on lane 1", chosen.count(0), chosen.count(1))
+    assert set(chosen) == {0, 1}, f"superpage answers seen only on lanes {set(chosen)}"
+    h.summary()
+
+
+async def marked_lookup(h, vpn, ctx, kind, value, offset, beside):
+    """Look a resident page up on channel 1, with a lookup of another page on another channel in the
+    same cycle when beside is given, and a bump or invalidation taken offset cycles after the address
+    cycle. Gives the watched lookup's first answer."""
+    await make_hit(h, vpn, ctx)
+    if beside is not None and not beside[2]:
+        await make_hit(h, *beside[1])
+    mark = len(h.trace)
+    channels = [1] if beside is None else [1, beside[0]]
+    watched, *others = slots_for(h, channels)
+    h.request(watched.dtlb, watched.index, vpn, ctx, channel=1)
+    if beside is not None:
+        # A lookup that needs both ports shares its address cycle only with a force-walk request,
+        # which takes a lane and no port
+        channel, (other_vpn, other_ctx), force = beside
+        h.request(others[0].dtlb, others[0].index, other_vpn, other_ctx, force=force, channel=channel)
+    await h.step()
+    taken = watched.accept_cycle
+    assert taken == h.cycle, "the lookup was not taken at once"
+    for _ in range(offset):
+        await h.step()
+    offer_event(h, kind, value)
+    offered = h.cycle + 1
+    await h.run(4)
+    assert event_cycle(h, kind, offered) == offered, f"the {kind} offered in cycle {offered} was taken later"
+    await h.settle()
+    first = next((item for item in h.trace[mark:] if item.slot == watched.key), None)
+    assert first is not None and first.grant == taken + 1, "the lookup was not granted at once"
+    assert watched.answers[-1][1] in ("hit", "walk"), "the request was never answered"
+    return first
+
+
+@cocotb.test()
+async def stale_marks_every_cycle(dut):
+    """A bump, of any enclave, or a covering invalidation in the address, compare or answer cycle makes
+    a lookup that would hit in the SRAM array or in the superpage array stale, on either lane, and a
+    fence of another ASID in any of them changes nothing."""
+    h = Harness(dut, 305)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    h.walk_delay = (6, 12)
+    rng = random.Random(305)
+    used = set()
+    pages = []
+    for number, size in enumerate((PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M, PageSize.SIZE_1G)):
+        ctx = (CONTEXTS[0], CONTEXTS[1])[number % 2]
+        vpn, _ = plan_page(h, rng, ctx, size, size == PageSize.SIZE_64K, used)
+        other, _ = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
+        pages.append((size, vpn, ctx, other))
+    await make_resident(h, [(vpn, ctx) for _, vpn, ctx, _ in pages] + [(other, ctx) for _, _, ctx, other in pages])
+
+    seen = set()
+    for size, vpn, ctx, other in pages:
+        entry = h.tables.walk(vpn, ctx)["entry"]
+        base = {"virt": int(ctx.virt), "g_stage": 0, "addr_valid": 0, "vpn": 0, "asid_valid": 0, "asid": 0,
+                "vmid_valid": int(ctx.virt), "vmid": ctx.vmid}
+        events = [("bump of the requester", "bump", ctx.enclave, "dropped"),
+                  ("bump of another enclave", "bump", 5, "dropped"),
+                  ("covering ASID fence", "inval", dict(base, asid_valid=1, asid=ctx.asid), "dropped"),
+                  ("covering address fence", "inval", dict(base, addr_valid=1, vpn=vpn), "dropped"),
+                  ("fence of another ASID", "inval", dict(base, asid_valid=1, asid=ctx.asid ^ 0x40), "hit")]
+        if entry["owner"] != ctx.enclave:
+            events.append(("bump of the owner", "bump", entry["owner"], "dropped"))
+        for name, kind, value, expected in events:
+            for offset, cycle in enumerate(("address", "compare", "answer")):
+                force = size == PageSize.SIZE_64K
+                for beside in (None, (0, (other, ctx), force), (2, (other, ctx), force)):
+                    first = await marked_lookup(h, vpn, ctx, kind, value, offset, beside)
+                    label = f"{size} page, {name} in the {cycle} cycle, lane {first.lane}"
+                    assert first.kind == expected, f"{label}: answered {first.kind}"
+                    seen.add((size, name, cycle, first.lane))
+    lanes = {(size, name, cycle): set() for size, name, cycle, _ in seen}
+    for size, name, cycle, lane in seen:
+        lanes[(size, name, cycle)].add(lane)
+    one_lane = [key for key, value in lanes.items() if value != {0, 1}]
+    dut._log.info("%d (size, event, cycle) cases, each on both lanes but %s", len(lanes), one_lane)
+    assert not one_lane, f"cases seen on one lane only: {one_lane}"
+    h.summary()
+
+
+# Superpage fill pipeline: pick in p, compare in p+1, write at the end of p+2
+async def fill_replay(dut, first_run=False):
+    """Reset, fill the superpage array and hold one more walk that completes in a known cycle, as
+    superpage_victim_race does, with short walks for the misses that follow."""
+    h = Harness(dut, VICTIM_SEED)
+    resident, new, completion = await full_array(h, first_run)
+    h.walk_delay = (2, 2)
+    return h, resident, new, completion
+
+
+def lookups_by_grant(h, vpn, ctx, start, stop):
+    """Lookups of one page granted in [start, stop), the stale ones included."""
+    size = h.tables.layout(ctx, vpn)[0]
+    return page_lookups(h, vpn, ctx, size, start, stop, kinds=("hit", "queued", "full", "dropped"))
+
+
+def check_every_cycle(items, first, last, label):
+    granted = {item.grant for item in items}
+    gaps = [cycle for cycle in range(first, last + 1) if cycle not in granted]
+    assert not gaps, f"{label}: no lookup addressed in cycles {gaps}"
+
+
+async def calibrate_fill(dut):
+    """Look the new page up every cycle around its completion and give the address cycle from which
+    it hits, which the table makes the write cycle p+2, and the page that the fill evicted."""
+    h, resident, new, completion = await fill_replay(dut, first_run=True)
+    streams = Streams(h)
+    streams.add(1, [new], completion - 2, completion + 14)
+    await streams.run_until(completion + 16)
+    await h.settle()
+    items = lookups_by_grant(h, *new, completion - 1, completion + 15)
+    check_every_cycle(items, completion, completion + 10, "calibration")
+    hits = [item.grant for item in items if item.kind == "hit"]
+    assert hits, "the filled page never hit"
+    switch = hits[0]
+    assert switch >= completion + 2, \
+        f"the filled page hit in {switch}, before a pick after its completion in {completion}"
+    late = [item.grant - switch for item in items if item.grant > switch and item.kind != "hit"]
+    assert not late, f"the filled page missed at {late} cycles after its first hit"
+    victims = await probe(h, resident)
+    assert len(victims) == 1, f"the fill evicted {len(victims)} pages"
+    h.summary()
+    dut._log.info("completion in %d, first hit addressed in %d, so the pick was in %d", completion, switch, switch - 2)
+    return completion, switch - 2, victims[0], new
+
+
+@cocotb.test()
+async def superpage_fill_cycle_table(dut):
+    """The filled page and the page that the fill evicts are looked up in every cycle around a superpage
+    fill, on either lane: the filled page hits from the write cycle p+2 on, and the evicted page hits up
+    to p+1 and misses from p+2 on."""
+    completion, pick, victim, _ = await calibrate_fill(dut)
+    lanes = set()
+    for new_channel, victim_channel in ((1, 0), (2, 0), (1, 2)):
+        label = f"filled page on channel {new_channel}, evicted page on channel {victim_channel}"
+        h, resident, new, again = await fill_replay(dut)
+        assert again == completion, "the replay did not repeat the calibration"
+
+        # Lookups of the evicted page addressed from p+1, which the victim choice of p+1 does not see
+        streams = Streams(h)
+        streams.add(new_channel, [new], completion - 2, completion + 14)
+        streams.add(victim_channel, [victim], pick, pick + 6)
+        await streams.run_until(completion + 16)
+        await h.settle()
+        evicted = await probe(h, resident)
+        assert evicted == [victim], f"{label}: the fill evicted {[hex(vpn) for vpn, _ in evicted]}"
+
+        news = lookups_by_grant(h, *new, completion - 1, completion + 15)
+        olds = lookups_by_grant(h, *victim, pick, pick + 8)
+        check_every_cycle(news, max(pick - 1, completion - 1), pick + 4, label)
+        check_every_cycle(olds, pick + 1, pick + 4, label)
+        wrong = [f"filled page addressed in p{item.grant - pick:+d} {item.kind}" for item in news
+                 if (item.kind == "hit") != (item.grant >= pick + 2)]
+        wrong += [f"evicted page addressed in p{item.grant - pick:+d} {item.kind}" for item in olds
+                  if (item.kind == "hit") != (item.grant <= pick + 1)]
+        assert not wrong, f"{label}: {wrong}"
+        lanes |= {(item.lane, "filled") for item in news if pick + 1 <= item.grant <= pick + 2}
+        lanes |= {(item.lane, "evicted") for item in olds if pick + 1 <= item.grant <= pick + 2}
+        h.summary()
+    dut._log.info("pick p = completion %+d; (lane, page) seen at p+1 and p+2: %s", pick - completion, sorted(lanes))
+    assert {lane for lane, _ in lanes} == {0, 1}, f"lookups at the switch only on lanes {lanes}"
+
+
+@cocotb.test()
+async def superpage_fill_events(dut):
+    """A bump or an invalidation, covering the fill's context or not, in each cycle of a superpage fill,
+    with the filled page looked up every cycle: in the pick cycle it delays the fill, in the compare
+    and write cycles it drops it, after the write a covering one clears the entry, and every lookup
+    with the event in its three cycles is stale when the event is a bump or covers it."""
+    completion, pick, _, (vpn, ctx) = await calibrate_fill(dut)
+    base = {"virt": int(ctx.virt), "g_stage": 0, "addr_valid": 0, "vpn": 0, "asid_valid": 1, "asid": ctx.asid,
+            "vmid_valid": int(ctx.virt), "vmid": ctx.vmid}
+    events = (("bump of the requester", "bump", ctx.enclave, True),
+              ("bump of another enclave", "bump", 5, False),
+              ("fence of its ASID", "inval", base, True),
+              ("fence of another ASID", "inval", dict(base, asid=ctx.asid ^ 0x40), False))
+    table = []
+    for name, kind, value, covers in events:
+        for offset, step in enumerate(("pick", "compare", "write", "after the write")):
+            label = f"{name} in the {step} cycle"
+            h, _, new, again = await fill_replay(dut)
+            assert again == completion, "the replay did not repeat the calibration"
+            event = pick + offset
+            streams = Streams(h)
+            streams.add(1 + offset % 2, [new], completion - 2, completion + 16)
+            await streams.run_until(completion + 18,
+                                    lambda cycle: cycle == event and offer_event(h, kind, value))
+            await h.settle()
+            assert event_cycle(h, kind, event) == event, f"{label}: the event was not taken at once"
+            items = lookups_by_grant(h, vpn, ctx, completion - 1, completion + 17)
+            check_every_cycle(items, max(pick - 1, completion - 1), pick + 5, label)
+
+            wrong = []
+            for item in items:
+                stale = (kind == "bump" or covers) and item.grant <= event <= item.grant + 2
+                if stale != (item.kind == "dropped"):
+                    wrong.append(f"p{item.grant - pick:+d} {item.kind}")
+                elif stale:
+                    continue
+                elif step in ("compare", "write") or (covers and (step == "pick" or item.grant > event)):
+                    if item.kind == "hit":
+                        wrong.append(f"p{item.grant - pick:+d} hit a fill that the event dropped or cleared")
+                elif step == "pick":
+                    if item.kind == "hit" and item.grant <= pick + 2:
+                        wrong.append(f"p{item.grant - pick:+d} hit a fill whose pick the event stopped")
+                elif (item.kind == "hit") != (item.grant >= pick + 2):
+                    wrong.append(f"p{item.grant - pick:+d} {item.kind}")
+            if step == "pick" and not covers and not any(item.kind == "hit" for item in items):
+                wrong.append("the fill, left in the miss queue, was never written")
+            assert not wrong, f"{label}: {wrong}"
+            table.append(f"{label}: " + " ".join(f"p{item.grant - pick:+d}{item.kind[0]}{item.lane}" for item in items
+                                                 if pick - 1 <= item.grant <= pick + 6))
+            h.summary()
+    for line in table:
+        dut._log.info("%s", line)
+
+
+@cocotb.test()
+async def flag_stale_64k(dut):
+    """A 64 KiB entry is written while lookups of other 4 KiB pages of its page, whose 64 KiB probe set
+    is the entry's, wait in their channels with the set's flag clear. Each lookup hits or misses and walks,
+    one taken two cycles after the write hits, and after the walks' fills the set holds exactly one entry
+    of the page."""
+    h = Harness(dut, 306)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(306)
+    ctx = CONTEXTS[0]
+    new_owner, old_owner = 3, 0
+    window = []
+    await h.run(20)
+    for number, set_large in enumerate(0x11 * k for k in range(1, 15)):
+        direct_channel, other_channel = ((1, 0), (2, 0), (1, 2), (2, 1))[number % 4]
+        label = f"set {set_large:#04x}, direct lookups on channel {direct_channel}"
+
+        # Page P in set S. The direct page's 4 KiB probe reads S, so it sees the entry from w+1 on
+        # whatever the flag, while the other pages of P read S only with the flag set.
+        base = (rng.randrange(1 << 20) << 12) | (set_large << 4)
+        h.tables.force_size(ctx, base, PageSize.SIZE_64K, PageSize.SIZE_64K)
+        h.tables.force_owner(ctx, base, old_owner)
+        direct = base | (set_large & 0xF)
+        others = [(base | low, ctx) for low in range(16) if low != set_large & 0xF]
+        completion = await complete_at(h, base | 0x9, ctx, 2)
+
+        # Walks taken from now on find P remapped to another frame and owner
+        h.tables.remap(ctx, base)
+        h.tables.force_owner(ctx, base, new_owner)
+        h.walk_delay = (1, 2)
+        mark = len(h.trace)
+        streams = Streams(h)
+        streams.add(direct_channel, [(direct, ctx)], completion + 1, completion + 24)
+        streams.add(other_channel, others, completion + 1, completion + 24)
+        await streams.run_until(completion + 26)
+        await h.settle()
+        await h.run(20)
+
+        # The write cycle w lies between the last direct miss and the first direct hit
+        items = [item for item in h.trace[mark:] if item.vpn // 16 == base // 16 and item.ctx == ctx
+                 and item.taken > completion]
+        directs = [item for item in items if item.vpn == direct]
+        hits = [item.grant for item in directs if item.kind == "hit"]
+        assert hits, f"{label}: the direct page never hit"
+        first_hit = hits[0]
+        last_miss = max((item.grant for item in directs if item.kind != "hit" and item.grant < first_hit),
+                        default=completion)
+        late = [item.grant for item in directs if item.grant > first_hit and item.kind != "hit"]
+        assert not late, f"{label}: the direct page missed in {late} after hitting in {first_hit}"
+
+        dut._log.info("%s: completion in %d, direct misses to %d and hits from %d, others %s", label, completion,
+                      last_miss, first_hit, " ".join(f"{item.taken}/{item.grant}{item.kind[0]}" for item in items
+                                                     if item.vpn != direct and item.grant <= first_hit + 4))
+
+        # So w + 1 <= first_hit and last_miss <= w. A lookup taken at the end of w+2 or later sees the
+        # flag and hits, one addressed in w or earlier cannot see the entry, and one taken by w+1 and
+        # addressed from w+1 on may do either.
+        for item in items:
+            assert item.kind in ("hit", "queued", "full"), f"{label}: a lookup answered {item.kind}"
+            if item.vpn == direct:
+                continue
+            if item.taken >= first_hit + 1 and item.kind != "hit":
+                raise AssertionError(f"{label}: a lookup taken at the end of {item.taken}, two cycles after "
+                                     f"the write at {first_hit - 1} or later, answered {item.kind}")
+            if item.grant <= last_miss and item.kind == "hit":
+                raise AssertionError(f"{label}: a lookup addressed in {item.grant}, before the write, hit")
+            if item.taken <= last_miss + 1 and item.grant >= first_hit:
+                window.append((set_large, item.kind))
+
+        # Exactly one entry of P: after the walks that followed the remap, a bump of the new owner
+        # must leave nothing of P to hit
+        rewalked = any(vpn // 16 == base // 16 and walk_ctx == ctx and cycle > completion
+                       for cycle, vpn, walk_ctx in h.completion_cycles)
+        for vpn in (direct, others[number % len(others)][0]):
+            h.request(1, 0, vpn, ctx)
+            await h.settle()
+            answer = h.slot(1, 0).answers[-1]
+            assert answer[1] == "hit", f"{label}: page {vpn:#x} answered {answer[1]} after the walks"
+            owner = answer[3]["owner"]
+            assert owner == (new_owner if rewalked else old_owner), f"{label}: the page answered from owner {owner}"
+        if rewalked:
+            h.bump_next = new_owner
+            await h.run(3)
+            h.walk_delay = (100, 100)
+            for index, vpn in enumerate((direct, others[number % len(others)][0])):
+                h.request(1, index, vpn, ctx)
+            await h.run(8)
+            for index, vpn in enumerate((direct, others[number % len(others)][0])):
+                answer = h.slot(1, index).answers[-1]
+                owner = answer[3]["owner"] if answer[3] else None
+                assert answer[1] == "queued", \
+                    f"{label}: page {vpn:#x} still answered {answer[1]} from owner {owner} after the bump of owner {new_owner}"
+            await h.settle()
+        h.walk_delay = (20, 20)
+    dut._log.info("lookups taken before the write and addressed after it, (set, answer): %s", window)
+    assert window, "no lookup was taken before the write and addressed after it"
+    h.summary()
