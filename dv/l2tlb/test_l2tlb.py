@@ -31,8 +31,10 @@ LONE_LATENCY = 3
 CHANNEL_DEPTH = 2
 # A woken slot's lookup has its answer cycle at most this many cycles after the wake-up.
 WAKE_BOUND = 14
-# A request is granted at most this many cycles after it is taken into its channel.
+# A request is granted at most this many cycles after it is taken into its channel, and at most
+# OLDEST_BOUND cycles after the one in which it becomes the oldest of its channel.
 GRANT_BOUND = 7
+OLDEST_BOUND = 3
 
 
 def make_ctx(enclave, virt, asid, vmid=0, s1_mode=1, g_mode=0, priv=0):
@@ -226,6 +228,7 @@ class Harness:
         self.full_cycles = [0, 0, 0]    # cycles in which a channel held two requests
         self.back_to_back = [0, 0, 0]   # requests taken in the cycle after another of the channel
         self.last_take = [None, None, None]
+        self.last_grant = [None, None, None]   # (address cycle, take cycle) of each channel's last grant
 
     # Scenario interface
     def slot(self, dtlb, index):
@@ -472,6 +475,19 @@ class Harness:
             self.fail(f"slot {slot.key} compared {self.cycle - slot.accept_cycle} cycles after it was taken")
         slot.address_cycle = self.cycle - 1
         slot.lane = lane
+
+        # Each channel grants in the order it took, its oldest request within three cycles
+        oldest = slot.accept_cycle + 1
+        last = self.last_grant[slot.grant_channel]
+        if last is not None and last[1] <= slot.accept_cycle:
+            oldest = max(oldest, last[0] + 1)
+        elif last is not None:
+            self.fail(f"channel {slot.grant_channel} granted slot {slot.key}, taken in {slot.accept_cycle}, "
+                      f"after a request taken in {last[1]}")
+        if slot.address_cycle - oldest > OLDEST_BOUND:
+            self.fail(f"slot {slot.key} granted {slot.address_cycle - oldest} cycles after it became the oldest "
+                      f"of channel {slot.grant_channel}")
+        self.last_grant[slot.grant_channel] = (slot.address_cycle, slot.accept_cycle)
 
     def check_masks(self, masks, walk, what):
         itlb = {(0, i) for i in range(ITLB_SLOTS) if masks["itlb_slots"] >> i & 1}
