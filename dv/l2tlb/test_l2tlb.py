@@ -229,6 +229,10 @@ class Harness:
         self.back_to_back = [0, 0, 0]   # requests taken in the cycle after another of the channel
         self.last_take = [None, None, None]
         self.last_grant = [None, None, None]   # (address cycle, take cycle) of each channel's last grant
+        self.waiting_cycles = set()            # cycles that began with a request in some channel
+        self.epoch_busy_cycles = set()         # cycles in which no bump may take effect
+        self.bump_after_results = False        # hold a bump, as the epoch unit does, while a walk result is in flight
+        self.grant_cycles = set()
 
     # Scenario interface
     def slot(self, dtlb, index):
@@ -319,6 +323,8 @@ class Harness:
         # Bump and invalidation
         bump = self.bump_next
         self.bump_next = None
+        if bump is not None and self.bump_after_results and self.results_in_flight():
+            self.bump_next, bump = bump, None
         dut.epoch_bump_valid_i.value = int(bump is not None)
         dut.epoch_bump_i.value = bump or 0
         dut.sdn_inval_valid_i.value = int(self.inval_pending is not None)
@@ -345,6 +351,10 @@ class Harness:
         ready = int(dut.l2_tlb_req_ready_o.value)
         inval_ready = int(dut.l2_sdn_inval_ready_o.value)
         busy = int(dut.l2_sdn_inval_busy_o.value)
+        if int(dut.l2_epoch_busy_o.value):
+            self.epoch_busy_cycles.add(self.cycle)
+            if bump is not None and self.bump_after_results:
+                self.fail("bump offered while the L2 holds a walk result")
         inval_taken = self.inval_pending is not None and inval_ready
         stale = bump is not None or inval_taken
         if stale:
@@ -431,6 +441,8 @@ class Harness:
                 self.fail(f"channel {channel} ready {ready >> channel & 1} while it holds {held} requests")
             if held == CHANNEL_DEPTH:
                 self.full_cycles[channel] += 1
+            if held:
+                self.waiting_cycles.add(self.cycle)
 
         # Requests taken into the channel registers this cycle
         for channel in range(3):
@@ -458,6 +470,17 @@ class Harness:
             self.inval_pending = None
             self.inval_taken_cycle = self.cycle
 
+    def results_in_flight(self):
+        """A walk result completed in one of the last two cycles is being announced or delivered in this
+        one, so l2_epoch_busy is high and the epoch unit holds its bumps."""
+        return any(cycle >= self.cycle - 2 for cycle, _, _ in self.completion_cycles[-2:])
+
+    def idle_cycles(self, start, stop):
+        """Cycles in [start, stop) that began with a request waiting and granted none, which only a
+        hold cycle with two-probe requests waiting does."""
+        return [cycle for cycle in range(start, min(stop, self.cycle)) if cycle in self.waiting_cycles
+                and cycle not in self.grant_cycles]
+
     def held(self, channel):
         """Requests in the channel register at the start of this cycle: taken in an earlier cycle and
         not yet granted. A grant shows in the cycle after it, on the compare outputs, which this
@@ -475,6 +498,7 @@ class Harness:
             self.fail(f"slot {slot.key} compared {self.cycle - slot.accept_cycle} cycles after it was taken")
         slot.address_cycle = self.cycle - 1
         slot.lane = lane
+        self.grant_cycles.add(slot.address_cycle)
 
         # Each channel grants in the order it took, its oldest request within three cycles
         oldest = slot.accept_cycle + 1
@@ -1685,25 +1709,29 @@ async def step_until_completion(h, limit=400):
     raise AssertionError("no walk completion")
 
 
-async def grant_in_fill_cycle(h, slots):
-    """Step through the completion cycle, in which the given slots are taken, and the fill cycle
-    after it, and check that the fill and the address cycle of every given slot fell together."""
+# A superpage fill is picked in the cycle after its completion and written two cycles later.
+SUPER_WRITE_AFTER_COMPLETION = 3
+
+
+async def grant_in_write_cycle(h, requests):
+    """From the cycle before a completion, offer the requests so that they are taken in the fill's
+    compare cycle, and check that they are granted in its write cycle."""
+    write = h.cycle + 1 + SUPER_WRITE_AFTER_COMPLETION
+    await h.run(SUPER_WRITE_AFTER_COMPLETION - 1)
+    for key, vpn, ctx in requests:
+        h.request(*key, vpn, ctx)
     await h.step()
     ready = int(h.dut.l2_tlb_req_ready_o.value)
-    taken = [h.slot(*key).accept_cycle == h.cycle for key in slots]
-    assert all(taken), f"requests not taken in the completion cycle: ready {ready:03b}"
-    await h.step()
-    fill = int(h.dut.super_fill_valid.value)
-    fill_cycle = h.cycle
-    assert fill == 1, "no superpage fill in the probe cycle"
-    await h.step()
-    granted = [h.slot(*key).address_cycle == fill_cycle for key in slots]
-    assert all(granted), "requests not granted in the fill cycle"
+    taken = [h.slot(*key).accept_cycle == h.cycle for key, _, _ in requests]
+    assert all(taken), f"requests not taken in the compare cycle: ready {ready:03b}"
+    await h.run(2)
+    granted = [h.slot(*key).address_cycle == write for key, _, _ in requests]
+    assert all(granted), "requests not granted in the write cycle"
 
 
 @cocotb.test()
 async def same_page_in_fill_cycle(dut):
-    """A 2 MiB miss, then the same page from two other slots granted in the cycle of its fill: both hit."""
+    """A 2 MiB miss, then the same page from two other slots granted in the write cycle of its fill: both hit."""
     h = Harness(dut, 81)
     await h.reset()
     h.tables.fault_share = 0.0
@@ -1713,9 +1741,7 @@ async def same_page_in_fill_cycle(dut):
     h.walk_delay = (12, 12)
     h.request(1, 0, page | 0x17, ctx)
     await step_until_completion(h)
-    h.request(1, 1, page | 0x21, ctx)
-    h.request(0, 1, page | 0x1F3, ctx)
-    await grant_in_fill_cycle(h, [(1, 1), (0, 1)])
+    await grant_in_write_cycle(h, [((1, 1), page | 0x21, ctx), ((0, 1), page | 0x1F3, ctx)])
     await h.settle()
     await h.run(3)
     for key in ((1, 1), (0, 1)):
@@ -1726,7 +1752,8 @@ async def same_page_in_fill_cycle(dut):
 
 @cocotb.test()
 async def victim_page_in_fill_cycle(dut):
-    """With the superpage array full, the page that a fill evicts is asked for in the fill cycle: it misses."""
+    """With the superpage array full, the page that a fill evicts is asked for in the write cycle of the
+    fill: it misses."""
     h = Harness(dut, 82)
     await h.reset()
     h.tables.fault_share = 0.0
@@ -1743,9 +1770,8 @@ async def victim_page_in_fill_cycle(dut):
     h.request(1, 0, newcomer, ctx)
     await step_until_completion(h)
     victim = int(dut.u_super.unused_index.value)
-    h.request(1, 1, pages[victim] | 0x5, ctx)
     first = len(h.slot(1, 1).answers)
-    await grant_in_fill_cycle(h, [(1, 1)])
+    await grant_in_write_cycle(h, [((1, 1), pages[victim] | 0x5, ctx)])
     await h.settle()
     await h.run(3)
     answer = h.slot(1, 1).answers[first]
@@ -2494,10 +2520,11 @@ async def superpage_fill_cycle_table(dut):
 
 @cocotb.test()
 async def superpage_fill_events(dut):
-    """A bump or an invalidation, covering the fill's context or not, in each cycle of a superpage fill,
-    with the filled page looked up every cycle: in the pick cycle it delays the fill, in the compare
-    and write cycles it drops it, after the write a covering one clears the entry, and every lookup
-    with the event in its three cycles is stale when the event is a bump or covers it."""
+    """A bump or an invalidation, covering the fill's context or not, in each cycle from a superpage
+    fill's completion to the one after its write, with the filled page looked up every cycle: up to the
+    write cycle it drops the fill, after the write a covering one clears the entry, and every lookup with
+    the event in its three cycles is stale when the event is a bump or covers it. A bump waits, as the
+    epoch unit makes it, while a walk result is announced or delivered."""
     completion, pick, _, (vpn, ctx) = await calibrate_fill(dut)
     base = {"virt": int(ctx.virt), "g_stage": 0, "addr_valid": 0, "vpn": 0, "asid_valid": 1, "asid": ctx.asid,
             "vmid_valid": int(ctx.virt), "vmid": ctx.vmid}
@@ -2505,45 +2532,49 @@ async def superpage_fill_events(dut):
               ("bump of another enclave", "bump", 5, False),
               ("fence of its ASID", "inval", base, True),
               ("fence of another ASID", "inval", dict(base, asid=ctx.asid ^ 0x40), False))
+    steps = {pick - 1: "waiting", pick: "pick", pick + 1: "compare", pick + 2: "write", pick + 3: "after the write"}
     table = []
+    placed = set()
     for name, kind, value, covers in events:
-        for offset, step in enumerate(("pick", "compare", "write", "after the write")):
-            label = f"{name} in the {step} cycle"
+        for offered in range(completion + 1, pick + 4):
             h, _, new, again = await fill_replay(dut)
             assert again == completion, "the replay did not repeat the calibration"
-            event = pick + offset
+            h.bump_after_results = True
             streams = Streams(h)
-            streams.add(1 + offset % 2, [new], completion - 2, completion + 16)
+            streams.add(1 + offered % 2, [new], completion - 2, completion + 16)
             await streams.run_until(completion + 18,
-                                    lambda cycle: cycle == event and offer_event(h, kind, value))
+                                    lambda cycle: cycle == offered and offer_event(h, kind, value))
             await h.settle()
-            assert event_cycle(h, kind, event) == event, f"{label}: the event was not taken at once"
+            event = event_cycle(h, kind, offered)
+            label = f"{name} in p{event - pick:+d} ({steps.get(event, 'later')})"
             items = lookups_by_grant(h, vpn, ctx, completion - 1, completion + 17)
             check_every_cycle(items, max(pick - 1, completion - 1), pick + 5, label)
+            placed.add((name, event - pick))
 
+            # Up to the write cycle the event drops the fill, after it a covering one clears the entry
+            written = event > pick + 2
             wrong = []
             for item in items:
                 stale = (kind == "bump" or covers) and item.grant <= event <= item.grant + 2
+                present = written and item.grant >= pick + 2 and not (covers and item.grant > event)
                 if stale != (item.kind == "dropped"):
                     wrong.append(f"p{item.grant - pick:+d} {item.kind}")
-                elif stale:
-                    continue
-                elif step in ("compare", "write") or (covers and (step == "pick" or item.grant > event)):
-                    if item.kind == "hit":
-                        wrong.append(f"p{item.grant - pick:+d} hit a fill that the event dropped or cleared")
-                elif step == "pick":
-                    if item.kind == "hit" and item.grant <= pick + 2:
-                        wrong.append(f"p{item.grant - pick:+d} hit a fill whose pick the event stopped")
-                elif (item.kind == "hit") != (item.grant >= pick + 2):
+                elif not stale and (item.kind == "hit") != present:
                     wrong.append(f"p{item.grant - pick:+d} {item.kind}")
-            if step == "pick" and not covers and not any(item.kind == "hit" for item in items):
-                wrong.append("the fill, left in the miss queue, was never written")
             assert not wrong, f"{label}: {wrong}"
             table.append(f"{label}: " + " ".join(f"p{item.grant - pick:+d}{item.kind[0]}{item.lane}" for item in items
                                                  if pick - 1 <= item.grant <= pick + 6))
             h.summary()
     for line in table:
         dut._log.info("%s", line)
+    for name, _, _, _ in events:
+        dut._log.info("%s placed in p%s", name, ", p".join(f"{offset:+d}" for _, offset in sorted(
+            item for item in placed if item[0] == name)))
+    missing = [(name, offset) for name, kind, _, _ in events if kind == "inval" for offset in (0, 1, 2, 3)
+               if (name, offset) not in placed]
+    assert not missing, f"invalidations never taken in these cycles of the fill: {missing}"
+    assert any(name.startswith("bump") and offset <= 2 for name, offset in placed), \
+        "no bump fell in a cycle of the fill up to its write"
 
 
 @cocotb.test()
@@ -2560,9 +2591,12 @@ async def flag_stale_64k(dut):
     new_owner, old_owner = 3, 0
     window = []
     await h.run(20)
-    for number, set_large in enumerate(0x11 * k for k in range(1, 15)):
-        direct_channel, other_channel = ((1, 0), (2, 0), (1, 2), (2, 1))[number % 4]
-        label = f"set {set_large:#04x}, direct lookups on channel {direct_channel}"
+    for number, set_large in enumerate(0x11 * k for k in range(16)):
+        # The direct lookups keep the data TLB's slots, and the others start at different cycles on
+        # the instruction TLB's channel, so that some of them wait across the write
+        direct_channel, other_channel = 1 + number % 2, 0
+        other_start = (1, 4, 7, 10, 13)[number % 5]
+        label = f"set {set_large:#04x}, direct lookups on channel {direct_channel}, others from {other_start:+d}"
 
         # Page P in set S. The direct page's 4 KiB probe reads S, so it sees the entry from w+1 on
         # whatever the flag, while the other pages of P read S only with the flag set.
@@ -2579,9 +2613,9 @@ async def flag_stale_64k(dut):
         h.walk_delay = (1, 2)
         mark = len(h.trace)
         streams = Streams(h)
-        streams.add(direct_channel, [(direct, ctx)], completion + 1, completion + 24)
-        streams.add(other_channel, others, completion + 1, completion + 24)
-        await streams.run_until(completion + 26)
+        streams.add(direct_channel, [(direct, ctx)], completion + 1, completion + 40)
+        streams.add(other_channel, others, completion + other_start, completion + 40)
+        await streams.run_until(completion + 42)
         await h.settle()
         await h.run(20)
 
@@ -2643,4 +2677,202 @@ async def flag_stale_64k(dut):
         h.walk_delay = (20, 20)
     dut._log.info("lookups taken before the write and addressed after it, (set, answer): %s", window)
     assert window, "no lookup was taken before the write and addressed after it"
+    h.summary()
+
+
+async def move_pointer(h, channel, page):
+    """A lone lookup on one channel, which leaves the round-robin pointer at the channel after it."""
+    slot = slots_for(h, [channel])[0]
+    h.request(slot.dtlb, slot.index, *page, channel=channel)
+    await h.settle()
+    await h.run(2)
+
+
+@cocotb.test()
+async def three_ports_consecutive_cycles(dut):
+    """Fetch, load and store miss together in consecutive cycles, every lookup an L2 hit: four probes
+    and then three, and three probes in each of three cycles, from every round-robin start. The misses
+    whose lookups fit into two lanes and two probes a cycle by their t+2 answer by t+4, and the one
+    lookup of the last cycle that does not fit, a known missed target, by t+5. The answer cycles,
+    counted from each miss, are printed."""
+    h = Harness(dut, 307)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(307)
+    ctx = CONTEXTS[2]
+    used = set()
+    cases = {"four probes in t, three in t+1": ((True, False, False), (False, False, False)),
+             "three probes in each of t, t+1 and t+2": ((False, False, False),) * 3}
+    # Latest answer cycle, counted from the miss, of each cycle's misses
+    bounds = {"four probes in t, three in t+1": (HIT_LATENCY, PROBE_BOUND_LATENCY),
+              "three probes in each of t, t+1 and t+2": (HIT_LATENCY, HIT_LATENCY, PROBE_BOUND_LATENCY)}
+    plans = []
+    fills = []
+    for name, cycles in cases.items():
+        for before in range(3):
+            pages = []
+            for flags in cycles:
+                row = []
+                for flagged in flags:
+                    vpn, page_fills = plan_page(h, rng, ctx, PageSize.SIZE_4K, flagged, used)
+                    row.append((vpn, ctx))
+                    fills += page_fills
+                pages.append(row)
+            plans.append((name, before, pages))
+    other, other_fills = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
+    for start in range(0, len(fills), 24):
+        await make_resident(h, fills[start:start + 24])
+    await make_resident(h, other_fills)
+
+    figures = {}
+    late = []
+    for name, before, pages in plans:
+        await move_pointer(h, before, (other, ctx))
+        sent = []
+        for row in pages:
+            for channel, (slot, page) in enumerate(zip(slots_for(h, range(3)), row)):
+                h.request(slot.dtlb, slot.index, *page, channel=channel)
+                sent.append((slot, h.cycle + 1))
+            await h.step()
+        await h.settle()
+        latencies = []
+        for number, (slot, missed) in enumerate(sent):
+            answer = next(answer for answer in slot.answers if answer[0] > missed)
+            assert answer[1] == "hit", f"{name}: a resident page answered {answer[1]}"
+            latencies.append(answer[0] - missed)
+            late.extend([f"{name}, pointer at {before}: miss {number} answered in t+{latencies[-1]}"]
+                        if latencies[-1] > bounds[name][number // 3] else [])
+        figures.setdefault(name, []).append((before, latencies))
+    for name, runs in figures.items():
+        worst = max(max(latencies) for _, latencies in runs)
+        dut._log.info("%s: latest answer cycle t+%d; (pointer channel, answer cycles from each miss in "
+                      "fetch, load, store order per cycle) %s", name, worst, runs)
+    assert not late, f"{len(late)} misses past their bound: {late}"
+    h.summary()
+
+
+@cocotb.test()
+async def three_ports_beside_fill_hold(dut):
+    """A fill waits for a port while the load port's two-probe lookups take both, and fetch, load and
+    store then miss together with one probe each, at several distances from the fill's hold. Three
+    probes meet the target with a hold cycle in their window, so each answers by t+4 when the trio has
+    the ports to itself. The answer cycles and the cycles without a grant are printed."""
+    h = Harness(dut, 308)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(308)
+    ctx = CONTEXTS[0]
+    used = set()
+    streamed = []
+    fills = []
+    for _ in range(6):
+        vpn, page_fills = plan_page(h, rng, ctx, PageSize.SIZE_4K, True, used)
+        streamed.append((vpn, ctx))
+        fills += page_fills
+    trios = []
+    for _ in range(10):
+        row = []
+        for _ in range(3):
+            vpn, page_fills = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
+            row.append((vpn, ctx))
+            fills += page_fills
+        trios.append(row)
+    for start in range(0, len(fills), 24):
+        await make_resident(h, fills[start:start + 24])
+
+    figures = []
+    for lead, row in enumerate(trios):
+        # A walk of a new page completes, and its fill waits while the load channel takes both ports
+        vpn, _ = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
+        completion = await complete_at(h, vpn, ctx, 4)
+        trio_cycle = completion + lead
+        streams = Streams(h)
+        streams.add(1, streamed, completion - 4, trio_cycle - 1)
+        await streams.run_until(trio_cycle - 1)
+        sent = []
+        for channel, (slot, page) in enumerate(zip(slots_for(h, range(3)), row)):
+            h.request(slot.dtlb, slot.index, *page, channel=channel)
+            sent.append((slot, trio_cycle))
+        await h.step()
+        await h.settle()
+        latencies = []
+        for slot, missed in sent:
+            answer = next(answer for answer in slot.answers if answer[0] > missed)
+            assert answer[1] == "hit", f"trio {lead}: a resident page answered {answer[1]}"
+            latencies.append(answer[0] - missed)
+        holds = [cycle - trio_cycle for cycle in h.idle_cycles(completion, trio_cycle + 6)]
+        shared = any(item.grant >= trio_cycle + 1 for item in h.trace
+                     if (item.vpn, item.ctx) in streamed and item.taken < trio_cycle)
+        figures.append((lead, latencies, holds, shared))
+        assert shared or max(latencies) <= HIT_LATENCY, \
+            f"trio {lead}: answer cycles {latencies} from the miss, cycles without a grant {holds}"
+    worst = max(max(latencies) for _, latencies, _, _ in figures)
+    dut._log.info("latest answer cycle t+%d; (trio from completion +k, answer cycles from the miss, cycles "
+                  "without a grant from the miss, a load lookup granted after the miss) %s", worst, figures)
+    h.summary()
+
+
+@cocotb.test()
+async def waiting_fill_dropped(dut):
+    """An SRAM fill waits in the miss queue behind an earlier fill whose write is held by lookups of its
+    set. A bump of the waiting fill's owner, which is not its requester, or a fence that covers it,
+    taken in any cycle of that wait, leaves no entry that the page can hit."""
+    h = Harness(dut, 309)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(309)
+    ctx = CONTEXTS[0]
+    owner = 5
+    used = set()
+    blockers = []
+    fills = []
+    for _ in range(4):
+        vpn, page_fills = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
+        blockers.append((vpn, ctx))
+        fills += page_fills
+    await make_resident(h, fills)
+
+    fence = {"virt": 0, "g_stage": 0, "addr_valid": 1, "vpn": 0, "asid_valid": 1, "asid": ctx.asid,
+             "vmid_valid": 0, "vmid": 0}
+    outcomes = []
+    for kind in ("bump", "inval"):
+        for delay in range(3, 13):
+            # The earlier fill goes to the set that the blocker pages' lookups probe
+            blocker_vpn = blockers[delay % len(blockers)][0]
+            first = (rng.randrange(1 << 20) << 12) | (blocker_vpn & 0xFF)
+            h.tables.force_size(ctx, first, PageSize.SIZE_4K, PageSize.SIZE_4K)
+            page, _ = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
+            h.tables.force_owner(ctx, page, owner)
+            value = owner if kind == "bump" else dict(fence, vpn=page)
+            await quiet_fences(h)
+
+            h.walk_delay = (1000, 1000)
+            h.request(1, 6, first, ctx)
+            h.request(1, 7, page, ctx)
+            await h.run(6)
+            completion = h.cycle + 10
+            await walk_due_at(h, first, ctx, completion)
+            await walk_due_at(h, page, ctx, completion + 1)
+            h.walk_delay = (20, 20)
+
+            streams = Streams(h)
+            streams.add(2, [(blocker_vpn, ctx)], completion - 2, completion + 16)
+            event = completion + 1 + delay
+            await streams.run_until(completion + 18, lambda cycle: cycle == event and offer_event(h, kind, value))
+            await h.settle()
+            assert event_cycle(h, kind, event) == event, f"{kind} {delay}: the event was not taken at once"
+            assert kind != "bump" or event not in h.epoch_busy_cycles, f"bump {delay}: offered while the L2 was busy"
+            await quiet_fences(h)
+            await h.run(10)
+
+            h.walk_delay = (100, 100)
+            h.request(1, 6, page, ctx)
+            await h.run(6)
+            answer = h.slot(1, 6).answers[-1]
+            outcomes.append((kind, event - completion, answer[1]))
+            assert answer[1] == "queued", (f"{kind} taken {event - completion} cycles after the first completion: the page answered "
+                                           f"{answer[1]} from owner {answer[3]['owner'] if answer[3] else None}")
+            await h.settle()
+            h.walk_delay = (20, 20)
+    dut._log.info("(event, cycles after the first completion, answer) %s", outcomes)
     h.summary()
