@@ -2876,3 +2876,64 @@ async def waiting_fill_dropped(dut):
             h.walk_delay = (20, 20)
     dut._log.info("(event, cycles after the first completion, answer) %s", outcomes)
     h.summary()
+
+
+@cocotb.test()
+async def grant_bounds_during_sweep(dut):
+    """Every channel holds two requests, mixing lookups that need both ports and lookups that need one,
+    while a VMID sweep runs and fills wait for ports, so that hold cycles recur: every request is still
+    granted within three cycles of becoming the oldest of its channel and seven of being taken."""
+    h = Harness(dut, 310)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    h.walk_delay = (4, 8)
+    rng = random.Random(310)
+    ctx = CONTEXTS[0]
+    used = set()
+    pages = {}
+    fills = []
+    for flagged in (True, False):
+        pages[flagged] = []
+        for _ in range(8):
+            vpn, page_fills = plan_page(h, rng, ctx, PageSize.SIZE_4K, flagged, used)
+            pages[flagged].append((vpn, ctx))
+            fills += page_fills
+    await make_resident(h, fills)
+
+    # Needs of each channel's requests in turn, as in the review's trace: 2 and 1, 1 and 1, 2 and 1
+    patterns = ((True, False), (False, False), (True, False))
+    fence = {"virt": 0, "g_stage": 1, "addr_valid": 0, "vpn": 0, "asid_valid": 0, "asid": 0,
+             "vmid_valid": 1, "vmid": CONTEXTS[1].vmid}
+    idle = []
+    for round_number in range(4):
+        await quiet_fences(h)
+        await h.run(10)
+        start = h.cycle + 1
+        h.inval_pending = dict(fence)
+        streams = Streams(h)
+        for channel, needs in enumerate(patterns):
+            plan = []
+            for turn in range(24):
+                flagged = needs[turn % 2]
+                plan.append(pages[flagged][(channel * 3 + turn + round_number) % len(pages[flagged])])
+            streams.add(channel, plan, start + round_number, start + 140)
+
+        # Misses of new pages on the load channel's pattern, so that fills wait behind the sweep
+        misses = []
+        for number in range(4):
+            vpn, _ = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
+            misses.append((vpn, ctx))
+
+        def add_miss(cycle, misses=misses, start=start):
+            if misses and (cycle - start) % 30 == 5:
+                slot = next((slot for slot in h.dtlb if slot.state == "idle"), None)
+                if slot is not None:
+                    h.request(slot.dtlb, slot.index, *misses.pop(), channel=1)
+        await streams.run_until(start + 150, add_miss)
+        await h.settle()
+        idle.append(len(h.idle_cycles(start, start + 140)))
+    dut._log.info("cycles with requests waiting and no grant, per round: %s; channels full in %s cycles",
+                  idle, h.full_cycles)
+    assert h.busy_cycles >= 4 * 100, f"the sweeps ran for only {h.busy_cycles} cycles"
+    assert min(h.full_cycles) > 0, f"channels full in only {h.full_cycles} cycles"
+    h.summary()
