@@ -133,8 +133,9 @@ L1 and L2 lookup pipeline
 -------------------------
 
 The L2 TLB works on a lookup in three cycles: address, compare and answer.
-The table follows one load that misses in the data TLB in cycle t and hits in
-the L2.
+A miss enters one of the L2's three channels in its miss cycle, so the
+address cycle is the next one at the earliest. The table follows one load
+that misses in the data TLB in cycle t and hits in the L2.
 
 .. list-table::
    :header-rows: 1
@@ -146,58 +147,109 @@ the L2.
    * - t
      - compare with 48 entries, miss, slot captured and the request offered
        on a load-side channel
-     - request taken into the channel register, its 64 KiB flag read and
-       registered beside it
+     - request taken into the channel, with its two probe sets, its port
+       need and the 64 KiB flag of set VPN[11:4] registered beside it
    * - t+1 (address)
      - ready may stay high
-     - grant from the channel registers, SRAM addresses driven, every
-       channel register compared with the superpage array, match vectors
-       and the granted lanes registered
+     - grant from registered inputs, SRAM pins driven through the grant's
+       port select, the oldest request of every channel compared with the
+       superpage array and the match vectors registered, the granted lanes
+       and their stale marks registered
    * - t+2 (compare)
      - lookup shown on ``l2_tlb_compare``, ready dropped for every port
        with a slot that sent or waits on it
-     - SRAM data out (about 5.3 ns after the clock at the slow corner), tag
-       and context compare, one entry picked, hit with the entry or miss
-       registered. Nothing else follows the read data.
+     - SRAM data out (about 5.3 ns after the clock at the slow corner),
+       ways compared, one entry picked and the SRAM outcome registered. The
+       superpage array picks from its match vectors and registers its own
+       outcome. Nothing else follows the read data.
    * - t+3 (answer)
-     - the waiting load answered to the core from the registered outcome,
-       with the permission check and fault coding of this cycle. The entry
-       is compared with this cycle's lookups as an entry and written into
-       the array at the end of the cycle.
-     - outcome driven from registers. A miss joins a walk, takes a
-       miss-queue entry or is refused, decided from registers with the
-       other lane's decision and this cycle's freed entries forwarded.
+     - permission check, fault coding, stale check and answer select on the
+       L2's outcome, the port's response register loaded, the entry written
+       into the array at the end of the cycle and compared with this
+       cycle's lookups as an entry
+     - outcome chosen from the two registered outcomes, superpage first. A
+       miss joins a walk, takes a miss-queue entry or is refused, decided
+       from registers with the other lane's decision and this cycle's freed
+       entries forwarded.
    * - t+4
-     - lookups hit the new entry in the array
+     - the core sees the answer, lookups hit the new entry in the array
      -
 
-So a single miss that hits in the L2 is answered in t+3. A load of the same
-page accepted in t+3 hits the arriving entry and is answered in t+4, and one
-accepted in t+4 hits the array and is answered in t+5.
+So a single miss that hits in the L2 refills the L1 in t+3 and is answered
+in t+4. A load of the same page accepted in t+3 hits the arriving entry, one
+accepted in t+4 hits the array, and each is answered in the cycle after it is
+accepted.
 
-Each SRAM port serves one probe a cycle. The 4 KiB probe reads set VPN[7:0]
-and the 64 KiB probe reads set VPN[11:4]. A flop per set says whether that
-set may hold a 64 KiB entry, and only then does a lookup need both probes.
-Entries keep their full page number, so either probe can hit an entry of
-either size. Up to two lookups are granted a cycle, round-robin over the
-three channel registers from the one after the last grant, stopping at the
-first request that does not fit, so that a request needing both ports is
-never passed over for ever. A force-walk request takes a lane and no port.
+Channels
+~~~~~~~~
 
-The grant and the SRAM addresses come from registers of the L2 alone. That
-is why a request enters a channel register of the L2 one cycle ahead of its
-address cycle, and why the 64 KiB flag is read then. The L1 offers a new miss
-in the cycle it misses, from the request and context it is capturing into
-the slot, so the channel register costs no cycle. A 64 KiB entry written
-while a request is offered or waits in a channel register is ORed into that
-request's flag from the array's written-entry registers in the next cycle,
-which is the first in which the lookup can read the new entry. The grant and
-the fill thus never reach the flag registers. A flag that is cleared
-meanwhile only costs a second probe.
+Channel 0 takes the instruction TLB's misses, channels 1 and 2 the data
+TLB's. Each channel is a queue of two requests, and only its oldest request
+can be granted, so a channel serves its requests in the order it took them.
+A channel is ready (``l2_tlb_req_ready``) while it holds fewer than two
+requests. Ready is the channel's count register compared with two, so it
+never depends on the grant or on anything else of the same cycle. An offer
+is taken at the end of a cycle in which valid and ready are both high.
 
-In the worst case the fetch, load and store ports all miss in cycle t, and
-every lookup needs both probes. The example below has the three lookups hit
-in the L2, with the round-robin pointer at the fetch channel.
+When a request is taken, the channel registers with it the two sets it can
+probe, VPN[7:0] for the 4 KiB probe and VPN[11:4] for the 64 KiB probe, the
+64 KiB flag of set VPN[11:4] as the array's flag register holds it in that
+cycle, and its port need. The need is none for a force-walk request, two
+when the flag is set and the two sets differ, and one otherwise.
+
+Two queued requests keep a port that misses in consecutive cycles at full
+rate. Take a load port that misses on pages X, Y and Z in cycles t, t+1 and
+t+2, all L2 hits, with no other channel busy. X is taken at the end of t and
+granted in t+1. Y finds the channel holding one request in t+1 and is taken,
+and it is granted in t+2, while Z is taken at the end of t+2 and granted in
+t+3. Each refills the L1 three cycles after its miss.
+
+Grant and SRAM ports
+~~~~~~~~~~~~~~~~~~~~
+
+The SRAM macros have two ports and each port serves one probe a cycle. A
+flag register per set says whether that set may hold a 64 KiB entry, and
+only then does a lookup need both probes. Entries keep their full page
+number, so either probe can hit an entry of either size. Whether a lookup
+needs two probes follows the flag of its set VPN[11:4], whatever the size of
+the entry it hits.
+
+The grant takes up to two lookups a cycle. It visits the channels in
+round-robin order from its pointer register and grants a channel's oldest
+request when a lane and the ports it needs are still free. A request that
+does not fit is passed over, and the grant goes on to the next channel. The
+pointer then moves to the first channel passed over, or, when none was, to
+the channel after the last one granted. A request passed over is therefore
+first in the next cycle, which keeps a request that needs both ports from
+being passed over for ever. A force-walk request takes a lane and no port.
+
+The grant's inputs are all registers: the count, need and probe sets of each
+channel's oldest request, the pointer, the hold register, the sweep's next
+two steps and the fill's request, set, way and entry. Each macro pin
+(address, enable, write, mask and data) is driven from one of those
+registers through the grant's port select and nothing else. The sets of the
+two probes, the sweep's step sets and the fill's set are computed before
+they are registered, and the fill's way and record are registered in the
+cycle before the fill asks for a port. No compare, flag, miss-queue select or
+set computation lies between a register and a macro pin.
+
+A request is granted in the cycle in which it becomes the oldest of its
+channel or in one of the next three. Those four cycles hold at most one hold
+cycle, one in which the lanes or ports go to channels ahead of it, and one in
+which it comes second after a request passed over in the cycle before. A
+request taken at the end of cycle x is therefore granted by x+4 when it is
+the oldest of its channel, and by x+7 when it is the second.
+
+When the fetch, load and store ports all miss in cycle t, the three lookups
+need between three and six probes. With three or four probes, two lookups
+are granted in t+1 and one in t+2, or one in t+1 and two in t+2, so every
+lookup refills the L1 by t+4 and is answered by t+5. A lookup needing both
+ports that meets two needing one in t+1 is passed over and granted in t+2.
+Five or six probes do not fit into two cycles of two ports, so one lookup is
+granted in t+3, refills its L1 in t+5 and is answered in t+6, one cycle over
+the L2-hit target. The known-issues list gives that case until a third probe
+path is added. The example below has all three lookups hit, each needing
+both probes, with the pointer at the fetch channel.
 
 .. list-table::
    :header-rows: 1
@@ -208,81 +260,186 @@ in the L2, with the round-robin pointer at the fetch channel.
      - load
      - store
    * - t
-     - miss, offered, taken
-     - miss, offered, taken
-     - miss, offered, taken
+     - miss, taken
+     - miss, taken
+     - miss, taken
    * - t+1
      - address
-     - waits in its channel register
-     - waits in its channel register
+     - passed over
+     - passed over
    * - t+2
-     - compare, fetch ready low
+     - compare
      - address
-     - waits
+     - passed over
    * - t+3
-     - answer and response
-     - compare, load ready low
+     - answer, refill
+     - compare
      - address
    * - t+4
-     - array hit for the page
-     - answer and response
-     - compare, store ready low
+     - response
+     - answer, refill
+     - compare
    * - t+5
      -
-     - array hit for the page
-     - answer and response
+     - response
+     - answer, refill
+   * - t+6
+     -
+     -
+     - response
 
-The store is answered in t+5 and lookups from t+5 on hit its entry, which is
-the L2-hit target. Had the load and store needed one probe each, both would
-have been granted in t+2 and answered in t+4. A third miss of one port while
-its channel register is full waits in its slot and is offered once the
-register has been granted.
+With five probes the last lookup is the same, whatever the order: the
+grant cannot place two lookups in either cycle that holds the two-probe
+lookups.
 
-Fills and sweep steps take only SRAM ports that no lookup needs. A fill or
-sweep step that has waited four cycles for a port is granted its ports in the
-next cycle, and no lookup is granted in that cycle. The hold is decided from
-a counter register, so it adds nothing to the grant path. A fill write must
-not meet a read of its set on the other port, so it waits while any channel
-register or the sweep could read that set, except in a hold cycle, in which
-no channel register can be granted and so none blocks it. The sweep takes
-the free ports ahead of a fill, so a fill waits while a probe or sweep runs.
-That costs nothing, because a fill still pending when an invalidation is
-taken is dropped anyway.
+The 64 KiB flag
+~~~~~~~~~~~~~~~
 
-Several entries can match one address after a partial fence, because fills do
-not search for overlapping sizes. Every lookup then picks one entry by fixed
-priority. An L1 takes the lowest index, and the L2 takes the superpage array
-first, then the 4 KiB probe's ways in order, then the 64 KiB probe's.
+A request's flag is read once, in the cycle it is taken, and is not updated
+while the request waits in its channel. A flag that is cleared meanwhile only
+costs a second probe. A flag that is set meanwhile can make the lookup miss
+a 64 KiB entry that the SRAM already holds.
 
-The superpage array is compared in the address cycle, one cycle ahead of the
-SRAM compare. We compare every channel register with all 64 entries, granted
-or not, and register the three match vectors. In the compare cycle a lane
-takes its own channel's vector, masks it with the valid bits, picks the
-lowest matching index and reads that entry out. That keeps the 64-entry
-compare off the path from the SRAM data to the outcome registers, which is
-one one-hot select across the superpage hit and the eight SRAM ways.
+An SRAM fill that writes a 64 KiB entry into set S in cycle w sets the
+valid and size flops of its way at the end of w+1, and the flag register of S
+reads 1 from w+2. A lookup of set S whose address cycle is w+1 or later reads
+the new record and valid bit. So a lookup can miss the new entry exactly when
+its request was taken at the end of w+1 or earlier, with a clear flag, its
+set VPN[11:4] is S and differs from VPN[7:0], and its address cycle is w+1 or
+later. A request is granted within seven cycles of being taken, so only
+lookups with address cycles w+1 to w+8 can be affected. A request taken at
+the end of w+2 or later sees the flag.
 
-The vectors describe the array as it stood in the address cycle, and only a
-fill can change an entry's contents between the two cycles. A one-hot
-register marks the entry written by the address cycle's fill, and for that
-entry the lane uses the request's compare with the fill entry, which is
-registered beside the vectors. For example, a 2 MiB fill of page P in cycle
-t that evicts page Q makes a request for P addressed in t hit in t+1 and a
-request for Q miss. The match registers are not reset, because they are read
-only under the valid bits and the fill marker, which are. The L2 checker
-asserts that every lane's superpage answer equals a search of the array as
-it stands in the compare cycle.
+Such a lookup misses in the L2 and starts or joins a walk of its page. The
+walk's fill reads set S, finds the entry of the same page and context and
+overwrites it, so the set then holds one entry of that page. For example, a
+64 KiB entry for page P is written into set 0x3c in cycle 100, while a load
+of P taken at the end of cycle 99 with a clear flag waits in its channel. It
+is granted in 101 with the 4 KiB probe only, misses, walks P again, and its
+fill rewrites the same way of set 0x3c.
+
+Fills and sweeps
+~~~~~~~~~~~~~~~~
+
+Fills and sweep steps take only the SRAM ports that no lookup takes. A fill
+or sweep step that has waited four cycles for a port is granted its ports in
+the next cycle, and no lookup is granted in that cycle. A counter register
+decides the hold, so it adds nothing to the grant path. The sweep takes the
+free ports ahead of a fill.
+
+An SRAM fill goes through four steps, each from registers.
+
+1. Pick. When no SRAM fill is in the later steps, the miss queue's first
+   ready SRAM fill is picked, its entry and set registered, and its
+   miss-queue entry freed, so a fill waiting for a port holds no entry that
+   a walk could use.
+2. Read. The fill asks for one port and reads its set.
+3. Compare. In the next cycle the four ways are compared with the fill's page
+   and context. The way written is the one that matches, else an invalid
+   way, else the pseudo-LRU victim, and it is registered with the record.
+4. Write. The fill asks for one port and writes its way.
+
+A write must not meet a read of its set on the other port. Each channel
+keeps a registered bit that says whether its oldest request can probe the
+fill's set, and the write waits while a valid channel has that bit set,
+except in a hold cycle, in which no lookup is granted. It also waits while a
+probe or sweep runs. A bump or a taken invalidation stops the pick in its
+cycle, so the fill stays in the miss queue, and drops a fill that has been
+picked and not yet written, because a fill still pending when an
+invalidation is taken must not be written behind it.
+
+The SRAM side
+~~~~~~~~~~~~~
+
+Several entries can match one address after a partial fence, because fills
+do not search for overlapping sizes. Every lookup then picks one entry by
+fixed priority. An L1 takes the lowest index, and the L2 takes the superpage
+array first, then the 4 KiB probe's ways in order, then the 64 KiB probe's.
+
+In the compare cycle each SRAM port compares its four ways with the page and
+context of the lane that owns it. Those were registered with the grant in
+the address cycle, as were the lane's ports. Entries that a running probe or
+sweep covers count as invalid. The lane picks the first matching way of its
+4 KiB probe, else of its 64 KiB probe, and registers its SRAM outcome: hit,
+the entry with its flop fields, and nothing else. The SRAM outcome never
+includes the superpage array.
 
 Pseudo-LRU updates and the flop fields of an SRAM fill (valid, owner,
-requester, the 64 KiB flag) are applied one cycle after the SRAM write. A
-bypass makes the 64 KiB flag read 1 in that cycle, which can only cost a
-second probe, and a bump checks the owner that the entry is about to get.
+requester, size) are applied one cycle after the SRAM write. A bump checks
+the owner that a written entry is about to get.
+
+The superpage array
+~~~~~~~~~~~~~~~~~~~
+
+The superpage array compares the oldest request of every channel with all 64
+entries in the address cycle, granted or not, and registers the three match
+vectors. In the compare cycle a lane takes its channel's vector, masks it
+with the valid bits, picks the lowest matching index and registers its
+superpage outcome: hit and the picked entry. A force-walk lane never hits.
+The answer cycle takes the superpage outcome when it hits and the SRAM
+outcome otherwise, so the choice between the two is one select between
+registers.
+
+A superpage fill goes through three cycles, and only one is in them at a
+time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - cycle
+     - fill
+     - lookup with this address cycle
+   * - p (pick)
+     - the miss queue's first ready superpage fill is picked, its entry
+       registered and its miss-queue entry freed
+     - does not see the fill
+   * - p+1 (compare)
+     - the fill is compared with the 64 entries. The index written is the
+       entry of the same page and context, else the first invalid entry,
+       else the first entry not used since the used bits last rolled over,
+       and it is registered.
+     - does not see the fill, and can hit the entry that it replaces
+   * - p+2 (write)
+     - the entry and its valid bit are written at the end of the cycle
+     - sees the fill. Its compare cycle marks the written index and uses the
+       request's own compare with the fill, registered beside the vectors.
+   * - p+3
+     - 
+     - sees the new entry in the array
+
+So no cycle holds the fill pick, the 64-way compare and the write together.
+For example, a 2 MiB fill of page P that replaces page Q, with its write in
+cycle p+2, makes a request for P addressed in p+2 hit and a request for Q
+addressed in p+2 miss, while a request for Q addressed in p+1 still hits Q.
+A bump or a taken invalidation in p stops the pick, so the fill stays in
+the miss queue, and one in p+1 or p+2 drops the fill, so nothing is
+written. A bump or invalidation in p+3 or later clears the written entry
+as any other. The match registers are not reset, because they are read only
+under the valid bits and the write marker, which are. The L2 checker asserts
+that every lane's superpage pick equals a search of the array as it stands
+in the compare cycle.
+
+The L1s
+~~~~~~~
 
 In the L1s every entry keeps registered context-match bits for V clear and V
 set. A CSR write is seen one cycle later, so a lookup in the cycle after a
 CSR write simply misses, the arriving entry included, and takes a slot. The
 permission check runs on every entry beside the compare, and the fill
 victims are chosen a cycle ahead from registered state.
+
+Layout parts
+~~~~~~~~~~~~
+
+The L2 is laid out in four parts, each a module, cut at registers on the
+lookup path. ``pgo_l2_sram`` holds the channels and the grant, the SRAM port
+registers and the fill's registers, the macros (``pgo_l2_array``), the flop
+fields, the sweep, the way compare and the SRAM outcome registers.
+``pgo_l2_super`` registers its match vectors, its outcome and its fill.
+``pgo_l2_missq`` is the miss queue, and ``pgo_l2tlb`` holds the lane and
+answer registers and the answer select. A lookup crosses a cut only from or
+into a register.
 
 L2 to L1 interface
 ------------------
@@ -292,9 +449,10 @@ cycle in which it is driven. Channel 0 is the instruction TLB's, channels 1
 and 2 the data TLB's. Lanes 0 and 1 are the two lookups that the L2 can have
 in each stage, and a lookup keeps its lane from the address cycle to the
 answer cycle. Every output of the L2 in the table is driven from its
-registers, except the status in ``l2_tlb_lookup_resp``, which is decided in
-the answer cycle from registers, and ``l2_tlb_req_ready``, which follows the
-grant.
+registers, with two exceptions in ``l2_tlb_lookup_resp``. Its status is
+decided in the answer cycle from registers and from that cycle's bump or
+invalidation, and its entry is one select between the superpage and SRAM
+outcome registers.
 
 .. list-table::
    :header-rows: 1
@@ -305,15 +463,15 @@ grant.
      - cycle and meaning
    * - ``tlb_l2_req_valid[2:0]``, ``tlb_l2_req[2:0]``
      - ``l2_req_t``
-     - an offer for channel register k (TLB, slot, page, captured context,
+     - an offer for channel k (TLB, slot, page, captured context,
        force-walk). It is taken at the end of a cycle in which valid and
        ready are both high, and its address cycle is the next cycle at the
        earliest. An offer that is not taken is simply not sent, and valid
        never waits for ready.
    * - ``l2_tlb_req_ready[2:0]``
      - bit
-     - channel register k is empty, or its request is granted in this
-       cycle. Derived from L2 registers alone.
+     - channel k holds fewer than two requests. Driven from the channel's
+       count register alone, never from the grant.
    * - ``l2_tlb_compare_valid[1:0]``, ``l2_tlb_compare[1:0]``
      - ``l2_slot_t``
      - the TLB and slot of the lookup in its compare cycle on lane k. The
@@ -426,14 +584,15 @@ which is woken and takes it.
 
 A refused miss therefore waits for at most as many freed entries as there are
 refused misses ahead of it, plus one, and plus its own resend. A woken slot's
-lookup has its answer cycle at most 12 cycles after its wake-up: the L1
-offers it within two cycles, a channel register is granted within four
-cycles of being loaded (three channels and one cycle of background hold),
-and the lookup is answered two cycles after its address cycle. The L2
-checker asserts that refused slots are woken in the order of refusal, that
-each waits for no more freed entries than that bound, that every wake is
-followed by the slot's answer cycle within 12 cycles, and that every kept
-entry is kept for exactly one woken slot or is free.
+lookup has its answer cycle at most 14 cycles after its wake-up w. The L1
+offers it from w+1. A channel that holds two requests then grants its oldest
+by w+4, so it takes the woken request at the end of w+5 at the latest. The
+request is granted at most seven cycles after it is taken (see Grant and
+SRAM ports), and answered two cycles after its address cycle. The L2 checker
+asserts that refused slots are woken in the order of refusal, that each
+waits for no more freed entries than that bound, that every wake is followed
+by the slot's answer cycle within 14 cycles, and that every kept entry is
+kept for exactly one woken slot or is free.
 
 Lookups in flight
 -----------------
@@ -445,11 +604,25 @@ covers its captured context is taken (``inval_covers_ctx``, the address
 ignored), in its address, compare or answer cycle. An invalidation that does
 not cover the context cannot clear an entry that the lookup can hit, because
 a hit matches the lookup's own V, VMID and ASID, and ASID fences spare global
-entries. A stale lookup is answered ``L2_STALE`` in its answer cycle. It gives no hit, joins no
-walk, takes no entry, does not go on the refused list, passes on an entry
-kept for its slot, and the L1 writes nothing and offers the request again. A
-context CSR write changes nothing in flight, because the slot and the L2 hold
-the context captured with the request.
+entries. The address cycle registers the mark with the lane, the compare cycle adds
+its own event and registers the mark again, and the answer cycle adds the
+event of its own cycle. For example, a bump of enclave 5 in a lookup's
+address cycle clears superpage entry k after the lookup's match vector was
+registered. The compare cycle no longer picks k, because its valid bit is
+down, and the lookup is stale anyway. A stale lookup is answered
+``L2_STALE`` in its answer cycle. It gives no hit, joins no walk, takes no
+entry, does not go on the refused list, passes on an entry kept for its
+slot, and the L1 writes nothing and offers the request again. A context CSR
+write changes nothing in flight, because the slot and the L2 hold the
+context captured with the request.
+
+The answer cycle's decisions (stale, join, take, refuse) follow that cycle's
+bump or invalidation through logic, and they end at registers: the miss
+queue, the refused list and the kept entries in the L2, and the slot state,
+response register and array write in the L1. None of them reaches a port of
+the block in that cycle. A request still waiting in its channel is not a
+lookup yet, so no event makes it stale, and its lookup follows the rules
+above from its address cycle.
 
 .. list-table::
    :header-rows: 1
@@ -494,8 +667,8 @@ are clear. So no lookup hits a covered entry while the command runs, and the
 fence's done, which waits for the sweep, finds no lookup in flight that can
 still return one.
 
-A reset clears the channel registers, the lanes, the miss queue, the refused
-list and every L1 slot, so nothing accepted before it is answered. A stale
+A reset clears both requests of every channel, the lanes, the fills in
+flight, the miss queue, the refused list and every L1 slot, so nothing accepted before it is answered. A stale
 request is answered from a lookup whose address cycle comes after the event,
 at the earliest four cycles after the stale answer. Bumps are at least two
 cycles apart and follow a wait of their own, so they cannot keep every
