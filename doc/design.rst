@@ -156,17 +156,17 @@ that misses in the data TLB in cycle t and hits in the L2.
        superpage array and the match vectors registered, the granted lanes
        and their stale marks registered
    * - t+2 (compare)
-     - lookup shown on ``l2_tlb_compare``, ready dropped for every port
-       with a slot that sent or waits on it
+     - lookup shown on ``l2_tlb_compare``, and the ready register of every
+       port with a slot that sent or waits on it loaded low
      - SRAM data out (about 5.3 ns after the clock at the slow corner),
        ways compared, one entry picked and the SRAM outcome registered. The
        superpage array picks from its match vectors and registers its own
        outcome. Nothing else follows the read data.
    * - t+3 (answer)
-     - permission check, fault coding, stale check and answer select on the
-       L2's outcome, the port's response register loaded, the entry written
-       into the array at the end of the cycle and compared with this
-       cycle's lookups as an entry
+     - ready low, permission check, fault coding, stale check and answer
+       select on the L2's outcome, the port's response register loaded, the
+       entry written into the array at the end of the cycle and compared
+       with this cycle's lookups as an entry
      - outcome chosen from the two registered outcomes, superpage first. A
        miss joins a walk, takes a miss-queue entry or is refused, decided
        from registers with the other lane's decision and this cycle's freed
