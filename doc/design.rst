@@ -346,7 +346,10 @@ except in a hold cycle, in which no lookup is granted. It also waits while a
 probe or sweep runs. A bump or a taken invalidation stops the pick in its
 cycle, so the fill stays in the miss queue, and drops a fill that has been
 picked and not yet written, because a fill still pending when an
-invalidation is taken must not be written behind it.
+invalidation is taken must not be written behind it. In the write cycle
+itself the event cannot stop the write, since it would then reach the macro
+pins. The record is written, and the flop fields leave the way invalid in
+the next cycle, so nothing is installed and the way's old entry is lost.
 
 The SRAM side
 ~~~~~~~~~~~~~
