@@ -176,9 +176,9 @@ that misses in the data TLB in cycle t and hits in the L2.
      -
 
 So a single miss that hits in the L2 refills the L1 in t+3 and is answered
-in t+4. A load of the same page accepted in t+3 hits the arriving entry, one
-accepted in t+4 hits the array, and each is answered in the cycle after it is
-accepted.
+in t+4. The load port's ready is low in t+3, but a store of the same page
+accepted in t+3 hits the arriving entry, a request accepted in t+4 hits the
+array, and each is answered in the cycle after it is accepted.
 
 Channels
 ~~~~~~~~
@@ -234,11 +234,13 @@ cycle before the fill asks for a port. No compare, flag, miss-queue select or
 set computation lies between a register and a macro pin.
 
 A request is granted in the cycle in which it becomes the oldest of its
-channel or in one of the next three. Those four cycles hold at most one hold
-cycle, one in which the lanes or ports go to channels ahead of it, and one in
-which it comes second after a request passed over in the cycle before. A
-request taken at the end of cycle x is therefore granted by x+4 when it is
-the oldest of its channel, and by x+7 when it is the second.
+channel or in one of the next three. A request passed over is first in the
+next cycle, and a request that is first is granted unless that cycle is a
+hold cycle and the request needs two probes, in which case it stays first.
+With three channels and hold cycles at least five cycles apart, that leaves
+at most three cycles without a grant. A request taken at the end of cycle x
+is therefore granted by x+4 when it is the oldest of its channel, and by x+7
+when it is the second.
 
 When the fetch, load and store ports all miss in cycle t, the three lookups
 need between three and six probes. With three or four probes, two lookups
@@ -247,8 +249,7 @@ lookup refills the L1 by t+4 and is answered by t+5. A lookup needing both
 ports that meets two needing one in t+1 is passed over and granted in t+2.
 Five or six probes do not fit into two cycles of two ports, so one lookup is
 granted in t+3, refills its L1 in t+5 and is answered in t+6, one cycle over
-the L2-hit target. The known-issues list gives that case until a third probe
-path is added. The example below has all three lookups hit, each needing
+the L2-hit target. The example below has all three lookups hit, each needing
 both probes, with the pointer at the fetch channel.
 
 .. list-table::
@@ -292,6 +293,27 @@ With five probes the last lookup is the same, whatever the order: the
 grant cannot place two lookups in either cycle that holds the two-probe
 lookups.
 
+A miss in cycle t meets the L2-hit target when its lookup is granted by t+2.
+Every cycle grants at most two lookups and two probes, and a hold cycle one
+probe, so the target is missed when the lookups due by a cycle need more
+than that. The known-issues list gives these cases with their figures until
+a third probe path is added:
+
+* three misses of one cycle that need five or six probes, as above, with the
+  last lookup granted in t+3, refilled in t+5 and answered in t+6,
+* misses of several ports in consecutive cycles that need more ports than
+  the cycles up to their deadlines give. Fetch, load and store missing in t
+  with four probes and again in t+1 with three put a lookup of t+1 into t+4
+  (refill in t+6). The three ports missing with one probe each in t, t+1
+  and t+2 put a lookup of t+2 into t+5 (refill in t+7).
+* a hold cycle in t+1 or t+2 while the misses of t need four probes or more,
+  which puts one lookup into t+3 (refill in t+5), or into t+4 with five or
+  six probes.
+
+A lone miss, three misses of one port in consecutive cycles, and three
+misses of one cycle with three probes meet the target also with one hold
+cycle in their window.
+
 The 64 KiB flag
 ~~~~~~~~~~~~~~~
 
@@ -321,11 +343,17 @@ fill rewrites the same way of set 0x3c.
 Fills and sweeps
 ~~~~~~~~~~~~~~~~
 
-Fills and sweep steps take only the SRAM ports that no lookup takes. A fill
-or sweep step that has waited four cycles for a port is granted its ports in
-the next cycle, and no lookup is granted in that cycle. A counter register
-decides the hold, so it adds nothing to the grant path. The sweep takes the
-free ports ahead of a fill.
+Fills and sweep steps take only the SRAM ports that no lookup takes, the
+sweep's steps ahead of the fill. One counter register counts the cycles in
+which background work could have used a port and got none. Background work
+is a sweep step, a fill read, or a fill write that no probe or sweep holds
+back. When the counter reaches four, the next cycle is a hold cycle, and the
+counter starts again from zero, so hold cycles are at least five cycles
+apart. In a hold cycle port 1 is kept for background work and the grant
+gives lookups port 0 alone, that is, lookups needing one probe in all.
+Whatever ports the lookups leave go to the sweep and then to the fill, as in
+every cycle. The counter is a register, so the hold adds nothing to the
+grant path.
 
 An SRAM fill goes through four steps, each from registers.
 
@@ -341,15 +369,19 @@ An SRAM fill goes through four steps, each from registers.
 
 A write must not meet a read of its set on the other port. Each channel
 keeps a registered bit that says whether its oldest request can probe the
-fill's set, and the write waits while a valid channel has that bit set,
-except in a hold cycle, in which no lookup is granted. It also waits while a
-probe or sweep runs. A bump or a taken invalidation stops the pick in its
-cycle, so the fill stays in the miss queue, and drops a fill that has been
-picked and not yet written, because a fill still pending when an
-invalidation is taken must not be written behind it. In the write cycle
-itself the event cannot stop the write, since it would then reach the macro
-pins. The record is written, and the flop fields leave the way invalid in
-the next cycle, so nothing is installed and the way's old entry is lost.
+fill's set. Outside a hold cycle the write waits while a valid channel has
+that bit set. In a hold cycle the write goes ahead, and the grant passes
+over every channel with that bit set. The write also waits while a probe or
+sweep runs.
+
+A bump or a taken invalidation drops every fill that is not yet written,
+because a fill must not be written behind an invalidation or a bump that it
+has missed. The miss queue drops the fills waiting in it, no fill is picked
+in that cycle, and a picked fill in its read, compare or write-wait step is
+dropped. In the write cycle itself the event cannot stop the write, since it
+would then reach the macro pins. The record is written, and the flop fields
+leave the way invalid in the next cycle, so nothing is installed and the
+way's old entry is lost.
 
 The SRAM side
 ~~~~~~~~~~~~~
@@ -395,7 +427,9 @@ time.
      - lookup with this address cycle
    * - p (pick)
      - the miss queue's first ready superpage fill is picked, its entry
-       registered and its miss-queue entry freed
+       registered and its miss-queue entry freed. A bump or a taken
+       invalidation in this cycle stops the pick, and the miss queue drops
+       the fill.
      - does not see the fill
    * - p+1 (compare)
      - the fill is compared with the 64 entries. The index written is the
@@ -404,9 +438,11 @@ time.
        and it is registered.
      - does not see the fill, and can hit the entry that it replaces
    * - p+2 (write)
-     - the entry and its valid bit are written at the end of the cycle
-     - sees the fill. Its compare cycle marks the written index and uses the
-       request's own compare with the fill, registered beside the vectors.
+     - the entry and its valid bit are written at the end of the cycle,
+       unless a bump or a taken invalidation comes in this cycle
+     - sees the fill when it is written. Its compare cycle marks the written
+       index and uses the request's own compare with the fill, registered
+       beside the vectors.
    * - p+3
      - 
      - sees the new entry in the array
@@ -415,11 +451,13 @@ So no cycle holds the fill pick, the 64-way compare and the write together.
 For example, a 2 MiB fill of page P that replaces page Q, with its write in
 cycle p+2, makes a request for P addressed in p+2 hit and a request for Q
 addressed in p+2 miss, while a request for Q addressed in p+1 still hits Q.
-A bump or a taken invalidation in p stops the pick, so the fill stays in
-the miss queue, and one in p+1 or p+2 drops the fill, so nothing is
-written. A bump or invalidation in p+3 or later clears the written entry
-as any other. The match registers are not reset, because they are read only
-under the valid bits and the write marker, which are. The L2 checker asserts
+A bump or a taken invalidation in p, p+1 or p+2 drops the fill, so nothing
+is written. The write marker is set only by a write that takes place, so a
+lookup addressed in a p+2 whose write was dropped uses its match vector for
+the old entry, which is still valid. A bump or invalidation in p+3 or later
+clears the written entry as any other. The match registers are not reset,
+because they are read only under the valid bits and the write marker, which
+are. The L2 checker asserts
 that every lane's superpage pick equals a search of the array as it stands
 in the compare cycle.
 
@@ -436,13 +474,33 @@ Layout parts
 ~~~~~~~~~~~~
 
 The L2 is laid out in four parts, each a module, cut at registers on the
-lookup path. ``pgo_l2_sram`` holds the channels and the grant, the SRAM port
-registers and the fill's registers, the macros (``pgo_l2_array``), the flop
-fields, the sweep, the way compare and the SRAM outcome registers.
-``pgo_l2_super`` registers its match vectors, its outcome and its fill.
-``pgo_l2_missq`` is the miss queue, and ``pgo_l2tlb`` holds the lane and
-answer registers and the answer select. A lookup crosses a cut only from or
-into a register.
+lookup path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - module
+     - contents
+   * - ``pgo_l2_sram``
+     - the channels, the grant and the lane registers (``pgo_l2_issue``),
+       the fill's registers, the sweep (``pgo_l2_sweep``), the macros and
+       flop fields (``pgo_l2_array``), the way compare and the SRAM outcome
+       registers
+   * - ``pgo_l2_super``
+     - the superpage entries, the match vectors, the superpage outcome
+       registers and the fill pipeline
+   * - ``pgo_l2_answer``
+     - the answer-cycle copies of the lanes, the stale check, the status and
+       the miss queue (``pgo_l2_missq``)
+   * - ``pgo_l2tlb``
+     - the superpage-first select of the answered entry, and wiring
+
+A lookup crosses a cut only from or into a register. The answer status is
+decided inside ``pgo_l2_answer`` from its own registers, the outcome
+registers' hit bits and that cycle's bump or invalidation, and it reaches
+the L1's registers through logic, which is the one boundary of the L2 with
+logic on both sides.
 
 L2 to L1 interface
 ------------------
@@ -477,9 +535,10 @@ outcome registers.
        count register alone, never from the grant.
    * - ``l2_tlb_compare_valid[1:0]``, ``l2_tlb_compare[1:0]``
      - ``l2_slot_t``
-     - the TLB and slot of the lookup in its compare cycle on lane k. The
-       L1 drops ready in this cycle on every port that has a slot which
-       sent this lookup or waits on it.
+     - the TLB and slot of the lookup in its compare cycle on lane k. In
+       this cycle the L1 loads a low ready for the next cycle, the answer
+       cycle, into every port that has a slot which sent this lookup or
+       waits on it.
    * - ``l2_tlb_lookup_valid[1:0]``, ``l2_tlb_lookup_resp[1:0]``
      - ``l2_lookup_resp_t``
      - the answer cycle of the lookup on lane k: TLB, slot, status and, for
@@ -489,9 +548,9 @@ outcome registers.
        (the slot offers the request again).
    * - ``l2_tlb_announce_valid``, ``l2_tlb_announce``
      - ``l2_slots_t``
-     - a walk result reaches the slots in the masks in the next cycle. The
-       L1 drops ready in this cycle on every port that the result can
-       answer.
+     - a walk result reaches the slots in the masks in the next cycle. In
+       this cycle the L1 loads a low ready for the next cycle, the delivery
+       cycle, into every port that the result can answer.
    * - ``l2_tlb_walk_valid``, ``l2_tlb_walk_resp``
      - ``l2_walk_resp_t``
      - the walk result, with the same masks as the announcement of the
