@@ -14,18 +14,17 @@ module pgo_l2_array
     input  logic       [   L2_PORTS-1:0]               port_enable_i,
     input  logic       [   L2_PORTS-1:0]               port_write_i,
     input  logic       [   L2_PORTS-1:0][L2_SET_W-1:0] port_set_i,
-    input  logic       [   L2_PORTS-1:0][L2_WAY_W-1:0] port_way_i,
+    input  logic       [   L2_PORTS-1:0][ L2_WAYS-1:0] port_ways_i,
     input  tlb_entry_t [   L2_PORTS-1:0]               port_entry_i,
+    // A write made in a cycle with a bump or invalidation installs nothing
+    input  logic                                       write_stale_i,
     // Read results, one cycle after the read
     output logic       [   L2_PORTS-1:0][L2_SET_W-1:0] port_set_o,
     output logic       [   L2_PORTS-1:0][ L2_WAYS-1:0] port_valid_o,
     output tlb_entry_t [   L2_PORTS-1:0][ L2_WAYS-1:0] port_entry_o,
-    // 64 KiB markers of the sets that the channels would probe, and the 64 KiB entries
-    // written in the previous cycle, which the markers show only from the next cycle
+    // 64 KiB markers of the sets that the channels would probe
     input  logic       [L2_CHANNELS-1:0][L2_SET_W-1:0] flag_set_i,
     output logic       [L2_CHANNELS-1:0]               flag_o,
-    output logic       [   L2_PORTS-1:0]               large_written_o,
-    output logic       [   L2_PORTS-1:0][L2_SET_W-1:0] large_written_set_o,
     // Fill slot of one set
     input  logic       [   L2_SET_W-1:0]               query_set_i,
     output logic       [    L2_WAYS-1:0]               query_valid_o,
@@ -59,9 +58,7 @@ module pgo_l2_array
       row_wmask[port] = '0;
       for (int way = 0; way < L2_WAYS; way++) begin
         row_wdata[port][way*L2_RECORD_W+:L2_RECORD_W] = pack_record(port_entry_i[port]);
-        if (port_way_i[port] == L2_WAY_W'(way)) begin
-          row_wmask[port][way*L2_RECORD_W+:L2_RECORD_W] = '1;
-        end
+        row_wmask[port][way*L2_RECORD_W+:L2_RECORD_W] = {L2_RECORD_W{port_ways_i[port][way]}};
       end
     end
   end
@@ -115,9 +112,10 @@ module pgo_l2_array
   // Writes reach the flop fields one cycle after the RAM. The write enable comes
   // from the port grant late in its cycle, which leaves no time to decode it into
   // every set. A read of the written set can start in the next cycle at the
-  // earliest and sees the flops in its own next cycle, so only the 64 KiB marker
-  // needs a bypass.
+  // earliest and sees the flops in its own next cycle. The 64 KiB marker shows the
+  // write one cycle later still, which the lookups are allowed to miss.
   logic [L2_PORTS-1:0]                written_q;
+  logic                               written_stale_q;
   logic [L2_PORTS-1:0][ L2_SET_W-1:0] written_set_q;
   logic [L2_PORTS-1:0][ L2_WAY_W-1:0] written_way_q;
   logic [L2_PORTS-1:0]                written_large_q;
@@ -126,17 +124,30 @@ module pgo_l2_array
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      written_q <= '0;
+      written_q       <= '0;
+      written_stale_q <= 1'b0;
     end else begin
-      written_q <= port_enable_i & port_write_i;
+      written_q       <= port_enable_i & port_write_i;
+      written_stale_q <= write_stale_i;
     end
   end
+
+  function automatic logic [L2_WAY_W-1:0] way_index(logic [L2_WAYS-1:0] ways);
+    logic [L2_WAY_W-1:0] index;
+    index = '0;
+    for (int way = 0; way < L2_WAYS; way++) begin
+      if (ways[way]) begin
+        index = L2_WAY_W'(way);
+      end
+    end
+    return index;
+  endfunction
 
   always_ff @(posedge clk_i) begin
     for (int port = 0; port < L2_PORTS; port++) begin
       if (port_enable_i[port] && port_write_i[port]) begin
         written_set_q[port]     <= port_set_i[port];
-        written_way_q[port]     <= port_way_i[port];
+        written_way_q[port]     <= way_index(port_ways_i[port]);
         written_large_q[port]   <= (port_entry_i[port].size == SIZE_64K);
         written_enclave_q[port] <= port_entry_i[port].enclave;
         written_owner_q[port]   <= port_entry_i[port].owner;
@@ -151,18 +162,6 @@ module pgo_l2_array
   always_comb begin
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
       flag_o[channel] = flag_q[flag_set_i[channel]];
-      for (int port = 0; port < L2_PORTS; port++) begin
-        if (written_q[port] && written_large_q[port] && (written_set_q[port] == flag_set_i[channel])) begin
-          flag_o[channel] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int port = 0; port < L2_PORTS; port++) begin
-      large_written_o[port]     = written_q[port] && written_large_q[port];
-      large_written_set_o[port] = written_set_q[port];
     end
   end
 
@@ -196,7 +195,7 @@ module pgo_l2_array
     valid_next = valid_q;
     for (int port = 0; port < L2_PORTS; port++) begin
       if (written_q[port]) begin
-        valid_next[written_set_q[port]][written_way_q[port]] = 1'b1;
+        valid_next[written_set_q[port]][written_way_q[port]] = !written_stale_q;
       end
     end
     for (int set = 0; set < L2_SETS; set++) begin

@@ -1,80 +1,130 @@
-// Channel registers and lookup grant of the second-level TLB. Each L1 channel offers a
-// request, which is taken into the channel's register when that is empty or granted, with
-// the 64 KiB flag of its set read and registered beside it. Up to two registered requests
-// are granted a cycle, round-robin, so that ready and the SRAM addresses come from flops.
+// Channels and port grant of the second-level TLB. Each L1 channel is a queue of two
+// requests, ready while it holds fewer than two, and each request carries its port need and
+// 64 KiB flag from the cycle it was taken. The grant gives the SRAM ports to the oldest
+// request of each channel in round-robin order, then to the sweep and the fill, and works on
+// registers only, so that the macro pins see nothing but its port select.
 
 module pgo_l2_issue
   import pgo_pkg::*;
   import pgo_l2_pkg::*;
 (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // Offers from the L1s
-    input  logic       [L2_CHANNELS-1:0]                   tlb_l2_req_valid_i,
-    output logic       [L2_CHANNELS-1:0]                   l2_tlb_req_ready_o,
-    input  l2_req_t    [L2_CHANNELS-1:0]                   tlb_l2_req_i,
+    input  logic    [L2_CHANNELS-1:0]                   tlb_l2_req_valid_i,
+    output logic    [L2_CHANNELS-1:0]                   l2_tlb_req_ready_o,
+    input  l2_req_t [L2_CHANNELS-1:0]                   tlb_l2_req_i,
     // 64 KiB flags of the offered sets
-    output logic       [L2_CHANNELS-1:0][    L2_SET_W-1:0] flag_set_o,
-    input  logic       [L2_CHANNELS-1:0]                   flag_i,
-    // 64 KiB entries written in the previous cycle
-    input  logic       [   L2_PORTS-1:0]                   large_written_i,
-    input  logic       [   L2_PORTS-1:0][    L2_SET_W-1:0] large_written_set_i,
-    // Grant
-    input  logic                                           hold_i,
-    output logic       [L2_CHANNELS-1:0]                   channel_valid_o,
-    output l2_req_t    [L2_CHANNELS-1:0]                   channel_req_o,
-    output logic       [   L2_LANES-1:0]                   lane_use_o,
-    output logic       [   L2_LANES-1:0][L2_CHANNEL_W-1:0] lane_channel_o,
-    output logic       [   L2_LANES-1:0]                   lane_large_o,
-    output logic       [   L2_LANES-1:0][   L2_PORT_W-1:0] lane_port_small_o,
-    output logic       [   L2_LANES-1:0][   L2_PORT_W-1:0] lane_port_large_o,
-    output l2_req_t    [   L2_LANES-1:0]                   lane_req_o,
-    output logic       [   L2_PORTS-1:0]                   port_lookup_o,
-    output logic       [   L2_PORTS-1:0][    L2_SET_W-1:0] port_lookup_set_o,
-    output logic       [   L2_PORTS-1:0][       VPN_W-1:0] port_vpn_o,
-    output xlate_ctx_t [   L2_PORTS-1:0]                   port_ctx_o
+    output logic    [L2_CHANNELS-1:0][    L2_SET_W-1:0] flag_set_o,
+    input  logic    [L2_CHANNELS-1:0]                   flag_i,
+    // Oldest request of each channel
+    output l2_req_t [L2_CHANNELS-1:0]                   head_req_o,
+    // Background work
+    input  logic    [   L2_PORTS-1:0]                   step_valid_i,
+    input  logic                                        fill_read_i,
+    input  logic                                        fill_write_i,
+    input  logic    [   L2_SET_W-1:0]                   fill_set_next_i,
+    // Port grant
+    output logic    [   L2_PORTS-1:0]                   port_lookup_o,
+    output logic    [   L2_PORTS-1:0][L2_CHANNEL_W-1:0] port_channel_o,
+    output logic    [   L2_PORTS-1:0]                   port_large_o,
+    output logic    [   L2_PORTS-1:0]                   port_step_o,
+    output logic                                        fill_grant_o,
+    output logic    [  L2_PORT_W-1:0]                   fill_port_o,
+    // Events that make the granted lookups stale
+    input  logic                                        bump_valid_i,
+    input  logic                                        inval_taken_i,
+    input  inval_t                                      inval_i,
+    // Lanes in their compare cycle
+    output logic    [   L2_LANES-1:0]                   lane_valid_o,
+    output l2_req_t [   L2_LANES-1:0]                   lane_req_o,
+    output logic    [   L2_LANES-1:0]                   lane_stale_o,
+    output logic    [   L2_LANES-1:0][L2_CHANNEL_W-1:0] lane_channel_o,
+    output logic    [   L2_LANES-1:0]                   lane_large_o,
+    output logic    [   L2_LANES-1:0][   L2_PORT_W-1:0] lane_port_small_o,
+    output logic    [   L2_PORTS-1:0]                   port_lookup_q_o,
+    output logic    [   L2_PORTS-1:0]                   port_lane_o
 );
 
   localparam int unsigned CHANNEL_W = L2_CHANNEL_W;
+  localparam int unsigned DEPTH = 2;
+  localparam int unsigned QUEUE_W = 2;
+  localparam int unsigned WAIT_W = 3;
+  localparam logic [WAIT_W-1:0] WAIT_LIMIT = WAIT_W'(4);
 
-  logic                           running_q;
-  logic    [L2_CHANNELS-1:0]      valid_q;
-  l2_req_t [L2_CHANNELS-1:0]      req_q;
-  logic    [  CHANNEL_W-1:0]      pointer_q;
-  logic    [L2_CHANNELS-1:0]      grant;
-  logic    [L2_CHANNELS-1:0]      take;
-  logic    [L2_CHANNELS-1:0][1:0] needs_ports;
-  logic    [  CHANNEL_W-1:0]      pointer_next;
-  logic    [   L2_PORTS-1:0]      port_lane_1;
+  typedef enum logic [1:0] {
+    NEEDS_NONE = 2'd0,
+    NEEDS_ONE  = 2'd1,
+    NEEDS_TWO  = 2'd2
+  } needs_e;
 
-  assign channel_valid_o = valid_q;
-  assign channel_req_o   = req_q;
+  logic                                   running_q;
+  logic    [L2_CHANNELS-1:0][QUEUE_W-1:0] count_q;
+  l2_req_t [L2_CHANNELS-1:0][  DEPTH-1:0] entry_q;
+  needs_e  [L2_CHANNELS-1:0][  DEPTH-1:0] needs_q;
+  logic    [L2_CHANNELS-1:0][  DEPTH-1:0] clash_q;
+  logic    [  CHANNEL_W-1:0]              pointer_q;
+  logic    [     WAIT_W-1:0]              wait_q;
+
+  logic    [L2_CHANNELS-1:0]              take;
+  logic    [L2_CHANNELS-1:0]              grant;
+  logic    [   L2_LANES-1:0]              lane_use;
+  logic    [L2_CHANNELS-1:0]              head_valid;
+  logic    [  CHANNEL_W-1:0]              pointer_next;
 
   // Offers
   always_comb begin
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-      l2_tlb_req_ready_o[channel] = running_q && (!valid_q[channel] || grant[channel]);
+      l2_tlb_req_ready_o[channel] = running_q && (count_q[channel] < QUEUE_W'(DEPTH));
       take[channel]               = tlb_l2_req_valid_i[channel] && l2_tlb_req_ready_o[channel];
       flag_set_o[channel]         = tlb_l2_req_i[channel].vpn[4+:L2_SET_W];
+      head_valid[channel]         = count_q[channel] != '0;
+      head_req_o[channel]         = entry_q[channel][0];
     end
   end
 
-  // Flags. An offer's flag is registered whether or not the offer is taken, and the register
-  // that applies is picked in the next cycle, so that the grant does not reach the flags. A
-  // 64 KiB entry written in the previous cycle is ORed in from the array's written-entry
-  // registers, because the flags it reads show it only from the next cycle.
-  logic [L2_CHANNELS-1:0] taken_q;
-  logic [L2_CHANNELS-1:0] offer_flag_q;
-  logic [L2_CHANNELS-1:0] held_flag_q;
-  logic [L2_CHANNELS-1:0] flag;
+  // Port need of an offered request, from the flag of its set as it reads now
+  function automatic needs_e offer_needs(logic force_walk, logic [L2_SET_W+3:0] vpn, logic flag);
+    needs_e needs;
+    if (force_walk) begin
+      needs = NEEDS_NONE;
+    end else if (flag && (vpn[4+:L2_SET_W] != vpn[0+:L2_SET_W])) begin
+      needs = NEEDS_TWO;
+    end else begin
+      needs = NEEDS_ONE;
+    end
+    return needs;
+  endfunction
+
+  // Whether a request can read the set that the fill writes
+  function automatic logic probes_set(logic [L2_SET_W+3:0] vpn, needs_e needs,
+                                      logic [L2_SET_W-1:0] set);
+    return ((needs != NEEDS_NONE) && (vpn[0+:L2_SET_W] == set))
+        || ((needs == NEEDS_TWO) && (vpn[4+:L2_SET_W] == set));
+  endfunction
+
+  // Queues. The oldest request sits in entry 0, and a taken request goes behind the ones
+  // that stay.
+  l2_req_t [L2_CHANNELS-1:0][DEPTH-1:0] entry_next;
+  needs_e  [L2_CHANNELS-1:0][DEPTH-1:0] needs_next;
 
   always_comb begin
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-      flag[channel] = taken_q[channel] ? offer_flag_q[channel] : held_flag_q[channel];
-      for (int port = 0; port < L2_PORTS; port++) begin
-        if (large_written_i[port]
-            && (large_written_set_i[port] == req_q[channel].vpn[4+:L2_SET_W])) begin
-          flag[channel] = 1'b1;
+      logic   [QUEUE_W-1:0] stay;
+      needs_e               needs_in;
+      stay = count_q[channel] - QUEUE_W'(grant[channel]);
+      needs_in = offer_needs(tlb_l2_req_i[channel].force_walk,
+                             tlb_l2_req_i[channel].vpn[L2_SET_W+3:0], flag_i[channel]);
+      entry_next[channel] = entry_q[channel];
+      needs_next[channel] = needs_q[channel];
+      if (grant[channel]) begin
+        entry_next[channel][0] = entry_q[channel][1];
+        needs_next[channel][0] = needs_q[channel][1];
+      end
+      for (int position = 0; position < DEPTH; position++) begin
+        if (take[channel] && (stay == QUEUE_W'(position))) begin
+          entry_next[channel][position] = tlb_l2_req_i[channel];
+          needs_next[channel][position] = needs_in;
         end
       end
     end
@@ -82,54 +132,70 @@ module pgo_l2_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken_q <= '0;
+      running_q <= 1'b0;
+      count_q   <= '0;
     end else begin
-      taken_q <= take;
+      running_q <= 1'b1;
+      for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+        count_q[channel] <= count_q[channel] + QUEUE_W'(take[channel]) - QUEUE_W'(grant[channel]);
+      end
     end
   end
 
-  // Flags are qualified by valid_q
+  // Request payload, need and clash bits are qualified by count_q
   always_ff @(posedge clk_i) begin
-    offer_flag_q <= flag_i;
-    held_flag_q  <= flag;
+    entry_q <= entry_next;
+    needs_q <= needs_next;
+    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+      for (int position = 0; position < DEPTH; position++) begin
+        clash_q[channel][position] <= probes_set(
+            entry_next[channel][position].vpn[L2_SET_W+3:0],
+            needs_next[channel][position],
+            fill_set_next_i
+        );
+      end
+    end
   end
+
+  // Hold. Background work that could have used a port and got none is counted, and after
+  // four such cycles port 1 is kept for it for one cycle.
+  logic hold;
+  logic background_ready;
+  logic background_served;
+  logic write_allowed;
+
+  assign hold              = wait_q == WAIT_LIMIT;
+  assign write_allowed     = fill_write_i && (step_valid_i == '0);
+  assign background_ready  = (step_valid_i != '0) || fill_read_i || write_allowed;
+  assign background_served = (port_step_o != '0) || fill_grant_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q <= 1'b0;
-      valid_q   <= '0;
+      wait_q <= '0;
+    end else if (hold || !background_ready || background_served) begin
+      wait_q <= '0;
     end else begin
-      running_q <= 1'b1;
-      valid_q   <= take | (valid_q & ~grant);
+      wait_q <= wait_q + WAIT_W'(1);
     end
   end
 
-  // Request payload is qualified by valid_q
-  always_ff @(posedge clk_i) begin
-    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-      if (take[channel]) begin
-        req_q[channel] <= tlb_l2_req_i[channel];
-      end
-    end
-  end
+  // The fill writes only while no oldest request can read its set, except in a hold cycle,
+  // in which the grant passes over the requests that can
+  logic clash_any;
+  logic hold_write;
 
-  // Port needs
   always_comb begin
+    clash_any = 1'b0;
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-      if (req_q[channel].force_walk) begin
-        needs_ports[channel] = 2'd0;
-      end else if (flag[channel]
-                   && (req_q[channel].vpn[4+:L2_SET_W] != req_q[channel].vpn[0+:L2_SET_W])) begin
-        needs_ports[channel] = 2'd2;
-      end else begin
-        needs_ports[channel] = 2'd1;
+      if (head_valid[channel] && clash_q[channel][0]) begin
+        clash_any = 1'b1;
       end
     end
   end
+
+  assign hold_write = hold && write_allowed;
 
   // Round-robin order from the pointer
-  logic [L2_CHANNELS-1:0]                order_valid;
-  logic [L2_CHANNELS-1:0][          1:0] order_needs;
   logic [L2_CHANNELS-1:0][CHANNEL_W-1:0] order_channel;
 
   always_comb begin
@@ -140,72 +206,78 @@ module pgo_l2_issue
           order_channel[offset] = CHANNEL_W'((start + offset) % L2_CHANNELS);
         end
       end
-      order_valid[offset] = 1'b0;
-      order_needs[offset] = '0;
-      for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-        if (order_channel[offset] == CHANNEL_W'(channel)) begin
-          order_valid[offset] = valid_q[channel];
-          order_needs[offset] = needs_ports[channel];
-        end
-      end
     end
   end
 
-  // Grant, stopping at the first request that does not fit, so that a request that needs
-  // both ports is never passed over for ever
+  // Lookup grant. A request that does not fit is passed over, and the pointer goes to the
+  // first one passed over, so that it comes first in the next cycle.
+  logic [L2_LANES-1:0][CHANNEL_W-1:0] lane_channel;
+  logic [L2_LANES-1:0]                lane_large;
+  logic [L2_LANES-1:0][L2_PORT_W-1:0] lane_port_small;
+  logic [L2_PORTS-1:0]                port_lane;
+
   always_comb begin
-    logic [          1:0] ports_used;
-    logic [          1:0] lanes_used;
-    logic                 stopped;
-    logic [CHANNEL_W-1:0] channel;
-    logic [          1:0] channel_needs;
-    logic [ L2_SET_W+3:0] channel_vpn;
-    ports_used        = '0;
-    lanes_used        = '0;
-    stopped           = hold_i;
-    grant             = '0;
-    lane_use_o        = '0;
-    lane_channel_o    = '0;
-    lane_large_o      = '0;
-    lane_port_small_o = '0;
-    lane_port_large_o = '0;
-    port_lookup_o     = '0;
-    port_lookup_set_o = '0;
-    port_lane_1       = '0;
-    pointer_next      = pointer_q;
+    logic   [          1:0] ports_used;
+    logic   [          1:0] ports_free;
+    logic   [          1:0] lanes_used;
+    logic                   passed;
+    logic   [CHANNEL_W-1:0] channel;
+    logic                   valid;
+    logic                   clash;
+    needs_e                 needs;
+    ports_used      = '0;
+    ports_free      = hold ? 2'd1 : 2'(L2_PORTS);
+    lanes_used      = '0;
+    passed          = 1'b0;
+    grant           = '0;
+    lane_use        = '0;
+    lane_channel    = '0;
+    lane_large      = '0;
+    lane_port_small = '0;
+    port_lookup_o   = '0;
+    port_channel_o  = '0;
+    port_large_o    = '0;
+    port_lane       = '0;
+    pointer_next    = pointer_q;
     for (int offset = 0; offset < L2_CHANNELS; offset++) begin
-      channel       = order_channel[offset];
-      channel_needs = order_needs[offset];
-      channel_vpn   = '0;
+      channel = order_channel[offset];
+      valid   = 1'b0;
+      clash   = 1'b0;
+      needs   = NEEDS_NONE;
       for (int candidate = 0; candidate < L2_CHANNELS; candidate++) begin
         if (channel == CHANNEL_W'(candidate)) begin
-          channel_vpn = req_q[candidate].vpn[L2_SET_W+3:0];
+          valid = head_valid[candidate];
+          clash = clash_q[candidate][0];
+          needs = needs_q[candidate][0];
         end
       end
-      if (!stopped && order_valid[offset]) begin
-        if ((lanes_used < 2'(L2_LANES))
-            && ({1'b0, ports_used} + {1'b0, channel_needs} <= 3'(L2_PORTS))) begin
-          grant[channel] = 1'b1;
-          lane_use_o[lanes_used[0]] = 1'b1;
-          lane_channel_o[lanes_used[0]] = channel;
-          lane_large_o[lanes_used[0]] = (channel_needs == 2'd2);
-          lane_port_small_o[lanes_used[0]] = ports_used[0];
-          lane_port_large_o[lanes_used[0]] = !ports_used[0];
-          pointer_next = (channel == CHANNEL_W'(L2_CHANNELS - 1)) ? '0 : channel + CHANNEL_W'(1);
-          if (channel_needs != 2'd0) begin
-            port_lookup_o[ports_used[0]]     = 1'b1;
-            port_lookup_set_o[ports_used[0]] = channel_vpn[0+:L2_SET_W];
-            port_lane_1[ports_used[0]]       = lanes_used[0];
+      if (valid) begin
+        if ((lanes_used < 2'(L2_LANES)) && ((3'(ports_used) + 3'(needs)) <= 3'(ports_free))
+            && !(hold_write && clash)) begin
+          grant[channel]                 = 1'b1;
+          lane_use[lanes_used[0]]        = 1'b1;
+          lane_channel[lanes_used[0]]    = channel;
+          lane_large[lanes_used[0]]      = needs == NEEDS_TWO;
+          lane_port_small[lanes_used[0]] = ports_used[0];
+          if (needs != NEEDS_NONE) begin
+            port_lookup_o[ports_used[0]]  = 1'b1;
+            port_channel_o[ports_used[0]] = channel;
+            port_lane[ports_used[0]]      = lanes_used[0];
           end
-          if (channel_needs == 2'd2) begin
-            port_lookup_o[1]     = 1'b1;
-            port_lookup_set_o[1] = channel_vpn[4+:L2_SET_W];
-            port_lane_1[1]       = lanes_used[0];
+          if (needs == NEEDS_TWO) begin
+            port_lookup_o[1]  = 1'b1;
+            port_channel_o[1] = channel;
+            port_large_o[1]   = 1'b1;
+            port_lane[1]      = lanes_used[0];
           end
-          ports_used = ports_used + channel_needs;
+          ports_used = ports_used + 2'(needs);
           lanes_used = lanes_used + 2'd1;
-        end else begin
-          stopped = 1'b1;
+          if (!passed) begin
+            pointer_next = (channel == CHANNEL_W'(L2_CHANNELS - 1)) ? '0 : channel + CHANNEL_W'(1);
+          end
+        end else if (!passed) begin
+          passed       = 1'b1;
+          pointer_next = channel;
         end
       end
     end
@@ -219,20 +291,92 @@ module pgo_l2_issue
     end
   end
 
-  // Lane requests, and the page and context that each port compares in the next cycle
+  // Background ports. The sweep takes its steps in order on the ports that the lookups leave,
+  // and the fill takes the lowest port left.
+  always_comb begin
+    logic [L2_PORTS-1:0] free;
+    logic                step;
+    free         = ~port_lookup_o;
+    step         = 1'b0;
+    port_step_o  = '0;
+    fill_grant_o = 1'b0;
+    fill_port_o  = '0;
+    for (int port = 0; port < L2_PORTS; port++) begin
+      if (free[port] && step_valid_i[step]) begin
+        port_step_o[port] = 1'b1;
+        free[port]        = 1'b0;
+        step              = 1'b1;
+      end
+    end
+    for (int port = L2_PORTS - 1; port >= 0; port--) begin
+      if (free[port] && (fill_read_i || (write_allowed && (hold || !clash_any)))) begin
+        fill_grant_o = 1'b1;
+        fill_port_o  = L2_PORT_W'(port);
+      end
+    end
+  end
+
+  // Compare-cycle lane registers
+  function automatic logic lookup_stale(xlate_ctx_t ctx);
+    return bump_valid_i || (inval_taken_i && inval_covers_ctx(ctx, inval_i));
+  endfunction
+
+  l2_req_t [L2_LANES-1:0] lane_req;
+
   always_comb begin
     for (int lane = 0; lane < L2_LANES; lane++) begin
-      lane_req_o[lane] = req_q[0];
+      lane_req[lane] = entry_q[0][0];
       for (int channel = 1; channel < L2_CHANNELS; channel++) begin
-        if (lane_channel_o[lane] == CHANNEL_W'(channel)) begin
-          lane_req_o[lane] = req_q[channel];
+        if (lane_channel[lane] == CHANNEL_W'(channel)) begin
+          lane_req[lane] = entry_q[channel][0];
         end
       end
     end
-    for (int port = 0; port < L2_PORTS; port++) begin
-      port_vpn_o[port] = port_lane_1[port] ? lane_req_o[1].vpn : lane_req_o[0].vpn;
-      port_ctx_o[port] = port_lane_1[port] ? lane_req_o[1].ctx : lane_req_o[0].ctx;
+  end
+
+  logic    [L2_LANES-1:0]                lane_valid_q;
+  logic    [L2_LANES-1:0]                lane_stale_q;
+  l2_req_t [L2_LANES-1:0]                lane_req_q;
+  logic    [L2_LANES-1:0][CHANNEL_W-1:0] lane_channel_q;
+  logic    [L2_LANES-1:0]                lane_large_q;
+  logic    [L2_LANES-1:0][L2_PORT_W-1:0] lane_port_small_q;
+  logic    [L2_PORTS-1:0]                port_lookup_q;
+  logic    [L2_PORTS-1:0]                port_lane_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q  <= '0;
+      lane_stale_q  <= '0;
+      port_lookup_q <= '0;
+    end else begin
+      lane_valid_q  <= lane_use;
+      port_lookup_q <= port_lookup_o;
+      for (int lane = 0; lane < L2_LANES; lane++) begin
+        lane_stale_q[lane] <= lookup_stale(lane_req[lane].ctx);
+      end
     end
   end
+
+  // Lane payload is qualified by lane_valid_q, port lanes by port_lookup_q
+  always_ff @(posedge clk_i) begin
+    port_lane_q <= port_lane;
+    for (int lane = 0; lane < L2_LANES; lane++) begin
+      if (lane_use[lane]) begin
+        lane_req_q[lane]        <= lane_req[lane];
+        lane_channel_q[lane]    <= lane_channel[lane];
+        lane_large_q[lane]      <= lane_large[lane];
+        lane_port_small_q[lane] <= lane_port_small[lane];
+      end
+    end
+  end
+
+  assign lane_valid_o      = lane_valid_q;
+  assign lane_req_o        = lane_req_q;
+  assign lane_stale_o      = lane_stale_q;
+  assign lane_channel_o    = lane_channel_q;
+  assign lane_large_o      = lane_large_q;
+  assign lane_port_small_o = lane_port_small_q;
+  assign port_lookup_q_o   = port_lookup_q;
+  assign port_lane_o       = port_lane_q;
 
 endmodule

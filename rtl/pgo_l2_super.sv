@@ -1,46 +1,72 @@
 // Fully associative array of 2 MiB, 1 GiB and 512 GiB entries in flops.
-// Each L1 channel's request is compared with every entry in its grant cycle and
-// the match vectors are registered, so that the next cycle only selects the
-// granted channel's vector, picks the lowest matching index and reads it out.
-// A fill overwrites an entry with the same page and context, else the first free
-// entry, else the first one not used since the used bits last rolled over. Bumps
-// and invalidations clear their entries at the end of the cycle in which they arrive.
+// The oldest request of each L1 channel is compared with every entry in its grant
+// cycle and the match vectors are registered, so that the next cycle only selects the
+// granted channel's vector, picks the lowest matching index and registers the outcome.
+// A fill is picked, compared and written in three cycles. It overwrites an entry with
+// the same page and context, else the first free entry, else the first one not used
+// since the used bits last rolled over. Bumps and invalidations clear their entries at
+// the end of the cycle in which they arrive, and drop a fill that is not yet written.
 
 module pgo_l2_super
   import pgo_pkg::*;
   import pgo_l2_pkg::*;
 (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
     // Compares in the grant cycle
-    input  logic       [L2_CHANNELS-1:0][       VPN_W-1:0] probe_vpn_i,
-    input  xlate_ctx_t [L2_CHANNELS-1:0]                   probe_ctx_i,
-    // Searches in the next cycle
-    input  logic       [   L2_LANES-1:0]                   search_valid_i,
-    input  logic       [   L2_LANES-1:0]                   search_skip_i,
-    input  logic       [   L2_LANES-1:0][L2_CHANNEL_W-1:0] search_channel_i,
-    output logic       [   L2_LANES-1:0]                   search_hit_o,
-    output tlb_entry_t [   L2_LANES-1:0]                   search_entry_o,
-    // Fill
-    input  logic                                           fill_valid_i,
-    input  tlb_entry_t                                     fill_entry_i,
+    input  logic       [     L2_CHANNELS-1:0][       VPN_W-1:0] probe_vpn_i,
+    input  xlate_ctx_t [     L2_CHANNELS-1:0]                   probe_ctx_i,
+    // Searches in the next cycle, and their outcome in the answer cycle
+    input  logic       [        L2_LANES-1:0]                   search_valid_i,
+    input  logic       [        L2_LANES-1:0]                   search_skip_i,
+    input  logic       [        L2_LANES-1:0][L2_CHANNEL_W-1:0] search_channel_i,
+    output logic       [        L2_LANES-1:0]                   hit_o,
+    output tlb_entry_t [        L2_LANES-1:0]                   entry_o,
+    // Fills from the miss queue
+    input  logic       [MISS_QUEUE_DEPTH-1:0]                   fill_super_i,
+    input  tlb_entry_t [MISS_QUEUE_DEPTH-1:0]                   fill_entry_i,
+    output logic       [MISS_QUEUE_DEPTH-1:0]                   fill_release_o,
     // Clears
-    input  logic                                           bump_valid_i,
-    input  bump_t                                          bump_i,
-    input  logic                                           inval_valid_i,
-    input  inval_t                                         inval_i
+    input  logic                                                bump_valid_i,
+    input  bump_t                                               bump_i,
+    input  logic                                                sdn_inval_valid_i,
+    input  logic                                                inval_ready_i,
+    input  inval_t                                              inval_i
 );
 
-  logic       [L2_SUPER_ENTRIES-1:0]                       valid_q;
-  logic       [L2_SUPER_ENTRIES-1:0]                       used_q;
-  tlb_entry_t [L2_SUPER_ENTRIES-1:0]                       entry_q;
+  typedef enum logic [1:0] {
+    FILL_IDLE    = 2'd0,
+    FILL_COMPARE = 2'd1,
+    FILL_WRITE   = 2'd2
+  } fill_state_e;
+
+  logic inval_valid;
+  logic stale;
+
+  assign inval_valid = sdn_inval_valid_i && inval_ready_i;
+  assign stale       = bump_valid_i || inval_valid;
+
+  logic        [L2_SUPER_ENTRIES-1:0] valid_q;
+  logic        [L2_SUPER_ENTRIES-1:0] used_q;
+  tlb_entry_t  [L2_SUPER_ENTRIES-1:0] entry_q;
+
+  // Fill pipeline
+  fill_state_e                        fill_state_q;
+  tlb_entry_t                         fill_entry_q;
+  logic        [   SUPER_INDEX_W-1:0] fill_index_q;
+  logic                               fill_valid;
+  logic        [      MQ_INDEX_W-1:0] pick_index;
+  logic                               pick;
+
+  // The write of this cycle, which a bump or invalidation of the same cycle drops
+  assign fill_valid = (fill_state_q == FILL_WRITE) && !stale;
 
   // Compare against the entries as they stand and against the fill
-  logic       [     L2_CHANNELS-1:0][L2_SUPER_ENTRIES-1:0] probe_match;
-  logic       [     L2_CHANNELS-1:0]                       probe_fill_match;
-  logic       [     L2_CHANNELS-1:0][L2_SUPER_ENTRIES-1:0] probe_match_q;
-  logic       [     L2_CHANNELS-1:0]                       probe_fill_match_q;
-  logic       [L2_SUPER_ENTRIES-1:0]                       filled_q;
+  logic [     L2_CHANNELS-1:0][L2_SUPER_ENTRIES-1:0] probe_match;
+  logic [     L2_CHANNELS-1:0]                       probe_fill_match;
+  logic [     L2_CHANNELS-1:0][L2_SUPER_ENTRIES-1:0] probe_match_q;
+  logic [     L2_CHANNELS-1:0]                       probe_fill_match_q;
+  logic [L2_SUPER_ENTRIES-1:0]                       filled_q;
 
   always_comb begin
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
@@ -49,7 +75,7 @@ module pgo_l2_super
             entry_match(entry_q[index], probe_vpn_i[channel], probe_ctx_i[channel]);
       end
       probe_fill_match[channel] =
-          entry_match(fill_entry_i, probe_vpn_i[channel], probe_ctx_i[channel]);
+          entry_match(fill_entry_q, probe_vpn_i[channel], probe_ctx_i[channel]);
     end
   end
 
@@ -64,8 +90,10 @@ module pgo_l2_super
   // An entry written by the fill of the grant cycle takes the fill's compare. An
   // entry cleared in that cycle has its valid bit down by now, so the vectors never
   // answer with an entry that changed after the compare.
-  logic [L2_LANES-1:0][L2_SUPER_ENTRIES-1:0] lane_match;
-  logic [L2_LANES-1:0][L2_SUPER_ENTRIES-1:0] lane_first;
+  logic       [L2_LANES-1:0][L2_SUPER_ENTRIES-1:0] lane_match;
+  logic       [L2_LANES-1:0][L2_SUPER_ENTRIES-1:0] lane_first;
+  logic       [L2_LANES-1:0]                       search_hit;
+  tlb_entry_t [L2_LANES-1:0]                       search_entry;
 
   always_comb begin
     for (int lane = 0; lane < L2_LANES; lane++) begin
@@ -78,20 +106,62 @@ module pgo_l2_super
           end
         end
       end
-      lane_first[lane] = lane_match[lane] & ~(lane_match[lane] - L2_SUPER_ENTRIES'(1));
-      search_hit_o[lane] = search_valid_i[lane] && !search_skip_i[lane] && (lane_match[lane] != '0);
-      search_entry_o[lane] = '0;
+      lane_first[lane]   = lane_match[lane] & ~(lane_match[lane] - L2_SUPER_ENTRIES'(1));
+      search_hit[lane]   = search_valid_i[lane] && !search_skip_i[lane] && (lane_match[lane] != '0);
+      search_entry[lane] = '0;
       for (int index = 0; index < L2_SUPER_ENTRIES; index++) begin
-        search_entry_o[lane] = search_entry_o[lane] |
+        search_entry[lane] = search_entry[lane] |
             (entry_q[index] & {$bits(tlb_entry_t) {lane_first[lane][index]}});
       end
-      if (!search_hit_o[lane]) begin
-        search_entry_o[lane] = '0;
+      if (!search_hit[lane]) begin
+        search_entry[lane] = '0;
       end
     end
   end
 
-  // Fill slot
+  // Outcome registers; the entry is read only under hit_q
+  logic       [L2_LANES-1:0] hit_q;
+  tlb_entry_t [L2_LANES-1:0] entry_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_q <= '0;
+    end else begin
+      hit_q <= search_hit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < L2_LANES; lane++) begin
+      if (search_valid_i[lane]) begin
+        entry_out_q[lane] <= search_entry[lane];
+      end
+    end
+  end
+
+  assign hit_o   = hit_q;
+  assign entry_o = entry_out_q;
+
+  // Fill pick, one fill in the pipeline at a time
+  always_comb begin
+    pick_index = '0;
+    for (int index = MISS_QUEUE_DEPTH - 1; index >= 0; index--) begin
+      if (fill_super_i[index]) begin
+        pick_index = MQ_INDEX_W'(index);
+      end
+    end
+  end
+
+  assign pick = (fill_state_q == FILL_IDLE) && (fill_super_i != '0) && !stale;
+
+  always_comb begin
+    fill_release_o = '0;
+    if (pick) begin
+      fill_release_o[pick_index] = 1'b1;
+    end
+  end
+
+  // Fill compare, against the entries as they stand in the cycle after the pick
   logic [L2_SUPER_ENTRIES-1:0] fill_same;
   logic [   SUPER_INDEX_W-1:0] fill_index;
   logic [   SUPER_INDEX_W-1:0] free_index;
@@ -106,7 +176,7 @@ module pgo_l2_super
     free_found   = 1'b0;
     unused_found = 1'b0;
     for (int index = 0; index < L2_SUPER_ENTRIES; index++) begin
-      fill_same[index] = valid_q[index] && same_page_context(entry_q[index], fill_entry_i);
+      fill_same[index] = valid_q[index] && same_page_context(entry_q[index], fill_entry_q);
     end
     for (int index = L2_SUPER_ENTRIES - 1; index >= 0; index--) begin
       if (!valid_q[index]) begin
@@ -137,7 +207,7 @@ module pgo_l2_super
   always_comb begin
     for (int index = 0; index < L2_SUPER_ENTRIES; index++) begin
       clear[index] = (bump_valid_i && bump_match(entry_q[index], bump_i)) ||
-          (inval_valid_i && inval_match(entry_q[index], inval_i));
+          (inval_valid && inval_match(entry_q[index], inval_i));
     end
   end
 
@@ -148,12 +218,12 @@ module pgo_l2_super
   always_comb begin
     used_set = '0;
     for (int lane = 0; lane < L2_LANES; lane++) begin
-      if (search_hit_o[lane]) begin
+      if (search_hit[lane]) begin
         used_set = used_set | lane_first[lane];
       end
     end
-    if (fill_valid_i) begin
-      used_set[fill_index] = 1'b1;
+    if (fill_valid) begin
+      used_set[fill_index_q] = 1'b1;
     end
     used_next = used_q | used_set;
     if (used_next == '1) begin
@@ -163,29 +233,53 @@ module pgo_l2_super
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q  <= '0;
-      used_q   <= '0;
-      filled_q <= '0;
+      valid_q      <= '0;
+      used_q       <= '0;
+      filled_q     <= '0;
+      fill_state_q <= FILL_IDLE;
     end else begin
       used_q   <= used_next;
       filled_q <= '0;
-      if (fill_valid_i) begin
-        filled_q[fill_index] <= 1'b1;
+      if (fill_valid) begin
+        filled_q[fill_index_q] <= 1'b1;
       end
       for (int index = 0; index < L2_SUPER_ENTRIES; index++) begin
-        if (fill_valid_i && (fill_index == SUPER_INDEX_W'(index))) begin
+        if (fill_valid && (fill_index_q == SUPER_INDEX_W'(index))) begin
           valid_q[index] <= 1'b1;
         end else if (clear[index]) begin
           valid_q[index] <= 1'b0;
         end
       end
+      if (stale) begin
+        fill_state_q <= FILL_IDLE;
+      end else begin
+        case (fill_state_q)
+          FILL_IDLE: begin
+            if (pick) begin
+              fill_state_q <= FILL_COMPARE;
+            end
+          end
+          FILL_COMPARE: begin
+            fill_state_q <= FILL_WRITE;
+          end
+          default: begin
+            fill_state_q <= FILL_IDLE;
+          end
+        endcase
+      end
     end
   end
 
-  // Entry payload needs no reset; the valid bits guard it
+  // Entry and fill payload need no reset; the valid bits and fill_state_q guard them
   always_ff @(posedge clk_i) begin
-    if (fill_valid_i) begin
-      entry_q[fill_index] <= fill_entry_i;
+    if (fill_valid) begin
+      entry_q[fill_index_q] <= fill_entry_q;
+    end
+    if (pick) begin
+      fill_entry_q <= fill_entry_i[pick_index];
+    end
+    if (fill_state_q == FILL_COMPARE) begin
+      fill_index_q <= fill_index;
     end
   end
 

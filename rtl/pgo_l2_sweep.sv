@@ -2,8 +2,10 @@
 // clears every valid bit in the cycle it is taken. An address command probes the
 // two sets that can hold the page, unless fragments of larger stage-1 leaves may
 // be cached, and every other command sweeps all sets, two a cycle on the RAM ports
-// that lookups leave free. While a probe or sweep runs, lookups must not hit an
-// entry that the command covers, so the compare stage masks such entries.
+// that lookups leave free. The sets of the next two steps are registered, so that
+// the port grant drives them onto the macros directly. While a probe or sweep runs,
+// lookups must not hit an entry that the command covers, so the compare stage masks
+// such entries.
 
 module pgo_l2_sweep
   import pgo_pkg::*;
@@ -22,13 +24,10 @@ module pgo_l2_sweep
     // Hit masking while active
     output logic                                    block_valid_o,
     output inval_t                                  block_inval_o,
-    // RAM ports that lookups leave free, and the ones taken here
-    input  logic       [L2_PORTS-1:0]               port_free_i,
-    output logic       [L2_PORTS-1:0]               port_use_o,
-    output logic       [L2_PORTS-1:0][L2_SET_W-1:0] port_set_o,
-    output logic                                    pending_o,
-    output logic       [L2_PORTS-1:0]               near_valid_o,
-    output logic       [L2_PORTS-1:0][L2_SET_W-1:0] near_set_o,
+    // Next two steps, and the RAM ports given to them
+    output logic       [L2_PORTS-1:0]               step_valid_o,
+    output logic       [L2_PORTS-1:0][L2_SET_W-1:0] step_set_o,
+    input  logic       [L2_PORTS-1:0]               port_use_i,
     // Read results
     input  logic       [L2_PORTS-1:0][ L2_WAYS-1:0] port_valid_i,
     input  tlb_entry_t [L2_PORTS-1:0][ L2_WAYS-1:0] port_entry_i,
@@ -63,6 +62,7 @@ module pgo_l2_sweep
   // Set sequence
   logic [STEP_W-1:0] total;
   logic [STEP_W-1:0] count_next;
+  logic [STEP_W-1:0] used;
 
   function automatic logic [L2_SET_W-1:0] step_set(logic sweep, logic [STEP_W-1:0] step,
                                                    logic [L2_SET_W+3:0] vpn);
@@ -77,29 +77,58 @@ module pgo_l2_sweep
     return set;
   endfunction
 
-  assign total     = sweep_q ? SWEEP_SETS : PROBE_SETS;
-  assign pending_o = active_q && (count_q != total);
-
-  // Sets that the reads of this cycle may take, whatever ports the lookups leave free
-  always_comb begin
-    for (int step = 0; step < L2_PORTS; step++) begin
-      near_valid_o[step] = active_q && ((count_q + STEP_W'(step)) < total);
-      near_set_o[step]   = step_set(sweep_q, count_q + STEP_W'(step), inval_q.vpn[L2_SET_W+3:0]);
-    end
-  end
+  assign total = sweep_q ? SWEEP_SETS : PROBE_SETS;
 
   always_comb begin
-    count_next = count_q;
-    port_use_o = '0;
-    port_set_o = '0;
+    used = '0;
     for (int port = 0; port < L2_PORTS; port++) begin
-      if (active_q && port_free_i[port] && (count_next != total)) begin
-        port_use_o[port] = 1'b1;
-        port_set_o[port] = step_set(sweep_q, count_next, inval_q.vpn[L2_SET_W+3:0]);
-        count_next       = count_next + STEP_W'(1);
-      end
+      used = used + STEP_W'(port_use_i[port]);
+    end
+    count_next = count_q + used;
+  end
+
+  // Steps of the next cycle, from the command taken now or the count after this cycle's reads
+  logic [L2_PORTS-1:0]               step_valid_q;
+  logic [L2_PORTS-1:0][L2_SET_W-1:0] step_set_q;
+  logic [L2_PORTS-1:0]               step_valid_next;
+  logic [L2_PORTS-1:0][L2_SET_W-1:0] step_set_next;
+
+  always_comb begin
+    logic                next_sweep;
+    logic [  STEP_W-1:0] next_total;
+    logic [  STEP_W-1:0] next_count;
+    logic [L2_SET_W+3:0] next_vpn;
+    logic                next_active;
+    if (taken && !flush_kind) begin
+      next_active = 1'b1;
+      next_sweep  = !probe_kind;
+      next_count  = '0;
+      next_vpn    = sdn_inval_i.vpn[L2_SET_W+3:0];
+    end else begin
+      next_active = active_q;
+      next_sweep  = sweep_q;
+      next_count  = count_next;
+      next_vpn    = inval_q.vpn[L2_SET_W+3:0];
+    end
+    next_total = next_sweep ? SWEEP_SETS : PROBE_SETS;
+    for (int step = 0; step < L2_PORTS; step++) begin
+      step_valid_next[step] = next_active && ((next_count + STEP_W'(step)) < next_total);
+      step_set_next[step]   = step_set(next_sweep, next_count + STEP_W'(step), next_vpn);
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= '0;
+      step_set_q   <= '0;
+    end else begin
+      step_valid_q <= step_valid_next;
+      step_set_q   <= step_set_next;
+    end
+  end
+
+  assign step_valid_o = step_valid_q;
+  assign step_set_o   = step_set_q;
 
   // Compare and clear
   always_comb begin
@@ -123,7 +152,7 @@ module pgo_l2_sweep
       read_q     <= '0;
     end else begin
       running_q <= 1'b1;
-      read_q    <= port_use_o;
+      read_q    <= port_use_i;
       if (taken && !flush_kind) begin
         active_q <= 1'b1;
         sweep_q  <= !probe_kind;
