@@ -18,9 +18,14 @@ module pgo_l2tlb_checker
     input l2_slots_t                                            l2_tlb_walk_slots,
     input logic                                                 l2_epoch_busy_o,
     // Lookups
-    input logic            [     L2_CHANNELS-1:0]               channel_valid,
-    input l2_req_t         [     L2_CHANNELS-1:0]               channel_req,
+    input logic            [     L2_CHANNELS-1:0]               tlb_l2_req_valid_i,
+    input logic            [     L2_CHANNELS-1:0]               l2_tlb_req_ready_o,
+    input l2_req_t         [     L2_CHANNELS-1:0]               tlb_l2_req_i,
+    input logic            [     L2_CHANNELS-1:0][         1:0] channel_count,
+    input l2_req_t         [     L2_CHANNELS-1:0][         1:0] channel_req,
+    input logic            [     L2_CHANNELS-1:0]               channel_grant,
     input logic            [        L2_LANES-1:0]               lane_use,
+    input l2_req_t         [        L2_LANES-1:0]               lane_grant_req,
     input logic            [        L2_LANES-1:0]               l2_tlb_compare_valid_o,
     input l2_slot_t        [        L2_LANES-1:0]               l2_tlb_compare_o,
     input logic            [        L2_LANES-1:0]               l2_tlb_lookup_valid_o,
@@ -49,7 +54,7 @@ module pgo_l2tlb_checker
     input logic            [        L2_PORTS-1:0]               array_enable,
     input logic            [        L2_PORTS-1:0]               array_write,
     input logic            [        L2_PORTS-1:0][L2_SET_W-1:0] array_set,
-    input logic            [        L2_PORTS-1:0][L2_WAY_W-1:0] array_way,
+    input logic            [        L2_PORTS-1:0][ L2_WAYS-1:0] array_ways,
     input tlb_entry_t      [        L2_PORTS-1:0]               array_entry,
     input logic            [         L2_SETS-1:0][ L2_WAYS-1:0] array_valid,
     input logic            [L2_SUPER_ENTRIES-1:0]               super_valid,
@@ -161,33 +166,108 @@ module pgo_l2tlb_checker
     assert property (answer_stale[lane] |-> !miss_valid[lane]);
   end
 
-  // One lookup in flight per L1 slot: a slot in a channel register is in no lane, and the
-  // two lanes and the channel registers hold distinct slots
+  // Channels: the checker keeps the slots taken on each channel, in order, and the grant must
+  // take the oldest, within four cycles of it becoming the oldest
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned HEAD_LIMIT = 3;
+
+  l2_slot_t [L2_CHANNELS-1:0][QUEUE_DEPTH-1:0] queue_q;
+  logic     [L2_CHANNELS-1:0][            1:0] queue_count_q;
+  logic     [L2_CHANNELS-1:0][            1:0] head_age_q;
+  logic     [L2_CHANNELS-1:0]                  take;
+
+  always_comb begin
+    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+      take[channel] = tlb_l2_req_valid_i[channel] && l2_tlb_req_ready_o[channel];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_q       <= '0;
+      queue_count_q <= '0;
+      head_age_q    <= '0;
+    end else begin
+      for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+        l2_slot_t [QUEUE_DEPTH-1:0] queue;
+        logic     [            1:0] count;
+        queue = queue_q[channel];
+        count = queue_count_q[channel];
+        if (channel_grant[channel] && (count != '0)) begin
+          queue[0] = queue[1];
+          count    = count - 2'd1;
+        end
+        if (take[channel] && (count < 2'(QUEUE_DEPTH))) begin
+          queue[count[0]].dtlb = tlb_l2_req_i[channel].dtlb;
+          queue[count[0]].slot = tlb_l2_req_i[channel].slot;
+          count                = count + 2'd1;
+        end
+        queue_q[channel]       <= queue;
+        queue_count_q[channel] <= count;
+        if (channel_grant[channel] || (queue_count_q[channel] == '0)) begin
+          head_age_q[channel] <= '0;
+        end else if (head_age_q[channel] != '1) begin
+          head_age_q[channel] <= head_age_q[channel] + 2'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar channel = 0; channel < L2_CHANNELS; channel++) begin : gen_channel
+    channel_ready_below_two :
+    assert property (l2_tlb_req_ready_o[channel] |-> (queue_count_q[channel] < 2'(QUEUE_DEPTH)));
+
+    channel_count_kept :
+    assert property (channel_count[channel] == queue_count_q[channel]);
+
+    channel_grants_oldest :
+    assert property (channel_grant[channel] |-> (queue_count_q[channel] != '0));
+
+    channel_head_granted_in_time :
+    assert property ((queue_count_q[channel] != '0) && (32'(head_age_q[channel]) >= HEAD_LIMIT)
+                     |-> channel_grant[channel]);
+  end
+
+  for (genvar lane = 0; lane < L2_LANES; lane++) begin : gen_lane_order
+    logic [L2_CHANNELS-1:0] owner;
+    for (genvar channel = 0; channel < L2_CHANNELS; channel++) begin : gen_owner
+      assign owner[channel] = channel_grant[channel] && (queue_q[channel][0].dtlb == lane_grant_req[lane].dtlb)
+          && (queue_q[channel][0].slot == lane_grant_req[lane].slot);
+    end
+
+    lane_takes_oldest :
+    assert property (lane_use[lane] |-> (owner != '0));
+  end
+
+  // One lookup in flight per L1 slot: a slot in a channel is in no lane, and the two lanes
+  // and the channels hold distinct slots
   typedef struct packed {
     logic                 valid;
     logic                 dtlb;
     logic [L1_SLOT_W-1:0] slot;
   } flight_t;
 
-  localparam int unsigned FLIGHTS = L2_CHANNELS + 2 * L2_LANES;
+  localparam int unsigned FLIGHTS = QUEUE_DEPTH * L2_CHANNELS + 2 * L2_LANES;
   flight_t [FLIGHTS-1:0] flight;
   logic                  flight_twice;
 
   always_comb begin
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-      flight[channel] = '{
-          channel_valid[channel],
-          channel_req[channel].dtlb,
-          channel_req[channel].slot
-      };
+      for (int position = 0; position < QUEUE_DEPTH; position++) begin
+        flight[QUEUE_DEPTH*channel+position] = '{
+            32'(channel_count[channel]) > position,
+            channel_req[channel][position].dtlb,
+            channel_req[channel][position].slot
+        };
+      end
     end
     for (int lane = 0; lane < L2_LANES; lane++) begin
-      flight[L2_CHANNELS+lane] = '{
+      flight[QUEUE_DEPTH*L2_CHANNELS+lane] = '{
           l2_tlb_compare_valid_o[lane],
           l2_tlb_compare_o[lane].dtlb,
           l2_tlb_compare_o[lane].slot
       };
-      flight[L2_CHANNELS+L2_LANES+lane] = '{
+      flight[QUEUE_DEPTH*L2_CHANNELS+L2_LANES+lane] = '{
           l2_tlb_lookup_valid_o[lane],
           l2_tlb_lookup_resp_o[lane].dtlb,
           l2_tlb_lookup_resp_o[lane].slot
@@ -278,10 +358,10 @@ module pgo_l2tlb_checker
 
   // A kept entry is held for exactly one woken slot, which is no longer listed, waits on no
   // entry, and is answered within the bound of the specification
-  localparam int unsigned KEPT_LIMIT = 13;
+  localparam int unsigned KEPT_LIMIT = 15;
   logic [MISS_QUEUE_DEPTH-1:0]      kept_shared;
   logic [MISS_QUEUE_DEPTH-1:0]      kept_listed;
-  logic [MISS_QUEUE_DEPTH-1:0][3:0] kept_age_q;
+  logic [MISS_QUEUE_DEPTH-1:0][4:0] kept_age_q;
 
   always_comb begin
     kept_shared = '0;
@@ -318,7 +398,7 @@ module pgo_l2tlb_checker
         if (!mq_kept_entries[index] || (mq_kept[index] != kept_slot_q[index])) begin
           kept_age_q[index] <= '0;
         end else if (kept_age_q[index] != '1) begin
-          kept_age_q[index] <= kept_age_q[index] + 4'd1;
+          kept_age_q[index] <= kept_age_q[index] + 5'd1;
         end
       end
     end
@@ -344,8 +424,7 @@ module pgo_l2tlb_checker
   // A running probe or sweep never lets an SRAM entry that it covers hit
   for (genvar lane = 0; lane < L2_LANES; lane++) begin : gen_lane
     sweep_covered_no_hit :
-    assert property (lane_valid[lane] && lane_hit[lane] && block_valid && !super_hit[lane]
-                     |-> !inval_match(
+    assert property (lane_valid[lane] && lane_hit[lane] && block_valid |-> !inval_match(
         lane_entry[lane], block_inval
     ));
   end
@@ -375,10 +454,14 @@ module pgo_l2tlb_checker
       settled_q     <= written_q;
       settled_set_q <= written_set_q;
       for (int port = 0; port < L2_PORTS; port++) begin
+        for (int way = 0; way < L2_WAYS; way++) begin
+          if (array_enable[port] && array_write[port] && array_ways[port][way]) begin
+            shadow_q[array_set[port]][way] <= array_entry[port];
+          end
+        end
         if (array_enable[port] && array_write[port]) begin
-          shadow_q[array_set[port]][array_way[port]] <= array_entry[port];
-          written_q                                  <= 1'b1;
-          written_set_q                              <= array_set[port];
+          written_q     <= 1'b1;
+          written_set_q <= array_set[port];
         end
       end
     end
@@ -465,37 +548,42 @@ bind pgo_l2tlb pgo_l2tlb_checker u_pgo_l2tlb_checker (
     .l2_tlb_walk_valid_o    (l2_tlb_walk_valid_o),
     .l2_tlb_walk_slots      ({l2_tlb_walk_resp_o.itlb_slots, l2_tlb_walk_resp_o.dtlb_slots}),
     .l2_epoch_busy_o        (l2_epoch_busy_o),
-    .channel_valid          (channel_valid),
-    .channel_req            (channel_req),
-    .lane_use               (lane_use),
+    .tlb_l2_req_valid_i     (tlb_l2_req_valid_i),
+    .l2_tlb_req_ready_o     (l2_tlb_req_ready_o),
+    .tlb_l2_req_i           (tlb_l2_req_i),
+    .channel_count          (u_sram.u_issue.count_q),
+    .channel_req            (u_sram.u_issue.entry_q),
+    .channel_grant          (u_sram.u_issue.grant),
+    .lane_use               (u_sram.u_issue.lane_use),
+    .lane_grant_req         (u_sram.u_issue.lane_req),
     .l2_tlb_compare_valid_o (l2_tlb_compare_valid_o),
     .l2_tlb_compare_o       (l2_tlb_compare_o),
     .l2_tlb_lookup_valid_o  (l2_tlb_lookup_valid_o),
     .l2_tlb_lookup_resp_o   (l2_tlb_lookup_resp_o),
     .l2_tlb_wake_valid_o    (l2_tlb_wake_valid_o),
     .l2_tlb_wake_o          (l2_tlb_wake_o),
-    .super_hit              (super_hit),
-    .super_lane_entry       (super_entry),
-    .lane_valid             (lane_valid_q),
-    .lane_req               (lane_req_q),
-    .lane_hit               (lane_hit),
-    .lane_entry             (lane_entry),
-    .miss_valid             (miss_valid),
-    .answer_stale           (answer_stale),
-    .stale                  (stale),
+    .super_hit              (u_super.search_hit),
+    .super_lane_entry       (u_super.search_entry),
+    .lane_valid             (u_sram.lane_valid_o),
+    .lane_req               (u_sram.lane_req_o),
+    .lane_hit               (u_sram.lane_hit),
+    .lane_entry             (u_sram.lane_entry),
+    .miss_valid             (u_answer.miss_valid),
+    .answer_stale           (u_answer.answer_stale),
+    .stale                  (epoch_bump_valid_i || (sdn_inval_valid_i && l2_sdn_inval_ready_o)),
     .l2_sdn_inval_ready_o   (l2_sdn_inval_ready_o),
     .l2_sdn_inval_busy_o    (l2_sdn_inval_busy_o),
-    .block_valid            (block_valid),
-    .block_inval            (block_inval),
-    .mq_state               (u_missq.state_q),
-    .mq_entry               (u_missq.entry_q),
-    .mq_kept                (u_missq.kept_q),
-    .array_enable           (array_enable),
-    .array_write            (array_write),
-    .array_set              (array_set),
-    .array_way              (array_way),
-    .array_entry            (array_entry),
-    .array_valid            (u_array.valid_q),
+    .block_valid            (u_sram.block_valid),
+    .block_inval            (u_sram.block_inval),
+    .mq_state               (u_answer.u_missq.state_q),
+    .mq_entry               (u_answer.u_missq.entry_q),
+    .mq_kept                (u_answer.u_missq.kept_q),
+    .array_enable           (u_sram.array_enable),
+    .array_write            (u_sram.array_write),
+    .array_set              (u_sram.array_set),
+    .array_ways             (u_sram.array_ways),
+    .array_entry            (u_sram.array_entry),
+    .array_valid            (u_sram.u_array.valid_q),
     .super_valid            (u_super.valid_q),
     .super_entry            (u_super.entry_q)
 );
