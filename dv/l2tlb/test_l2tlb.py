@@ -263,8 +263,8 @@ class Harness:
         if not done:
             busy = [(s.key, s.state) for s in self.itlb + self.dtlb if s.state != "idle"]
             walks = [(walk.vpn, walk.state, walk.index, sorted(walk.slots)) for walk in self.mq.walks]
-            for name in ("tlb_l2_req_valid_i", "l2_tlb_req_ready_o", "wait_q", "fill_state_q", "fill_sram",
-                         "channel_valid", "flag", "running_q"):
+            for name in ("tlb_l2_req_valid_i", "l2_tlb_req_ready_o", "fill_sram", "fill_super", "lane_valid",
+                         "sram_hit", "super_hit"):
                 self.dut._log.info("%s = %s", name, getattr(self.dut, name).value)
             raise AssertionError(f"traffic did not drain: slots {busy} walks {walks} "
                                  f"pending {len(self.walk_pending)} errors {self.errors[:3]}")
@@ -1742,7 +1742,7 @@ async def refused_misses_served_in_order(dut):
         assert [answer[1] for answer in h.slot(*key).answers] == ["full", "queued", "walk"], \
             f"slot {key} answers {[answer[1] for answer in h.slot(*key).answers]}"
     await h.run(10)
-    free = str(dut.u_missq.free.value)
+    free = str(dut.u_answer.u_missq.free.value)
     assert free == "1" * MISS_QUEUE_DEPTH, f"miss-queue entries still taken: free {free}"
     h.summary()
 
