@@ -355,7 +355,10 @@ Whatever ports the lookups leave go to the sweep and then to the fill, as in
 every cycle. The counter is a register, so the hold adds nothing to the
 grant path.
 
-An SRAM fill goes through four steps, each from registers.
+A walk completion that reaches the miss queue in cycle c makes its fill
+ready from c+1, so the fill is picked in c+1 at the earliest. The first ready
+fill is the one in the lowest miss-queue entry. An SRAM fill goes through
+four steps, each from registers.
 
 1. Pick. When no SRAM fill is in the later steps, the miss queue's first
    ready SRAM fill is picked, its entry and set registered, and its
@@ -416,7 +419,9 @@ outcome otherwise, so the choice between the two is one select between
 registers.
 
 A superpage fill goes through three cycles, and only one is in them at a
-time.
+time. A superpage fill whose walk completes in cycle c is picked in c+1 when
+no other superpage fill is in its compare or write cycle, so it is written in
+c+3 and a lookup addressed in c+3 is the first to see it.
 
 .. list-table::
    :header-rows: 1
