@@ -356,14 +356,17 @@ every cycle. The counter is a register, so the hold adds nothing to the
 grant path.
 
 A walk completion that reaches the miss queue in cycle c makes its fill
-ready from c+1, so the fill is picked in c+1 at the earliest. The first ready
-fill is the one in the lowest miss-queue entry. An SRAM fill goes through
-four steps, each from registers.
+ready there from c+1, and the first ready fill is the one in the lowest
+miss-queue entry. An SRAM fill goes through four steps, each from registers.
 
 1. Pick. When no SRAM fill is in the later steps, the miss queue's first
    ready SRAM fill is picked, its entry and set registered, and its
    miss-queue entry freed, so a fill waiting for a port holds no entry that
-   a walk could use.
+   a walk could use. When none is ready, a walk result of 4 KiB or 64 KiB is
+   picked straight from the walker in its completion cycle c, and never
+   becomes ready in the miss queue. A lone SRAM fill thus reads in c+1,
+   compares in c+2 and writes in c+3 when the ports are free, and lookups
+   addressed from c+4 on read it.
 2. Read. The fill asks for one port and reads its set.
 3. Compare. In the next cycle the four ways are compared with the fill's page
    and context. The way written is the one that matches, else an invalid

@@ -23,7 +23,9 @@ module pgo_l2_sram
     // SRAM outcome in the answer cycle
     output logic       [        L2_LANES-1:0]                   hit_o,
     output tlb_entry_t [        L2_LANES-1:0]                   entry_o,
-    // Fills from the miss queue
+    // Walk results, and fills from the miss queue
+    input  logic                                                ptw_l2_walk_valid_i,
+    input  walk_resp_t                                          ptw_l2_walk_resp_i,
     input  logic       [MISS_QUEUE_DEPTH-1:0]                   fill_sram_i,
     input  tlb_entry_t [MISS_QUEUE_DEPTH-1:0]                   fill_entry_i,
     output logic       [MISS_QUEUE_DEPTH-1:0]                   fill_release_o,
@@ -94,6 +96,8 @@ module pgo_l2_sram
   logic        [    L2_WAYS-1:0]                   fill_ways_q;
   logic        [   L2_SET_W-1:0]                   fill_set_next;
   logic                                            fill_pick;
+  logic                                            fill_direct;
+  tlb_entry_t                                      fill_new;
   logic        [ MQ_INDEX_W-1:0]                   fill_index;
 
   pgo_l2_issue u_issue (
@@ -128,21 +132,26 @@ module pgo_l2_sram
       .port_lane_o       (port_lane_q)
   );
 
-  // Fill pick. The oldest ready fill by index is copied into the fill registers and its
-  // miss-queue entry freed, so that a fill waiting for a port holds no entry a walk could use.
+  // Fill pick. The ready fill in the lowest miss-queue entry is copied into the fill
+  // registers and its entry freed, so that a fill waiting for a port holds no entry a walk
+  // could use. With none ready, a walk result of the SRAM's sizes is taken in its completion
+  // cycle, which saves the fill a cycle in the miss queue.
   always_comb begin
-    fill_index = '0;
+    fill_index = ptw_l2_walk_resp_i.index;
+    fill_new   = ptw_l2_walk_resp_i.result.entry;
     for (int index = MISS_QUEUE_DEPTH - 1; index >= 0; index--) begin
       if (fill_sram_i[index]) begin
         fill_index = MQ_INDEX_W'(index);
+        fill_new   = fill_entry_i[index];
       end
     end
   end
 
-  assign fill_pick = (fill_state_q == FILL_IDLE) && (fill_sram_i != '0) && !stale;
-  assign fill_set_next = fill_pick ? set_of(
-      fill_entry_i[fill_index].vpn[L2_SET_W+3:0], fill_entry_i[fill_index].size
-  ) : fill_set_q;
+  assign fill_direct = ptw_l2_walk_valid_i && (ptw_l2_walk_resp_i.result.status == WALK_LEAF)
+      && ((ptw_l2_walk_resp_i.result.entry.size == SIZE_4K)
+          || (ptw_l2_walk_resp_i.result.entry.size == SIZE_64K));
+  assign fill_pick = (fill_state_q == FILL_IDLE) && ((fill_sram_i != '0) || fill_direct) && !stale;
+  assign fill_set_next = fill_pick ? set_of(fill_new.vpn[L2_SET_W+3:0], fill_new.size) : fill_set_q;
 
   always_comb begin
     fill_release_o = '0;
@@ -213,7 +222,7 @@ module pgo_l2_sram
   always_ff @(posedge clk_i) begin
     fill_set_q <= fill_set_next;
     if (fill_pick) begin
-      fill_entry_q <= fill_entry_i[fill_index];
+      fill_entry_q <= fill_new;
     end
     if ((fill_state_q == FILL_READ) && fill_grant) begin
       fill_port_q <= fill_port;
