@@ -322,23 +322,29 @@ while the request waits in its channel. A flag that is cleared meanwhile only
 costs a second probe. A flag that is set meanwhile can make the lookup miss
 a 64 KiB entry that the SRAM already holds.
 
-An SRAM fill that writes a 64 KiB entry into set S in cycle w sets the
-valid and size flops of its way at the end of w+1, and the flag register of S
-reads 1 from w+2. A lookup of set S whose address cycle is w+1 or later reads
-the new record and valid bit. So a lookup can miss the new entry exactly when
-its request was taken at the end of w+1 or earlier, with a clear flag, its
-set VPN[11:4] is S and differs from VPN[7:0], and its address cycle is w+1 or
-later. A request is granted within seven cycles of being taken, so only
-lookups with address cycles w+1 to w+8 can be affected. A request taken at
-the end of w+2 or later sees the flag.
+The flag register of a set reads 1 while a 64 KiB fill for that set is in
+its steps, and after that while a valid 64 KiB entry is in the set. A 64 KiB
+fill picked in cycle p (see Fills and sweeps) sets the flag of its set S at
+the end of p+1, so it reads 1 from p+2. The fill writes in some cycle w, at
+the earliest p+3, and a lookup of set S whose address cycle is w+1 or later
+reads the new record and valid bit. So a lookup can miss the new entry
+exactly when its request was taken at the end of p+1 or earlier with a clear
+flag, its set VPN[11:4] is S and differs from VPN[7:0], and its address cycle
+is w+1 or later. A request is granted within seven cycles of being taken, so
+only lookups with address cycles from w+1 to p+8 can be affected, and none
+when the write comes after p+7. A request taken at the end of p+2 or later
+sees the flag. A flag set for a fill that is then dropped reads 0 again,
+which costs the requests taken meanwhile a second probe at most.
 
 Such a lookup misses in the L2 and starts or joins a walk of its page. The
 walk's fill reads set S, finds the entry of the same page and context and
 overwrites it, so the set then holds one entry of that page. For example, a
-64 KiB entry for page P is written into set 0x3c in cycle 100, while a load
-of P taken at the end of cycle 99 with a clear flag waits in its channel. It
-is granted in 101 with the 4 KiB probe only, misses, walks P again, and its
-fill rewrites the same way of set 0x3c.
+64 KiB fill for page P into set 0x3c is picked in cycle 100 and written in
+103, while a load of P taken at the end of cycle 99 with a clear flag waits
+in its channel. It is granted in 104 with the 4 KiB probe only, misses,
+walks P again, and its fill rewrites the same way of set 0x3c. A lone miss
+whose walk completes in cycle c is picked in c, so every request taken from
+the end of c+2 on sees the flag.
 
 Fills and sweeps
 ~~~~~~~~~~~~~~~~

@@ -24,6 +24,9 @@ module pgo_l2_array
     output tlb_entry_t [   L2_PORTS-1:0][ L2_WAYS-1:0] port_entry_o,
     // 64 KiB markers of the sets that the channels would probe
     input  logic       [L2_CHANNELS-1:0][L2_SET_W-1:0] flag_set_i,
+    // A 64 KiB fill on its way, whose set reads as flagged ahead of its write
+    input  logic                                       pending_large_i,
+    input  logic       [   L2_SET_W-1:0]               pending_set_i,
     output logic       [L2_CHANNELS-1:0]               flag_o,
     // Fill slot of one set
     input  logic       [   L2_SET_W-1:0]               query_set_i,
@@ -112,8 +115,9 @@ module pgo_l2_array
   // Writes reach the flop fields one cycle after the RAM. The write enable comes
   // from the port grant late in its cycle, which leaves no time to decode it into
   // every set. A read of the written set can start in the next cycle at the
-  // earliest and sees the flops in its own next cycle. The 64 KiB marker shows the
-  // write one cycle later still, which the lookups are allowed to miss.
+  // earliest and sees the flops in its own next cycle. The 64 KiB marker is set
+  // while a 64 KiB fill is on its way instead, so that requests taken from the
+  // cycle after its pick already ask for the second probe.
   logic [L2_PORTS-1:0]                written_q;
   logic                               written_stale_q;
   logic [L2_PORTS-1:0][ L2_SET_W-1:0] written_set_q;
@@ -231,7 +235,8 @@ module pgo_l2_array
       enclave_q <= enclave_next;
       owner_q   <= owner_next;
       for (int set = 0; set < L2_SETS; set++) begin
-        flag_q[set] <= |(valid_next[set] & large_next[set]);
+        flag_q[set] <= (|(valid_next[set] & large_next[set]))
+            || (pending_large_i && (pending_set_i == L2_SET_W'(set)));
       end
     end
   end

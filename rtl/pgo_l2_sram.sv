@@ -97,6 +97,7 @@ module pgo_l2_sram
   logic        [   L2_SET_W-1:0]                   fill_set_next;
   logic                                            fill_pick;
   logic                                            fill_direct;
+  logic                                            fill_large_pending;
   tlb_entry_t                                      fill_new;
   logic        [ MQ_INDEX_W-1:0]                   fill_index;
 
@@ -232,6 +233,8 @@ module pgo_l2_sram
     end
   end
 
+  assign fill_large_pending = (fill_state_q != FILL_IDLE) && (fill_entry_q.size == SIZE_64K);
+
   assign fragment_fill = fill_grant && (fill_state_q == FILL_WRITE)
       && (fill_entry_q.s1_size > fill_entry_q.size);
 
@@ -258,29 +261,31 @@ module pgo_l2_sram
   end
 
   pgo_l2_array u_array (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .port_enable_i (array_enable),
-      .port_write_i  (array_write),
-      .port_set_i    (array_set),
-      .port_ways_i   (array_ways),
-      .port_entry_i  (array_entry),
-      .write_stale_i (stale),
-      .port_set_o    (read_set),
-      .port_valid_o  (read_valid),
-      .port_entry_o  (read_entry),
-      .flag_set_i    (flag_set),
-      .flag_o        (flag),
-      .query_set_i   (fill_set_q),
-      .query_valid_o (query_valid),
-      .query_victim_o(query_victim),
-      .touch_valid_i (touch_valid),
-      .touch_set_i   (touch_set),
-      .touch_way_i   (touch_way),
-      .bump_valid_i  (epoch_bump_valid_i),
-      .bump_i        (epoch_bump_i),
-      .flush_i       (flush),
-      .sweep_clear_i (sweep_clear)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .port_enable_i  (array_enable),
+      .port_write_i   (array_write),
+      .port_set_i     (array_set),
+      .port_ways_i    (array_ways),
+      .port_entry_i   (array_entry),
+      .write_stale_i  (stale),
+      .port_set_o     (read_set),
+      .port_valid_o   (read_valid),
+      .port_entry_o   (read_entry),
+      .flag_set_i     (flag_set),
+      .flag_o         (flag),
+      .pending_large_i(fill_large_pending),
+      .pending_set_i  (fill_set_q),
+      .query_set_i    (fill_set_q),
+      .query_valid_o  (query_valid),
+      .query_victim_o (query_victim),
+      .touch_valid_i  (touch_valid),
+      .touch_set_i    (touch_set),
+      .touch_way_i    (touch_way),
+      .bump_valid_i   (epoch_bump_valid_i),
+      .bump_i         (epoch_bump_i),
+      .flush_i        (flush),
+      .sweep_clear_i  (sweep_clear)
   );
 
   pgo_l2_sweep u_sweep (
