@@ -236,7 +236,8 @@ set computation lies between a register and a macro pin.
 A request is granted in the cycle in which it becomes the oldest of its
 channel or in one of the next three. A request passed over is first in the
 next cycle, and a request that is first is granted unless that cycle is a
-hold cycle and the request needs two probes, in which case it stays first.
+hold cycle and the request needs two probes or can read the set that the
+fill writes then, in which case it stays first.
 With three channels and hold cycles at least five cycles apart, that leaves
 at most three cycles without a grant. A request taken at the end of cycle x
 is therefore granted by x+4 when it is the oldest of its channel, and by x+7
