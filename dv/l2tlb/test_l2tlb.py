@@ -2585,9 +2585,9 @@ async def superpage_fill_events(dut):
 @cocotb.test()
 async def flag_stale_64k(dut):
     """A 64 KiB entry is written while lookups of other 4 KiB pages of its page, whose 64 KiB probe set
-    is the entry's, wait in their channels with the set's flag clear. Each lookup hits or misses and walks,
-    one taken two cycles after the write hits, and after the walks' fills the set holds exactly one entry
-    of the page."""
+    is the entry's, wait in their channels. Each lookup hits or misses and walks, one taken at the end of
+    the cycle before the write or later and addressed after it hits, and after the walks' fills the set
+    holds exactly one entry of the page."""
     h = Harness(dut, 306)
     await h.reset()
     h.tables.fault_share = 0.0
@@ -2640,19 +2640,20 @@ async def flag_stale_64k(dut):
                       last_miss, first_hit, " ".join(f"{item.taken}/{item.grant}{item.kind[0]}" for item in items
                                                      if item.vpn != direct and item.grant <= first_hit + 4))
 
-        # So w + 1 <= first_hit and last_miss <= w. A lookup taken at the end of w+2 or later sees the
-        # flag and hits, one addressed in w or earlier cannot see the entry, and one taken by w+1 and
-        # addressed from w+1 on may do either.
+        # So w + 1 <= first_hit and last_miss <= w. The fill was picked in p <= w - 3 and the flag reads
+        # 1 from p+2, so a lookup taken at the end of w-1 or later and addressed after w hits, one
+        # addressed in w or earlier cannot see the entry, and one taken by p+1 and addressed after w
+        # may do either.
         for item in items:
             assert item.kind in ("hit", "queued", "full"), f"{label}: a lookup answered {item.kind}"
             if item.vpn == direct:
                 continue
-            if item.taken >= first_hit + 1 and item.kind != "hit":
-                raise AssertionError(f"{label}: a lookup taken at the end of {item.taken}, two cycles after "
-                                     f"the write at {first_hit - 1} or later, answered {item.kind}")
+            if item.taken >= first_hit - 2 and item.grant >= first_hit and item.kind != "hit":
+                raise AssertionError(f"{label}: a lookup taken at the end of {item.taken} and addressed in "
+                                     f"{item.grant}, after the write at {first_hit - 1} or earlier, answered {item.kind}")
             if item.grant <= last_miss and item.kind == "hit":
                 raise AssertionError(f"{label}: a lookup addressed in {item.grant}, before the write, hit")
-            if item.taken <= last_miss + 1 and item.grant >= first_hit:
+            if item.taken <= last_miss and item.grant >= first_hit:
                 window.append((set_large, item.kind))
 
         # Exactly one entry of P: after the walks that followed the remap, a bump of the new owner
@@ -2680,8 +2681,8 @@ async def flag_stale_64k(dut):
                     f"{label}: page {vpn:#x} still answered {answer[1]} from owner {owner} after the bump of owner {new_owner}"
             await h.settle()
         h.walk_delay = (20, 20)
-    dut._log.info("lookups taken before the write and addressed after it, (set, answer): %s", window)
-    assert window, "no lookup was taken before the write and addressed after it"
+    dut._log.info("lookups that waited in their channel across the write, (set, answer): %s", window)
+    assert window, "no lookup waited in its channel across the write"
     h.summary()
 
 
