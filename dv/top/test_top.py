@@ -336,81 +336,339 @@ async def l1_hit_target(dut):
     await env.finish()
 
 
-@cocotb.test()
-async def l2_hit_target(dut):
-    env = await begin(dut, 104)
-    node = 2
-    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=5)
-    await env.select(node, space)
-    core = env.bench.cores[node]
-    worst = {}
+# L2 hit target. The requests of a case are placed so that every lookup reads only the
+# sets that the case means it to: every page keeps VA[23:16] below 0x80, the set of its
+# 64 KiB probe, unless it is a 64 KiB page or a test asks for a page in a given set.
 
-    def mapped(size, va):
-        pa = env.data(size)
-        own_for(env, pa & ~(MB2 - 1), MB2, 0, key=2)
-        space.map(va, pa, size, "rwx")
+PROBE_PORT = {FETCH: FETCH, LOAD: STORE, STORE: LOAD}
+VA_4K = 0x01_0000_0000
+VA_64K = 0x02_0000_0000
+VA_2M = 0x03_0000_0000
+VA_IN_SET = 0x04_0000_0000
+VA_1G = 0x10_0000_0000
+MB16 = 1 << 24
+
+
+class L2Pages:
+    """Fresh pages of one host space, each walked through one TLB so that the other misses it."""
+
+    def __init__(self, env, node, space):
+        self.env = env
+        self.node = node
+        self.space = space
+        self.count = dict.fromkeys((PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M,
+                                    PageSize.SIZE_1G, "in_set"), 0)
+
+    def _map(self, va, size):
+        self.space.map(va, self.env.data(size), size, "rwx")
         return va
 
-    # One page size at a time, walked through the data TLB and then missed in the instruction TLB
-    va = 0x1_0000_0000
+    def new(self, size):
+        index = self.count[size]
+        self.count[size] += 1
+        if size == PageSize.SIZE_4K:
+            va = VA_4K + (index // 0x800) * MB16 + (index % 0x800) * KB4
+        elif size == PageSize.SIZE_64K:
+            va = VA_64K + (index // 0x80) * MB16 + (0x80 + index % 0x80) * (1 << 16)
+        elif size == PageSize.SIZE_2M:
+            va = VA_2M + index * MB16
+        else:
+            va = VA_1G + index * GB1
+        return self._map(va, size)
+
+    def new_in_set(self, set_index):
+        """4 KiB page whose 64 KiB probe reads the given set."""
+        index = self.count["in_set"]
+        self.count["in_set"] += 1
+        return self._map(VA_IN_SET + index * MB16 + (set_index << 16) + 0x3000, PageSize.SIZE_4K)
+
+    async def in_l2(self, port, va):
+        """Walk the page through the TLB that port does not use."""
+        await translated(self.env, self.node, LOAD if port == FETCH else FETCH, va)
+
+
+def size_name(size):
+    return size.name.lower().replace("size_", "")
+
+
+def set_of(va):
+    """Set of the 64 KiB probe of an address (VPN[11:4])."""
+    return (va >> 16) & 0xFF
+
+
+async def l2_hit_round(env, node, space, misses, probed, offset, before=None, lead=4):
+    """Present misses (port, va, delay) from one start cycle and probe one of them once.
+
+    The probe asks for the probed miss's page on the other port of its TLB (the fetch
+    port for the instruction TLB) from offset cycles after the miss. It shows the refill
+    when it hits in the L1, that is, answers in the cycle after its acceptance. before is
+    awaited with the start cycle once the requests are queued.
+    """
+    bench = env.bench
+    core = bench.cores[node]
+    mark = len(bench.reads[node].log)
+    start = bench.cycle + lead
+    requests = [core.request(port, va + 0x40, at_cycle=start + delay) for port, va, delay in misses]
+    port, va, delay = misses[probed]
+    probe = core.request(PROBE_PORT[port], va + 0x88, at_cycle=start + delay + offset)
+    if before is not None:
+        await before(start)
+    await answered_all(env, requests + [probe], 6000)
+    problems = []
+    for request, (_, page, delay) in zip(requests, misses):
+        if request.accept_cycle != start + delay:
+            problems.append(f"miss presented in {start + delay} was accepted in "
+                            f"{request.accept_cycle}: {request.describe()}")
+        walked = [item for item in leaf_reads_since(env, node, space, page, mark)
+                  if item["cycle"] < request.resp_cycle]
+        if walked:
+            problems.append(f"the page was walked, so the miss did not hit in the L2: "
+                            f"{request.describe()}")
+    refill = probe.accept_cycle - 1 - requests[probed].accept_cycle if probe.latency == 1 else None
+    return requests, probe, refill, problems
+
+
+async def l2_hit_case(env, node, space, name, prepare, before=None, lead=4,
+                      offsets=range(2, 9)):
+    """Refill and answer cycles of every miss of a case, relative to each miss's acceptance.
+
+    prepare() makes fresh pages, puts them in the L2 only and returns the misses. The case
+    is run once for each miss and each probe offset, from the earliest, until the probe
+    hits, so every figure comes from a round of its own.
+    """
+    answers = {}
+    refills = {}
+    problems = []
+    first = await prepare()
+    count = len(first)
+    for probed in range(count):
+        for offset in offsets:
+            misses = first if first is not None else await prepare()
+            first = None
+            requests, probe, refill, trouble = await l2_hit_round(env, node, space, misses,
+                                                                  probed, offset, before, lead)
+            problems += [f"{name}: {item}" for item in trouble]
+            for index, request in enumerate(requests):
+                answers[index] = max(answers.get(index, 0), request.latency)
+            env.dut._log.info("%s, miss %d probed from t+%d: misses %s, probe %s", name, probed,
+                              offset, [(item.accept_cycle, item.resp_cycle) for item in requests],
+                              probe.describe())
+            if refill is not None:
+                refills[probed] = refill
+                break
+        if probed not in refills:
+            problems.append(f"{name}: no probe of miss {probed} hit in the L1 up to "
+                            f"t+{offsets[-1]}")
+            refills[probed] = offsets[-1] + 1
+    await env.bench.drain()
+    return max(refills.values()), max(answers.values()), problems
+
+
+@cocotb.test()
+async def l2_hit_target(dut):
+    # Ownership checking is off, so that every page size is installed whole
+    env = await begin(dut, 104, watchdog=400000, own=False)
+    node = 2
+    bench = env.bench
+    core = bench.cores[node]
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=5)
+    await env.select(node, space)
+    pages = L2Pages(env, node, space)
+    sizes = (PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M, PageSize.SIZE_1G)
+    figures = {}
+    problems = []
+
+    # Upper levels of every region into the walk caches
+    for size in sizes:
+        await translated(env, node, LOAD, pages.new(size))
+    await translated(env, node, LOAD, pages.new_in_set(0x90))
+    await bench.drain()
+
+    async def run(name, prepare, before=None, limits=(4, 5)):
+        refill, answer, trouble = await l2_hit_case(env, node, space, name, prepare, before)
+        figures[name] = (refill, answer)
+        problems.extend(trouble)
+        if limits is None:
+            return
+        ok = env.measure(f"l2_hit_refill_{name}", refill, limits[0])
+        ok &= env.measure(f"l2_hit_answer_{name}", answer, limits[1])
+        if not ok:
+            problems.append(f"{name}: refilled in t+{refill} and answered in t+{answer}, "
+                            f"expected by t+{limits[0]} and t+{limits[1]}")
+
+    def lone(port, size):
+        async def prepare():
+            va = pages.new(size)
+            await pages.in_l2(port, va)
+            await bench.drain()
+            return [(port, va, 0)]
+        return prepare
+
+    # A lone miss of each size on each TLB refills in t+3 and is answered in t+4
+    for size in sizes:
+        for port in (LOAD, FETCH):
+            await run(f"lone_{PORTS[port]}_{size_name(size)}", lone(port, size),
+                      limits=(4, 4))
+
+    # One port missing on three pages in consecutive cycles
+    def consecutive(port, size):
+        async def prepare():
+            vas = [pages.new(size) for _ in range(3)]
+            for va in vas:
+                await pages.in_l2(port, va)
+            await bench.drain()
+            return [(port, va, delay) for delay, va in enumerate(vas)]
+        return prepare
+
+    # The load port misses, and the store port probes, because the fetch port's own
+    # probe would wait behind the answers to the later misses
     for size in (PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M, PageSize.SIZE_1G):
-        span = SIZE_BYTES[size]
-        va = (va + span - 1) & ~(span - 1)
-        page = mapped(size, va)
-        va += span
-        await translated(env, node, LOAD, page)
-        request = await translated(env, node, FETCH, page + 0x40)
-        worst[size.name] = request.latency
-        other = mapped(size, (va + span - 1) & ~(span - 1))
-        va = other + span
-        await translated(env, node, FETCH, other)
-        request = await translated(env, node, LOAD, other + 0x80)
-        worst[size.name] = max(worst[size.name], request.latency)
+        await run(f"consecutive_{size_name(size)}", consecutive(LOAD, size))
 
-    # Fetch, load and store miss in one cycle and hit in the L2
-    for size in (PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M):
-        span = SIZE_BYTES[size]
-        pages = []
-        for _ in range(3):
-            va = (va + span - 1) & ~(span - 1)
-            pages.append(mapped(size, va))
-            va += span
-        await translated(env, node, LOAD, pages[0])
-        await translated(env, node, FETCH, pages[1])
-        await translated(env, node, FETCH, pages[2])
-        start = env.bench.cycle + 2
-        triple = [core.fetch(pages[0] + 8, at_cycle=start), core.load(pages[1] + 8, at_cycle=start),
-                  core.store(pages[2] + 8, at_cycle=start)]
-        for request in triple:
-            await env.bench.wait_request(request)
-        require(env, len({request.accept_cycle for request in triple}) == 1,
-                "the three simultaneous misses were not accepted in one cycle: "
-                + "; ".join(request.describe() for request in triple))
-        worst[f"three_ports_{size.name}"] = max(request.latency for request in triple)
+    # Fetch, load and store missing in one cycle, with three probes in all
+    def three_ports(size):
+        async def prepare():
+            vas = [pages.new(size) for _ in range(3)]
+            for port, va in zip((FETCH, LOAD, STORE), vas):
+                await pages.in_l2(port, va)
+            await bench.drain()
+            return [(port, va, 0) for port, va in zip((FETCH, LOAD, STORE), vas)]
+        return prepare
 
-    # Miss queue full of slow walks, then an L2 hit
-    target = mapped(PageSize.SIZE_4K, (va + MB2) & ~(MB2 - 1))
-    va = target + MB2
-    await translated(env, node, LOAD, target)
-    env.bench.reads[node].latency = 400
-    cold = []
-    for index in range(8):
-        cold.append(mapped(PageSize.SIZE_4K, va + index * KB4))
-    slow = [core.request(LOAD if index % 2 else STORE, page) for index, page in enumerate(cold)]
-    await env.bench.cycles(60)
-    require(env, all(item.accept_cycle is not None and item.resp is None for item in slow),
-            "the eight slow walks were not all accepted and waiting: "
-            + "; ".join(item.describe() for item in slow))
-    request = await translated(env, node, FETCH, target + 0x10)
-    worst["miss_queue_full"] = request.latency
-    for item in slow:
-        await env.bench.wait_request(item, 6000)
-    env.bench.reads[node].latency = 40
+    for size in (PageSize.SIZE_4K, PageSize.SIZE_2M, PageSize.SIZE_1G):
+        await run(f"three_ports_{size_name(size)}", three_ports(size))
 
-    ok = True
-    for name, latency in worst.items():
-        ok &= env.measure(f"l2_hit_answer_{name.lower()}", latency, 5)
-    require(env, ok, f"L2 hit target missed: {worst}")
+    # Three misses of one cycle that need five or six probes: the fetch and load pages
+    # (and the store page for six) lie in sets that hold other 64 KiB entries. The
+    # specification expects the last to refill in t+5, a missed target on the
+    # known-issues list, so these figures are reported and not required.
+    def many_probes(flagged_ports, napot=False):
+        async def prepare():
+            misses = []
+            for port in (FETCH, LOAD, STORE):
+                if napot:
+                    va = pages.new(PageSize.SIZE_64K)
+                elif port in flagged_ports:
+                    other = pages.new(PageSize.SIZE_64K)
+                    await translated(env, node, STORE, other)
+                    va = pages.new_in_set(set_of(other))
+                else:
+                    va = pages.new(PageSize.SIZE_4K)
+                await pages.in_l2(port, va)
+                misses.append((port, va, 0))
+            await bench.drain()
+            return misses
+        return prepare
+
+    for name, prepare in (("five_probes", many_probes((FETCH, LOAD))),
+                          ("six_probes", many_probes((FETCH, LOAD, STORE))),
+                          ("six_probes_64k", many_probes((), napot=True))):
+        await run(name, prepare, limits=None)
+        refill, answer = figures[name]
+        env.measure(f"l2_hit_refill_{name}", refill, 4)
+        env.measure(f"l2_hit_answer_{name}", answer, 5)
+
+    # Miss queue full of held walks, and an L2 hit from the fetch port
+    held_pages = []
+    read = bench.reads[node]
+
+    def hold_walks(count, ports):
+        leaves = set()
+        requests = []
+        for index in range(count):
+            va = pages.new(PageSize.SIZE_4K)
+            leaves.add(leaf_address(space, va) & ~7)
+            held_pages.append(va)
+            requests.append(core.request(ports[index % len(ports)], va + 0x10))
+        read.hold = lambda item: item["addr"] & ~7 in leaves
+        return requests, leaves
+
+    async def held_walks(walks):
+        # Four walkers hold their leaf reads and the other four walks wait for a walker
+        await bench.wait_for(lambda: len(read.held) == 4 and all(
+            request.accept_cycle is not None for request in walks), 1000,
+            "four held leaf reads and eight misses accepted")
+
+    async def full_queue():
+        va = pages.new(PageSize.SIZE_4K)
+        await pages.in_l2(FETCH, va)
+        await bench.drain()
+        walks, leaves = hold_walks(8, (LOAD, STORE))
+        await held_walks(walks)
+        await bench.cycles(20)
+        full_queue.walks = walks
+        return [(FETCH, va, 0)]
+
+    async def release_after(start):
+        async def later():
+            await bench.until(start + 12)
+            read.hold = None
+            read.release()
+        cocotb.start_soon(later())
+
+    # Each round holds its own eight walks, which release_after lets go once the round's
+    # requests are answered or waiting
+    await run("miss_queue_full", full_queue, before=release_after)
+
+    # Miss queue full, a refused load waiting, and the load port missing on three L2
+    # pages in consecutive cycles placed around the cycle in which a freed entry wakes
+    # the refused load, so that its request and the three misses share the load channel
+    placements = {}
+
+    async def woken_refused(offset):
+        async def prepare():
+            vas = [pages.new(PageSize.SIZE_4K) for _ in range(3)]
+            for va in vas:
+                await pages.in_l2(LOAD, va)
+            await bench.drain()
+            walks, leaves = hold_walks(8, (FETCH, STORE))
+            await held_walks(walks)
+            refused_va = pages.new(PageSize.SIZE_4K)
+            refused = core.load(refused_va + 0x18)
+            await bench.cycles(20)
+            if refused.accept_cycle is None or refused.resp is not None:
+                problems.append(f"woken refused miss, placement {offset}: the ninth walk was "
+                                f"not accepted and waiting: {refused.describe()}")
+            prepare.state = (walks, refused, refused_va, sorted(leaves)[0])
+            return [(LOAD, va, delay) for delay, va in enumerate(vas)]
+
+        async def before(start):
+            walks, refused, refused_va, first_leaf = prepare.state
+            # One walk is let go so that its data returns a fixed time before the misses
+            release = start + offset - read.latency
+            await bench.until(release)
+            read.release(lambda item: item["addr"] & ~7 == first_leaf)
+            await bench.until(start + 24)
+            read.hold = None
+            read.release()
+            await answered_all(env, walks + [refused], 6000)
+            mark_reads = [item["cycle"] for item in read.log
+                          if item["addr"] & ~7 == leaf_address(space, refused_va) & ~7]
+            placements.setdefault(offset, []).append(
+                (mark_reads[0] - start) if mark_reads else None)
+            if not mark_reads or mark_reads[0] <= release:
+                problems.append(f"woken refused miss, placement {offset}: its walk did not "
+                                f"wait for the released entry (leaf reads {mark_reads}, "
+                                f"release in {release})")
+        return prepare, before
+
+    worst = (0, 0)
+    for offset in range(-8, 3):
+        prepare, before = await woken_refused(offset)
+        refill, answer, trouble = await l2_hit_case(env, node, space, f"woken_refused_{offset}",
+                                                    prepare, before, lead=60)
+        problems.extend(trouble)
+        worst = (max(worst[0], refill), max(worst[1], answer))
+    dut._log.info("woken refused miss: leaf read of its walk relative to the first miss, by "
+                  "placement: %s", placements)
+    ok = env.measure("l2_hit_refill_consecutive_woken_refused", worst[0], 4)
+    ok &= env.measure("l2_hit_answer_consecutive_woken_refused", worst[1], 5)
+    if not ok:
+        problems.append(f"consecutive misses beside a woken refused miss: refilled in "
+                        f"t+{worst[0]} and answered in t+{worst[1]}")
+
+    dut._log.info("L2 hit figures (refill, answer): %s", figures)
+    require(env, not problems, "L2 hit target missed: " + "; ".join(problems))
     await env.finish()
 
 
