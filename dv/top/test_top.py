@@ -2928,3 +2928,414 @@ async def l2_hit_beside_walk_answers(dut):
     require(env, all(latency == 3 for latency in latencies),
             f"L2 hits among the answers of a walk took {latencies} cycles, expected 3")
     await env.finish()
+
+
+# Registered responses across bumps, shootdowns, CSR writes and resets
+
+def bump_cycle_of_stream(stream, old_epoch):
+    """Bump cycle shown by requests of an L1-hit page presented every cycle.
+
+    A hit accepted in the bump cycle still carries the old epoch, and the owner's entry
+    is gone from the next cycle on. Returns None unless the stream was accepted in
+    consecutive cycles across the bump.
+    """
+    old = [request for request in stream
+           if request.latency == 1 and request.resp["tag_epoch"] == old_epoch]
+    if not old:
+        return None
+    bump = max(request.accept_cycle for request in old)
+    accepted = sorted(request.accept_cycle for request in stream)
+    if bump + 1 not in accepted or any(cycle not in accepted
+                                       for cycle in range(accepted[0], bump + 1)):
+        return None
+    after = [request for request in stream if request.accept_cycle == bump + 1]
+    if any(request.latency == 1 and request.resp["tag_epoch"] == old_epoch
+           for request in after):
+        return None
+    return bump
+
+
+async def local_shootdown_at(env, node, enclave, at_cycle):
+    """Local SHOOTDOWN written from a given cycle, without waiting for DONE."""
+    await env.bench.until(at_cycle)
+    return await env.shootdown(node, enclave, scope_all=False, wait=False)
+
+
+async def done_after_tokens(env, node, enclave, held, name, problems):
+    """Release the held tokens, wait for DONE and check that it came after every old token."""
+    monitor = env.bench.monitors[node]
+    status = await monitor.read(regs.SD_STATUS)
+    if status & regs.SD_DONE and held:
+        problems.append(f"{name}: DONE with {len(held)} tokens of the old epoch held")
+    env.bench.cores[node].release_tokens()
+    record = await env.wait_done(node)
+    late = [request for request in held if request.retire_cycle is None
+            or request.retire_cycle >= record["done_cycle"]]
+    if late:
+        problems.append(f"{name}: DONE in {record['done_cycle']} before the token of "
+                        + "; ".join(request.describe() for request in late[:2]))
+    return record
+
+
+@cocotb.test()
+async def rt3_waiting_answer_across_shootdown(dut):
+    env = await begin(dut, 149, watchdog=120000)
+    node = 1
+    enclave = 5
+    bench = env.bench
+    core = bench.cores[node]
+    space = enclave_space(env, enclave, asid=29)
+    await env.select(node, space)
+    pages = enclave_pages(env, space, enclave, 40, 0xEE00_0000)
+    observed = enclave_pages(env, space, enclave, 20, 0xEE80_0000)
+    await env.flush_ownership()
+
+    # The shootdown's bump cycle is read off a stream of fetch hits of another page of
+    # the enclave, which the bump clears from the instruction TLB
+    async def trial(va, watch, offset, loads):
+        await translated(env, node, FETCH, watch)
+        await in_l2_only(env, node, LOAD, va)
+        old_epoch = env.model.epoch(node, enclave)
+        core.hold_tokens()
+        mark = len(bench.reads[node].log)
+        issue = bench.cycle + 24
+        start = issue + delay - offset
+        requests = [core.load(va + 0x10 + 8 * step, at_cycle=start + step)
+                    for step in range(loads)]
+        stream = [core.fetch(watch + 4 * step, at_cycle=issue - 4 + step) for step in range(30)]
+        await local_shootdown_at(env, node, enclave, issue)
+        await answered_all(env, requests + stream)
+        bump = bump_cycle_of_stream(stream, old_epoch)
+        walked = [item["cycle"] for item in leaf_reads_since(env, node, space, va, mark)]
+        return requests, stream, bump, issue, walked, old_epoch
+
+    # Calibration: the bump's delay after the write, with no answer waiting
+    delay = 40
+    _, stream, bump, issue, _, _ = await trial(pages[0], observed[0], 0, 1)
+    require(env, bump is not None, "the fetch stream did not show the bump cycle: "
+            + "; ".join(request.describe() for request in stream))
+    delay = bump - issue
+    problems = []
+    await done_after_tokens(env, node, enclave, [], "calibration", problems)
+    dut._log.info("a local SHOOTDOWN takes effect %d cycles after its write begins", delay)
+
+    # Loads of one page accepted in t, t+1 and t+2 all wait on one L2 hit, whose answer
+    # reaches the three slots in one cycle and loads the response register one a cycle
+    # from t+3. The bump falls on each of t+2 to t+7. An answer loaded up to the bump
+    # cycle keeps the old epoch and holds DONE until its token returns. One loaded later
+    # was made stale while it waited, is looked up again, misses the cleared entry and
+    # walks, and carries the new epoch.
+    seen = set()
+    for index, offset in enumerate(range(2, 8)):
+        va = pages[1 + index]
+        requests, stream, bump, _, walked, old_epoch = await trial(va, observed[1 + index],
+                                                                   offset, 3)
+        name = f"bump in t+{offset}"
+        if bump is None:
+            problems.append(f"{name}: the fetch stream did not show the bump cycle")
+            await done_after_tokens(env, node, enclave, [], name, problems)
+            continue
+        where = bump - requests[0].accept_cycle
+        seen.add(where)
+        name = f"bump in t+{where} (cycle {bump})"
+        held = [request for request in requests + stream
+                if request.resp["tag_epoch"] == old_epoch and not request.fault]
+        dut._log.info("%s: loads %s, leaf reads %s", name,
+                      [(request.accept_cycle, request.resp_cycle, request.resp["tag_epoch"])
+                       for request in requests], walked)
+        for request in requests:
+            loaded = request.resp_cycle - 1
+            epoch = request.resp["tag_epoch"]
+            if loaded <= bump:
+                if epoch != old_epoch:
+                    problems.append(f"{name}: loaded in {loaded}, expected the old epoch "
+                                    f"{old_epoch}: {request.describe()}")
+            elif epoch != (old_epoch + 1) % 256 or not any(
+                    bump <= cycle < request.resp_cycle for cycle in walked):
+                problems.append(f"{name}: loaded after the bump, expected a walk after it and "
+                                f"the new epoch: {request.describe()}")
+        await done_after_tokens(env, node, enclave, held, name, problems)
+    require(env, {3, 4, 5} <= seen, f"the bumps fell only in t+{sorted(seen)}")
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def rt4_shootdown_waits_for_loaded_translation(dut):
+    env = await begin(dut, 150, watchdog=80000)
+    node = 2
+    enclave = 5
+    bench = env.bench
+    core = bench.cores[node]
+    space = enclave_space(env, enclave, asid=30)
+    await env.select(node, space)
+    pages = enclave_pages(env, space, enclave, 12, 0xEF00_0000)
+    await env.flush_ownership()
+    problems = []
+
+    # Fetch, load and store hit every cycle across the bump of a local shootdown. The
+    # hits accepted in the bump cycle are loaded into the response registers then, with
+    # the old epoch, and counted a cycle later. Every other token returns, and DONE must
+    # wait for theirs.
+    for round_index in range(3):
+        fetch_va, data_va = pages[2 * round_index:2 * round_index + 2]
+        await translated(env, node, FETCH, fetch_va)
+        await translated(env, node, LOAD, data_va)
+        await translated(env, node, STORE, data_va + 8)
+        await bench.drain()
+        old_epoch = env.model.epoch(node, enclave)
+        core.hold_tokens()
+        issue = bench.cycle + 8
+        begin_cycle = issue - 2 + round_index
+        streams = [[core.request(port, (fetch_va if port == FETCH else data_va) + 8 * step,
+                                 at_cycle=begin_cycle + step) for step in range(24)]
+                   for port in (FETCH, LOAD, STORE)]
+        await local_shootdown_at(env, node, enclave, issue)
+        everything = [request for stream in streams for request in stream]
+        await answered_all(env, everything)
+        bumps = {bump_cycle_of_stream(stream, old_epoch) for stream in streams}
+        name = f"round {round_index}"
+        if len(bumps) != 1 or None in bumps:
+            problems.append(f"{name}: the streams showed bump cycles {bumps}")
+            await done_after_tokens(env, node, enclave, [], name, problems)
+            continue
+        bump = bumps.pop()
+        loaded = [request for request in everything if request.accept_cycle == bump]
+        old = [request for request in everything if request.resp["tag_epoch"] == old_epoch]
+        dut._log.info("%s: bump in %d, %d translations of the old epoch, %d loaded in the "
+                      "bump cycle", name, bump, len(old), len(loaded))
+        if len(loaded) != 3 or any(request not in old for request in loaded):
+            problems.append(f"{name}: expected three hits with the old epoch loaded in the bump "
+                            f"cycle, got " + "; ".join(request.describe() for request in loaded))
+
+        # Every token but those of the bump cycle's translations
+        for port in core.ports:
+            keep = [request for request in port.held if request in loaded]
+            rest = [request for request in port.held if request not in loaded]
+            port.held = keep
+            for request in rest:
+                port.schedule_token(request, bench.cycle + 1)
+        await bench.cycles(60)
+        monitor = bench.monitors[node]
+        status = await monitor.read(regs.SD_STATUS)
+        if status & regs.SD_DONE:
+            problems.append(f"{name}: DONE while the tokens of the translations loaded in the "
+                            f"bump cycle were held: "
+                            + "; ".join(request.describe() for request in loaded))
+        await monitor.write(regs.IRQ_ENABLE, regs.IRQ_SHOOTDOWN_DONE)
+        await monitor.write(regs.IRQ_STATUS, 0x1F)
+        rises = len(bench.irq_rise[node])
+        record = await done_after_tokens(env, node, enclave, loaded, name, problems)
+        last = max(request.retire_cycle for request in loaded)
+        done = record["done_cycle"]
+        later = [cycle for cycle in bench.irq_rise[node][rises:] if cycle > last]
+        if later:
+            done = min(done, later[0])
+        if not env.measure(f"shootdown_after_loaded_token_{name.replace(' ', '')}", done - last,
+                           8):
+            problems.append(f"{name}: DONE {done - last} cycles after the last token")
+        await monitor.write(regs.IRQ_ENABLE, 0)
+        core.hold_tokens(False)
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+async def lone_walk_latency(env, node, warm_va, va):
+    """Latency of a walk that reads only its leaf PTE, once another page has warmed the walk caches."""
+    await translated(env, node, LOAD, warm_va)
+    request = await translated(env, node, LOAD, va)
+    await env.bench.drain()
+    return request.latency
+
+
+@cocotb.test()
+async def csr_write_at_response_load(dut):
+    # Ownership checking is off, so that every walk reads only its leaf PTE and takes a
+    # fixed time
+    env = await begin(dut, 151, watchdog=80000, own=False)
+    node = 2
+    bench = env.bench
+    core = bench.cores[node]
+    first_space = env.space(0, S1Mode.SV39, GMode.BARE, asid=31)
+    second_space = env.space(0, S1Mode.SV39, GMode.BARE, asid=32)
+    pages = {}
+    vas = [0xF000_0000 + index * KB4 for index in range(40)]
+    for va in vas:
+        pages[va] = (env.data(), env.data())
+        first_space.map(va, pages[va][0], PageSize.SIZE_4K, "rwx")
+        second_space.map(va, pages[va][1], PageSize.SIZE_4K, "rwx")
+    second_satp = dict(second_space.csr_writes())[CsrSelect.SATP]
+    await env.select(node, first_space)
+    walk = await lone_walk_latency(env, node, vas[-2], vas[-1])
+    next_va = iter(vas[:-2])
+
+    # satp changes in the cycle in which the response to a load is loaded (L), and in
+    # the cycles either side. The load keeps the context of its acceptance and gets the
+    # first page, or the second when the write came before it. Stores of the page
+    # accepted up to the write get the first page and those accepted after it the second.
+    problems = []
+    loaded_at = {}
+    for kind, load_offset in (("L1 hit", 0), ("L2 hit", 3), ("walk result", walk - 1)):
+        for shift in (-1, 0, 1):
+            va = next(next_va)
+            await env.select(node, first_space)
+            if kind == "L1 hit":
+                await translated(env, node, LOAD, va)
+            elif kind == "L2 hit":
+                await in_l2_only(env, node, LOAD, va)
+            await bench.drain()
+            start = bench.cycle + 3
+            miss = core.load(va + 0x10, at_cycle=start)
+            followers = [core.store(va + 0x18 + 8 * step, at_cycle=start + step)
+                         for step in range(1, 9)]
+            await bench.until(start + load_offset + shift - 1)
+            event = core.write_csr(CsrSelect.SATP, second_satp)
+            written = await bench.wait_event(event, 20, "the satp write")
+            await answered_all(env, [miss] + followers)
+            if written < miss.accept_cycle:
+                name = f"{kind}, satp written before the load's acceptance"
+            else:
+                where = written - (miss.resp_cycle - 1)
+                loaded_at.setdefault(kind, set()).add(where)
+                name = f"{kind}, satp written in L{where:+d}"
+            first_pa, second_pa = pages[va]
+            for request in [miss] + followers:
+                wanted = first_pa if request.accept_cycle <= written else second_pa
+                if request.resp["paddr"] >> 12 != wanted >> 12:
+                    problems.append(f"{name}: expected {wanted:#x}, got {request.describe()}")
+            after = [request for request in followers if request.accept_cycle > written]
+            if not after:
+                problems.append(f"{name}: no store was accepted after the write")
+            dut._log.info("%s: %s", name, miss.describe())
+    for kind, wheres in loaded_at.items():
+        if 0 not in wheres:
+            problems.append(f"{kind}: no write fell in the load cycle, only in L{sorted(wheres)}")
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def reset_at_response_load(dut):
+    env = await begin(dut, 152, watchdog=80000, own=False)
+    node = 3
+    bench = env.bench
+    core = bench.cores[node]
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=33)
+    vas = enclave_pages(env, space, 0, 24, 0xF100_0000, key=0)
+    await env.select(node, space)
+    walk = await lone_walk_latency(env, node, vas[-2], vas[-1])
+    next_va = iter(vas[:-2])
+
+    # Reset in the cycle in which a response is loaded (L) and in the next one, in which
+    # the response register holds it. For an L1 hit the load cycle is the acceptance
+    # cycle, in which a reset would refuse the request, so only the next one is tried.
+    # The request goes with the core and is never answered, a request in the first cycle
+    # after the reset is taken and answered, and the page is walked again.
+    problems = []
+    for kind, load_offset, shifts in (("L1 hit", 0, (1,)), ("L2 hit", 3, (0, 1)),
+                                      ("walk result", walk - 1, (-1, 0, 1))):
+        for shift in shifts:
+            va = next(next_va)
+            await env.select(node, space)
+            if kind == "L1 hit":
+                await translated(env, node, LOAD, va)
+            elif kind == "L2 hit":
+                await in_l2_only(env, node, LOAD, va)
+            await bench.drain()
+            others = [bench.cores[index].load(vas[-1] + 0x40) for index in range(NODES)
+                      if index != node]
+            bench.quiesce[node] = 1
+            start = bench.cycle + 3
+            miss = core.load(va + 0x10, at_cycle=start)
+            await bench.until(start + load_offset + shift - 1)
+            bench.assert_reset(node)
+            reset_cycle = bench.cycle + 1
+            await bench.cycles(4)
+            name = f"{kind}, reset in L{shift:+d}"
+            if miss.accept_cycle != start or miss.resp is not None:
+                problems.append(f"{name}: the load was answered or not taken: {miss.describe()}")
+            bench.release_reset(node)
+            first = core.load(va + 0x18, at_cycle=bench.cycle + 1)
+            await bench.wait_request(first)
+            if first.present_cycle != first.queued_cycle or first.fault \
+                    or first.resp["paddr"] != va + 0x18:
+                problems.append(f"{name}: request in the first cycle after it: "
+                                f"{first.describe()}")
+            await env.select(node, space)
+            mark = len(bench.reads[node].log)
+            again = await translated(env, node, LOAD, va + 0x20)
+            if not leaf_reads_since(env, node, space, va, mark):
+                problems.append(f"{name}: the page was not walked again, so an entry survived "
+                                f"the reset: {again.describe()}")
+            await answered_all(env, others)
+            dut._log.info("%s (reset from cycle %d): after it %s", name, reset_cycle,
+                          again.describe())
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def napot_entry_written_during_lookup(dut):
+    env = await begin(dut, 153, watchdog=120000, own=False)
+    node = 0
+    bench = env.bench
+    core = bench.cores[node]
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=34)
+    await env.select(node, space)
+    pages = L2Pages(env, node, space)
+    walk = await lone_walk_latency(env, node, pages.new(PageSize.SIZE_64K),
+                                   pages.new(PageSize.SIZE_64K))
+
+    # A load walks a 64 KiB page into a set that held no 64 KiB entry. A fetch of the
+    # page misses in the instruction TLB near the walk's fill, beside a store whose L2
+    # hit needs both probes, so that the fetch's lookup can wait in its channel while
+    # the fill writes the entry. Its 64 KiB flag may miss the entry, and it then walks
+    # again. Either way the page translates as the tables say, and it hits in both
+    # first-level TLBs afterwards.
+    problems = []
+    walked_again = []
+    napot = []
+    busy = [pages.new(PageSize.SIZE_64K) for _ in range(17)]
+    for va in busy:
+        await pages.in_l2(STORE, va)
+    await bench.drain()
+    for index, offset in enumerate(range(-12, 5)):
+        va = pages.new(PageSize.SIZE_64K)
+        napot.append(va)
+        # A fetch address whose 4 KiB probe reads another set than the 64 KiB probe
+        fetch_va = va + 0x3000 if ((va >> 12) & 0xFF) != set_of(va) else va + 0x5000
+        mark = len(bench.reads[node].log)
+        start = bench.cycle + 3
+        load = core.load(va + 0x10, at_cycle=start)
+        fetch = core.fetch(fetch_va + 0x20, at_cycle=start + walk + offset)
+        store = core.store(busy[index] + 0x30, at_cycle=start + walk + offset)
+        await answered_all(env, [load, fetch, store])
+        reads = sum(len(leaf_reads_since(env, node, space, va + slot * KB4, mark))
+                    for slot in range(16))
+        if reads > 1:
+            walked_again.append(offset)
+        name = f"fetch {offset:+d} cycles from the walk's answer"
+        dut._log.info("%s: load %d-%d, fetch %d-%d, store %d-%d, %d leaf reads", name,
+                      load.accept_cycle, load.resp_cycle, fetch.accept_cycle, fetch.resp_cycle,
+                      store.accept_cycle, store.resp_cycle, reads)
+        for port, address in ((FETCH, fetch_va + 0x40), (LOAD, va + 0x48)):
+            again = await translated(env, node, port, address)
+            if again.latency != 1:
+                problems.append(f"{name}: the page did not hit in the L1 afterwards: "
+                                f"{again.describe()}")
+        await bench.drain()
+
+    # Fill the instruction TLB with other pages, then every 64 KiB page hits in the L2
+    for _ in range(40):
+        await translated(env, node, FETCH, pages.new(PageSize.SIZE_4K))
+    await bench.drain()
+    for va in napot:
+        mark = len(bench.reads[node].log)
+        again = await translated(env, node, FETCH, va + 0x3800)
+        if any(leaf_reads_since(env, node, space, va + slot * KB4, mark) for slot in range(16)) \
+                or again.latency > 5:
+            problems.append(f"{va:#x}: expected an L2 hit once the instruction TLB had dropped "
+                            f"it, got {again.describe()}")
+    dut._log.info("fetches that walked again, by offset: %s", walked_again)
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
