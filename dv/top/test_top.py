@@ -2353,12 +2353,12 @@ async def outcomes_by_access(dut):
 
 # L2 lookup pipeline: address, compare and answer cycles
 
-def leaf_address(space, va):
-    return space.stage1.host_pte_address(va, 0)
+def leaf_address(space, va, level=0):
+    return space.stage1.host_pte_address(va, level)
 
 
-def leaf_reads_since(env, node, space, va, mark):
-    leaf = leaf_address(space, va)
+def leaf_reads_since(env, node, space, va, mark, level=0):
+    leaf = leaf_address(space, va, level)
     return [item for item in env.bench.reads[node].log[mark:] if item["addr"] & ~7 == leaf & ~7]
 
 
@@ -2380,37 +2380,42 @@ async def l2_answer_cycle_hits(dut):
     pages = enclave_pages(env, space, 0, 6, 0xE100_0000, key=6)
     problems = []
 
-    # One miss in t hits the L2 and is answered in t+3. Requests for the page accepted in
-    # t+3 and t+4 find the refilled entry and answer in the next cycle.
+    # One miss in t hits the L2, refills the L1 in t+3 and is answered in t+4. A request
+    # of the page on the other port of the TLB accepted in t+3 hits the arriving entry.
+    # The missing port's ready is low in t+3, so its own request presented then is taken
+    # in t+4 and hits the array. Either is answered in the cycle after its acceptance.
     cases = [(LOAD, LOAD), (LOAD, STORE), (STORE, STORE), (STORE, LOAD), (FETCH, FETCH)]
     for index, (port, follower) in enumerate(cases):
         va = pages[index]
         await in_l2_only(env, node, port, va)
         mark = len(bench.reads[node].log)
         start = bench.cycle + 2
-        answer = start + 3
+        refill = start + 3
         miss = core.request(port, va + 0x10, at_cycle=start)
-        first = core.request(follower, va + 0x20, at_cycle=answer)
-        second = core.request(follower, va + 0x28, at_cycle=answer + 1)
+        first = core.request(follower, va + 0x20, at_cycle=refill)
+        second = core.request(follower, va + 0x28, at_cycle=refill + 1)
         await answered_all(env, [miss, first, second])
         name = f"{PORTS[port]} miss, {PORTS[follower]} lookups"
         if leaf_reads_since(env, node, space, va, mark):
             problems.append(f"{name}: the page was walked again, so the miss did not hit the L2")
-        if (miss.accept_cycle, miss.resp_cycle) != (start, start + 3):
+        if (miss.accept_cycle, miss.resp_cycle) != (start, start + 4):
             problems.append(f"{name}: miss accepted in {miss.accept_cycle} and answered in "
-                            f"{miss.resp_cycle}, expected {start} and {start + 3}")
-        for request, cycle in ((first, answer), (second, answer + 1)):
+                            f"{miss.resp_cycle}, expected {start} and {start + 4}")
+        taken = refill if follower != port else refill + 1
+        for request, cycle in ((first, taken), (second, taken + 1)):
             if (request.accept_cycle, request.resp_cycle) != (cycle, cycle + 1):
-                problems.append(f"{name}: request presented in {cycle} accepted in "
-                                f"{request.accept_cycle} and answered in {request.resp_cycle}, "
-                                f"expected {cycle} and {cycle + 1}")
+                problems.append(f"{name}: request presented in {request.queued_cycle} accepted "
+                                f"in {request.accept_cycle} and answered in "
+                                f"{request.resp_cycle}, expected {cycle} and {cycle + 1}")
         dut._log.info("%s: miss %d-%d, lookups %d-%d and %d-%d", name, miss.accept_cycle,
                       miss.resp_cycle, first.accept_cycle, first.resp_cycle,
                       second.accept_cycle, second.resp_cycle)
 
     # Fetch, load and store miss in t on 64 KiB pages, so that every lookup needs both
-    # probes. Their address cycles are t+1 to t+3, they answer in t+3 to t+5, and lookups
-    # of all three pages accepted in t+5 hit.
+    # probes. That is six probes, so the lookups are granted one a cycle from t+1, refill
+    # in t+3 to t+5 and are answered in t+4 to t+6, and lookups of all three pages
+    # accepted in t+6 hit. The last refill misses the L2-hit target, as the known-issues
+    # list gives.
     va = 0xE200_0000
     napot = []
     for _ in range(3):
@@ -2429,22 +2434,22 @@ async def l2_answer_cycle_hits(dut):
     triple = [core.fetch(napot[0] + 0x100, at_cycle=start),
               core.load(napot[1] + 0x100, at_cycle=start),
               core.store(napot[2] + 0x100, at_cycle=start)]
-    later = [core.fetch(napot[0] + 0x200, at_cycle=start + 5),
-             core.load(napot[1] + 0x200, at_cycle=start + 5),
-             core.store(napot[2] + 0x200, at_cycle=start + 5)]
+    later = [core.fetch(napot[0] + 0x200, at_cycle=start + 6),
+             core.load(napot[1] + 0x200, at_cycle=start + 6),
+             core.store(napot[2] + 0x200, at_cycle=start + 6)]
     await answered_all(env, triple + later)
     if len(bench.reads[node].log) != mark:
         problems.append("three 64 KiB misses: memory was read, so they did not all hit the L2")
     cycles = sorted(request.resp_cycle for request in triple)
     if [request.accept_cycle for request in triple] != [start] * 3 or cycles != [
-            start + 3, start + 4, start + 5]:
+            start + 4, start + 5, start + 6]:
         problems.append(f"three 64 KiB misses accepted in "
                         f"{[request.accept_cycle for request in triple]} and answered in "
-                        f"{cycles}, expected {start} and {start + 3} to {start + 5}")
+                        f"{cycles}, expected {start} and {start + 4} to {start + 6}")
     for request in later:
-        if (request.accept_cycle, request.resp_cycle) != (start + 5, start + 6):
+        if (request.accept_cycle, request.resp_cycle) != (start + 6, start + 7):
             problems.append(f"lookup after the three misses: {request.describe()}, expected "
-                            f"accepted in {start + 5} and answered in {start + 6}")
+                            f"accepted in {start + 6} and answered in {start + 7}")
     require(env, not problems, "; ".join(problems))
     await env.finish()
 
@@ -2477,16 +2482,28 @@ async def l2_lookup_across_bump(dut):
                   calibration["cycle"])
 
     # A bump in the address, compare or answer cycle makes the lookup stale, and it is
-    # made again at least four cycles after its answer cycle. A bump of the page's owner
-    # has also cleared the entry, so the page is walked and answered with the new epoch.
-    # A bump of another enclave leaves the entry, so the lookup hits again. A bump in
-    # the miss cycle or after the answer cycle leaves the lookup alone.
+    # made again at least four cycles after its answer cycle, so it is answered in t+8 at
+    # the earliest. A bump of the page's owner has also cleared the entry, so the page is
+    # walked and answered with the new epoch. A bump of another enclave leaves the entry,
+    # so the lookup hits again. A bump in the miss cycle, or in t+4 once the answer has
+    # been loaded into the response register, leaves the lookup alone. The same holds for
+    # 2 MiB pages, which hit in the superpage array.
+    superpages = []
+    for index in range(14):
+        pa = env.data(PageSize.SIZE_2M)
+        own_for(env, pa, MB2, enclave)
+        va = 0x1_4000_0000 + index * MB2
+        space.map(va, pa, PageSize.SIZE_2M, "rwx")
+        superpages.append(va)
+    await env.flush_ownership()
     problems = []
     seen = set()
     plan = [(bumped, offset) for bumped in (enclave, other) for offset in (0, 1, 2, 3, 4)]
     plan += [(enclave, 1), (enclave, 2), (enclave, 3), (other, 2)]
-    for index, (bumped, offset) in enumerate(plan):
-        va = pages[1 + index]
+    trials = [(PageSize.SIZE_4K, va, step) for va, step in zip(pages[1:], plan)]
+    trials += [(PageSize.SIZE_2M, va, step) for va, step in zip(superpages, plan)]
+    for size, va, (bumped, offset) in trials:
+        level = 1 if size == PageSize.SIZE_2M else 0
         await in_l2_only(env, node, LOAD, va)
         old_epoch = env.model.epoch(node, enclave)
         mark = len(bench.reads[node].log)
@@ -2497,10 +2514,10 @@ async def l2_lookup_across_bump(dut):
         bump = write["cycle"]
         accepted = miss.accept_cycle
         where = bump - accepted
-        seen.add((bumped, where))
-        walked = leaf_reads_since(env, node, space, va, mark)
+        seen.add((size, bumped, where))
+        walked = leaf_reads_since(env, node, space, va, mark, level)
         epoch = miss.resp["tag_epoch"]
-        name = f"bump of enclave {bumped} in t+{where} (cycle {bump})"
+        name = f"{size_name(size)} page, bump of enclave {bumped} in t+{where} (cycle {bump})"
         dut._log.info("%s: %s, %d leaf reads", name, miss.describe(), len(walked))
         stale = 1 <= where <= 3
         if bumped == enclave and where <= 3:
@@ -2510,14 +2527,15 @@ async def l2_lookup_across_bump(dut):
                                 f"got {miss.describe()} with {len(walked)} leaf reads")
         elif walked:
             problems.append(f"{name}: the page was walked again: {miss.describe()}")
-        elif not stale and miss.latency != 3:
-            problems.append(f"{name}: expected the L2 hit answered in t+3, got {miss.describe()}")
+        elif not stale and miss.latency != 4:
+            problems.append(f"{name}: expected the L2 hit answered in t+4, got {miss.describe()}")
         elif bumped != enclave and epoch != old_epoch:
             problems.append(f"{name}: expected epoch {old_epoch}, got {miss.describe()}")
-        if stale and miss.latency < 7:
+        if stale and miss.latency < 8:
             problems.append(f"{name}: the stale lookup was answered after {miss.latency} "
-                            f"cycles, before a lookup made again could answer (t+7)")
-    wanted = {(bumped, where) for bumped in (enclave, other) for where in (0, 1, 2, 3, 4)}
+                            f"cycles, before a lookup made again could answer (t+8)")
+    wanted = {(size, bumped, where) for size in (PageSize.SIZE_4K, PageSize.SIZE_2M)
+              for bumped in (enclave, other) for where in (0, 1, 2, 3, 4)}
     require(env, wanted <= seen, f"the bumps fell only in {sorted(seen)}")
     require(env, not problems, "; ".join(problems))
     await env.finish()
@@ -2550,7 +2568,7 @@ async def l2_lookup_across_fence(dut):
     dut._log.info("fence presented in cycle %d, accepted in %d, done in %d", issue,
                   fence["accept_cycle"], fence["done_cycle"])
 
-    async def fenced(space, va, start, issue, moved, follow_from):
+    async def fenced(space, va, start, issue, moved, follow_from, level=0):
         mark = len(bench.reads[node].log)
         miss = core.request(LOAD, va + 0x40, at_cycle=start, virt=int(space.virt))
         followers = [core.request(STORE, va + 0x48 + 8 * step, at_cycle=follow_from + step,
@@ -2561,57 +2579,70 @@ async def l2_lookup_across_fence(dut):
         done = fence["done_cycle"]
         late = [request for request in followers if request.accept_cycle > done
                 and request.resp["paddr"] >> 12 != moved >> 12] if moved else []
-        walked = [item for item in leaf_reads_since(env, node, space, va, mark)
+        walked = [item for item in leaf_reads_since(env, node, space, va, mark, level)
                   if item["cycle"] < miss.resp_cycle]
         return miss, done, late, walked
 
-    async def moved_page(va):
-        pa = env.data()
-        env.own_page(pa, KB4, 0, key=7, uniform=False)
+    async def moved_page(va, size=PageSize.SIZE_4K):
+        pa = env.data(size)
+        env.own_page(pa, SIZE_BYTES[size], 0, key=7, uniform=size != PageSize.SIZE_4K)
         await env.flush_ownership()
-        host.map(va, pa, PageSize.SIZE_4K, "rwx")
+        host.map(va, pa, size, "rwx")
         return pa
 
     # The host page moves before the fence, and the fence covers it. A lookup that the
     # fence meets before its address cycle misses and walks. One that it meets in the
     # address, compare or answer cycle is stale, is looked up again and walks. Later
-    # placements are answered from the L2 in t+3. Every request accepted after the done
-    # pulse gets the new page, so the refill in flight installs nothing old.
+    # placements are answered from the L2 in t+4. Every request accepted after the done
+    # pulse gets the new page, so the refill in flight installs nothing old. The 2 MiB
+    # pages hit in the superpage array and follow the same rules.
+    super_pages = []
+    for index in range(len(offsets)):
+        pa = env.data(PageSize.SIZE_2M)
+        env.own_page(pa, MB2, 0, key=7)
+        va = 0x1_6000_0000 + index * MB2
+        host.map(va, pa, PageSize.SIZE_2M, "rwx")
+        super_pages.append(va)
+    await env.flush_ownership()
     problems = []
-    covered = {}
-    for offset, va in zip(offsets, host_pages[1:]):
-        await in_l2_only(env, node, LOAD, va)
-        new_pa = await moved_page(va)
-        issue = bench.cycle + 8
-        start = issue + delay - offset
-        miss, done, late, walked = await fenced(host, va, start, issue, new_pa, start)
-        where = done - miss.accept_cycle
-        covered[where] = bool(walked)
-        dut._log.info("covered, fence done in t+%d: %s", where, miss.describe())
-        name = f"covered lookup, fence done in t+{where}"
-        if late:
-            problems.append(f"{name}: the old page after the fence: "
-                            + "; ".join(request.describe() for request in late[:2]))
-        if walked and miss.resp["paddr"] >> 12 != new_pa >> 12:
-            problems.append(f"{name}: walked, but answered with the old page: "
-                            f"{miss.describe()}")
-        if not walked and miss.latency != 3:
-            problems.append(f"{name}: expected the L2 hit in t+3 or a walk: {miss.describe()}")
-        after = await translated(env, node, LOAD, va + 0x100)
-        if after.resp["paddr"] >> 12 != new_pa >> 12:
-            problems.append(f"{name}: the old page installed after the fence: "
-                            f"{after.describe()}")
-    walked_at = sorted(where for where, walked in covered.items() if walked)
-    answered_at = sorted(where for where, walked in covered.items() if not walked)
-    if not walked_at or not answered_at or walked_at[-1] > answered_at[0]:
-        problems.append(f"covered lookups walked for done pulses in t+{walked_at} and answered "
-                        f"from the L2 for t+{answered_at}, expected the early placements to walk "
-                        f"and the late ones to hit")
+    for size, vas in ((PageSize.SIZE_4K, host_pages[1:]), (PageSize.SIZE_2M, super_pages)):
+        level = 1 if size == PageSize.SIZE_2M else 0
+        covered = {}
+        for offset, va in zip(offsets, vas):
+            await in_l2_only(env, node, LOAD, va)
+            new_pa = await moved_page(va, size)
+            issue = bench.cycle + 8
+            start = issue + delay - offset
+            miss, done, late, walked = await fenced(host, va, start, issue, new_pa, start, level)
+            where = done - miss.accept_cycle
+            covered[where] = bool(walked)
+            dut._log.info("covered %s page, fence done in t+%d: %s", size_name(size), where,
+                          miss.describe())
+            name = f"covered {size_name(size)} lookup, fence done in t+{where}"
+            if late:
+                problems.append(f"{name}: the old page after the fence: "
+                                + "; ".join(request.describe() for request in late[:2]))
+            if walked and miss.resp["paddr"] >> 12 != new_pa >> 12:
+                problems.append(f"{name}: walked, but answered with the old page: "
+                                f"{miss.describe()}")
+            if not walked and miss.latency != 4:
+                problems.append(f"{name}: expected the L2 hit in t+4 or a walk: "
+                                f"{miss.describe()}")
+            after = await translated(env, node, LOAD, va + 0x100)
+            if after.resp["paddr"] >> 12 != new_pa >> 12:
+                problems.append(f"{name}: the old page installed after the fence: "
+                                f"{after.describe()}")
+        walked_at = sorted(where for where, walked in covered.items() if walked)
+        answered_at = sorted(where for where, walked in covered.items() if not walked)
+        if not walked_at or not answered_at or walked_at[-1] > answered_at[0]:
+            problems.append(f"covered {size_name(size)} lookups walked for done pulses in "
+                            f"t+{walked_at} and answered from the L2 for t+{answered_at}, "
+                            f"expected the early placements to walk and the late ones to hit")
 
     # A guest lookup is not covered by the fence, which has no effect on it in any of its
-    # three cycles. It is answered from the L2 in t+3, or walks when the fence came before
+    # three cycles. It is answered from the L2 in t+4, or walks when the fence came before
     # its address cycle, because the block may clear more than a fence covers. It is never
-    # made stale and looked up again, which would answer from t+7 on without a walk.
+    # made stale and looked up again, which would answer from t+8 on without a walk.
     await env.select(node, guest)
     await translated(env, node, LOAD, guest_pages[-1] + 0x800, guest)
     guest_walks = []
@@ -2624,7 +2655,7 @@ async def l2_lookup_across_fence(dut):
         dut._log.info("uncovered, fence done in t+%d: %s", where, miss.describe())
         if walked:
             guest_walks.append(where)
-        elif miss.latency != 3:
+        elif miss.latency != 4:
             problems.append(f"uncovered lookup, fence done in t+{where}: answered after "
                             f"{miss.latency} cycles, as a lookup made again")
     if guest_walks and any(where < guest_walks[-1] for where in set(offsets) - set(guest_walks)):
@@ -2686,24 +2717,27 @@ async def l2_lookup_across_csr_write(dut):
     core = bench.cores[node]
     first_space = env.space(0, S1Mode.SV39, GMode.BARE, asid=23)
     second_space = env.space(0, S1Mode.SV39, GMode.BARE, asid=24)
-    vas = [0xE700_0000 + index * KB4 for index in range(3)]
+    trials = [(PageSize.SIZE_4K, 0xE700_0000 + index * KB4) for index in range(3)]
+    trials += [(PageSize.SIZE_2M, 0x1_8000_0000 + index * MB2) for index in range(3)]
     pages = {}
-    for va in vas:
-        first_pa, second_pa = env.data(), env.data()
-        env.own_page(first_pa, KB4, 0, key=8, uniform=False)
-        env.own_page(second_pa, KB4, 0, key=9, uniform=False)
-        first_space.map(va, first_pa, PageSize.SIZE_4K, "rwx")
-        second_space.map(va, second_pa, PageSize.SIZE_4K, "rwx")
+    for size, va in trials:
+        first_pa, second_pa = env.data(size), env.data(size)
+        uniform = size != PageSize.SIZE_4K
+        env.own_page(first_pa, SIZE_BYTES[size], 0, key=8, uniform=uniform)
+        env.own_page(second_pa, SIZE_BYTES[size], 0, key=9, uniform=uniform)
+        first_space.map(va, first_pa, size, "rwx")
+        second_space.map(va, second_pa, size, "rwx")
         pages[va] = (first_pa, second_pa)
     await env.flush_ownership()
     second_satp = dict(second_space.csr_writes())[CsrSelect.SATP]
 
     # satp changes in the address, compare or answer cycle of an L2 hit. The miss keeps
-    # its own context and is answered in t+3 with the first page. Requests accepted
+    # its own context and is answered in t+4 with the first page. Requests accepted
     # after the write get the second page, also in the answer cycle, when the refilled
-    # entry is compared as if it were already in the array.
+    # entry is compared as if it were already in the array. The 2 MiB pages hit in the
+    # superpage array.
     problems = []
-    for offset, va in zip((1, 2, 3), vas):
+    for offset, (size, va) in zip((1, 2, 3, 1, 2, 3), trials):
         await env.select(node, first_space)
         await in_l2_only(env, node, LOAD, va)
         start = bench.cycle + 3
@@ -2714,12 +2748,12 @@ async def l2_lookup_across_csr_write(dut):
         event = core.write_csr(CsrSelect.SATP, second_satp)
         written = await bench.wait_event(event, 20, "the satp write")
         await answered_all(env, [miss] + followers)
-        name = f"satp written in t+{written - miss.accept_cycle}"
+        name = f"{size_name(size)} page, satp written in t+{written - miss.accept_cycle}"
         if written != miss.accept_cycle + offset:
             problems.append(f"{name}, expected t+{offset}")
         first_pa, second_pa = pages[va]
-        if miss.latency != 3 or miss.resp["paddr"] >> 12 != first_pa >> 12:
-            problems.append(f"{name}: expected the first page in t+3, got {miss.describe()}")
+        if miss.latency != 4 or miss.resp["paddr"] >> 12 != first_pa >> 12:
+            problems.append(f"{name}: expected the first page in t+4, got {miss.describe()}")
         for request in followers:
             wanted = first_pa if request.accept_cycle <= written else second_pa
             if request.resp["paddr"] >> 12 != wanted >> 12:
@@ -2737,11 +2771,17 @@ async def l2_lookup_across_reset(dut):
     core = bench.cores[node]
     space = env.space(0, S1Mode.SV39, GMode.BARE, asid=25)
     pages = enclave_pages(env, space, 0, 3, 0xE900_0000, key=10)
+    for index in range(3):
+        pa = env.data(PageSize.SIZE_2M)
+        env.own_page(pa, MB2, 0, key=10)
+        space.map(0x1_A000_0000 + index * MB2, pa, PageSize.SIZE_2M, "rwx")
+        pages.append(0x1_A000_0000 + index * MB2)
 
-    # Reset in the address, compare or answer cycle of an L2 hit. The request goes with
-    # the core, the instance answers nothing more for it, and after the reset the page is
-    # walked again and a request in the first cycle is taken.
-    for offset, va in zip((1, 2, 3), pages):
+    # Reset in the address, compare or answer cycle of an L2 hit, of a 4 KiB page and of
+    # a 2 MiB page in the superpage array. The request goes with the core, the instance
+    # answers nothing more for it, and after the reset the page is walked again and a
+    # request in the first cycle is taken.
+    for offset, va, level in zip((1, 2, 3, 1, 2, 3), pages, (0, 0, 0, 1, 1, 1)):
         await env.enable_ownership(nodes=[node])
         await env.select(node, space)
         await in_l2_only(env, node, LOAD, va)
@@ -2763,7 +2803,7 @@ async def l2_lookup_across_reset(dut):
         await env.select(node, space)
         mark = len(bench.reads[node].log)
         again = await translated(env, node, LOAD, va + 0x20)
-        require(env, leaf_reads_since(env, node, space, va, mark),
+        require(env, leaf_reads_since(env, node, space, va, mark, level),
                 f"reset in t+{offset}: the page was not walked again after the reset, so an "
                 f"entry survived it: {again.describe()}")
         dut._log.info("reset in t+%d: after it %s", offset, again.describe())
@@ -2841,7 +2881,7 @@ async def l2_held_answers_across_bump(dut):
     await env.select(node, space)
     base = 0xEC00_0000
     napot = []
-    for index in range(3 * 8):
+    for index in range(3 * 9):
         pa = env.data(PageSize.SIZE_64K)
         own_for(env, pa & ~(MB2 - 1), MB2, enclave)
         va = base + index * (1 << 16)
@@ -2854,13 +2894,13 @@ async def l2_held_answers_across_bump(dut):
     delay = calibration["cycle"] - issue
 
     # Fetch, store and load miss in t on 64 KiB pages that hit in the L2, and three more
-    # loads of the load's page wait on it. The load is answered in t+5 and the three
-    # waiting loads are held and go out one a cycle after it. A bump of the owner lands
-    # on those cycles. It drops the held answers, so every load answered after the bump
-    # cycle comes from a walk made after it, since the bump cleared the entry, and
-    # carries the new epoch.
+    # loads of the load's page wait on it. The three lookups need six probes, so the
+    # load's is answered by t+6, and the three waiting loads are held and go out one a
+    # cycle after it. A bump of the owner lands on those cycles. It drops the held
+    # answers, so every load answered after the cycle after the bump comes from a walk
+    # made after it, since the bump cleared the entry, and carries the new epoch.
     problems = []
-    for index, offset in enumerate(range(3, 11)):
+    for index, offset in enumerate(range(3, 12)):
         fetch_va, store_va, load_va = napot[3 * index:3 * index + 3]
         for va in (fetch_va, store_va):
             await translated(env, node, LOAD, va)
@@ -2881,9 +2921,8 @@ async def l2_held_answers_across_bump(dut):
                       [(request.accept_cycle, request.resp_cycle, request.resp["tag_epoch"])
                        for request in loads], walked)
         for request in loads:
-            # An L1 hit accepted up to the bump cycle keeps the old epoch
-            if request.resp_cycle <= bump or (request.latency == 1
-                                              and request.accept_cycle <= bump):
+            # A response loaded up to the bump cycle keeps the old epoch
+            if request.resp_cycle <= bump + 1:
                 continue
             fresh = any(bump <= cycle < request.resp_cycle for cycle in walked)
             if not fresh or request.resp["tag_epoch"] != (old_epoch + 1) % 256:
@@ -2923,10 +2962,11 @@ async def l2_hit_beside_walk_answers(dut):
         latencies.append(hit.latency)
         dut._log.info("walk answers %s, L2 hit accepted %d answered %d", answers,
                       hit.accept_cycle, hit.resp_cycle)
-    # An L2 hit goes out in its answer cycle ahead of the walk's answers
+    # An L2 hit is loaded in its answer cycle ahead of the walk's answers and goes out in
+    # the next
     env.measure("l2_hit_answer_beside_walk_answers", max(latencies), 5)
-    require(env, all(latency == 3 for latency in latencies),
-            f"L2 hits among the answers of a walk took {latencies} cycles, expected 3")
+    require(env, all(latency == 4 for latency in latencies),
+            f"L2 hits among the answers of a walk took {latencies} cycles, expected 4")
     await env.finish()
 
 
@@ -3229,8 +3269,9 @@ async def reset_at_response_load(dut):
     # Reset in the cycle in which a response is loaded (L) and in the next one, in which
     # the response register holds it. For an L1 hit the load cycle is the acceptance
     # cycle, in which a reset would refuse the request, so only the next one is tried.
-    # The request goes with the core and is never answered, a request in the first cycle
-    # after the reset is taken and answered, and the page is walked again.
+    # The request goes with the core and is never answered, a request presented in the
+    # first cycle after the reset is taken in the second and answered, and the page is
+    # walked again.
     problems = []
     for kind, load_offset, shifts in (("L1 hit", 0, (1,)), ("L2 hit", 3, (0, 1)),
                                       ("walk result", walk - 1, (-1, 0, 1))):
@@ -3257,7 +3298,8 @@ async def reset_at_response_load(dut):
             bench.release_reset(node)
             first = core.load(va + 0x18, at_cycle=bench.cycle + 1)
             await bench.wait_request(first)
-            if first.present_cycle != first.queued_cycle or first.fault \
+            if first.present_cycle != first.queued_cycle \
+                    or first.accept_cycle != first.present_cycle + 1 or first.fault \
                     or first.resp["paddr"] != va + 0x18:
                 problems.append(f"{name}: request in the first cycle after it: "
                                 f"{first.describe()}")
