@@ -1394,11 +1394,14 @@ async def reset_each_instance_mid_traffic(dut):
         first = [core.load(bare, priv=1), core.store(bare + 8, priv=1),
                  core.fetch(bare + 16, priv=1)]
         fence = env.fence(node, FenceKind.SFENCE_VMA)
+        # Translation ready leaves a register that is low in reset, so a request presented
+        # in the first cycle after it is taken in the second
         for request in first:
             await bench.wait_request(request, 500)
-            if request.accept_cycle != release:
-                problems.append(f"node {node}: {request.describe()}, but the first cycle after "
-                                f"reset is {release}")
+            if request.present_cycle != release or request.accept_cycle != release + 1:
+                problems.append(f"node {node}: {request.describe()}, presented in "
+                                f"{request.present_cycle}, but the first cycle after reset is "
+                                f"{release} and the request is taken in the second")
             env.require(not request.fault and request.resp["paddr"] == request.vaddr,
                         f"node {node}: bare access after reset answered {request.describe()}")
         await bench.wait_event(fence["done"], 500, f"node {node} fence after reset")
