@@ -3061,10 +3061,10 @@ async def rt3_waiting_answer_across_shootdown(dut):
 
     # Loads of one page accepted in t, t+1 and t+2 all wait on one L2 hit, whose answer
     # reaches the three slots in one cycle and loads the response register one a cycle
-    # from t+3. The bump falls on each of t+2 to t+7. An answer loaded up to the bump
-    # cycle keeps the old epoch and holds DONE until its token returns. One loaded later
-    # was made stale while it waited, is looked up again, misses the cleared entry and
-    # walks, and carries the new epoch.
+    # from t+3. The bump falls on each of t+2 to t+7. An answer loaded before the bump
+    # cycle keeps the old epoch and holds DONE until its token returns. The bump drops an
+    # answer that would be loaded in its cycle or later, which is looked up again, misses
+    # the cleared entry, walks and carries the new epoch.
     seen = set()
     for index, offset in enumerate(range(2, 8)):
         va = pages[1 + index]
@@ -3083,10 +3083,16 @@ async def rt3_waiting_answer_across_shootdown(dut):
         dut._log.info("%s: loads %s, leaf reads %s", name,
                       [(request.accept_cycle, request.resp_cycle, request.resp["tag_epoch"])
                        for request in requests], walked)
-        for request in requests:
+        for step, request in enumerate(requests):
             loaded = request.resp_cycle - 1
             epoch = request.resp["tag_epoch"]
-            if loaded <= bump:
+            if request.accept_cycle != requests[0].accept_cycle + step or request.latency == 1:
+                problems.append(f"{name}: expected load {step} to be taken in t+{step} and to "
+                                f"miss: {request.describe()}")
+            elif loaded == bump:
+                problems.append(f"{name}: an answer from an L2 hit was loaded in the bump "
+                                f"cycle, which drops it: {request.describe()}")
+            elif loaded < bump:
                 if epoch != old_epoch:
                     problems.append(f"{name}: loaded in {loaded}, expected the old epoch "
                                     f"{old_epoch}: {request.describe()}")
