@@ -401,8 +401,11 @@ async def l2_hit_round(env, node, space, misses, probed, offset, before=None, le
 
     The probe asks for the probed miss's page on the other port of its TLB (the fetch
     port for the instruction TLB) from offset cycles after the miss. It shows the refill
-    when it hits in the L1, that is, answers in the cycle after its acceptance. before is
-    awaited with the start cycle once the requests are queued.
+    when it hits in the L1, that is, answers in the cycle after its acceptance. A probe
+    from the other port hits the arriving entry in the refill cycle itself, and one from
+    the missing port, whose ready is low then, hits from the next cycle, so a hit bounds
+    the refill cycle from above. before is awaited with the start cycle once the
+    requests are queued.
     """
     bench = env.bench
     core = bench.cores[node]
@@ -424,7 +427,9 @@ async def l2_hit_round(env, node, space, misses, probed, offset, before=None, le
         if walked:
             problems.append(f"the page was walked, so the miss did not hit in the L2: "
                             f"{request.describe()}")
-    refill = probe.accept_cycle - 1 - requests[probed].accept_cycle if probe.latency == 1 else None
+    refill = None
+    if probe.latency == 1:
+        refill = probe.accept_cycle - requests[probed].accept_cycle - (PROBE_PORT[port] == port)
     return requests, probe, refill, problems
 
 
