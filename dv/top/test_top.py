@@ -573,6 +573,36 @@ async def l2_hit_target(dut):
         env.measure(f"l2_hit_refill_{name}", refill, 4)
         env.measure(f"l2_hit_answer_{name}", answer, 5)
 
+    # Misses of consecutive cycles that need more probes and lookups than the two SRAM
+    # ports give over their window: the three ports missing in t and t+1 with seven
+    # probes (the fetch page of t in a set that holds a 64 KiB entry), and in t, t+1 and
+    # t+2 with one probe each, nine lookups. The specification expects one miss of the
+    # last cycle to refill a cycle late, a missed target on the known-issues list, so
+    # these figures are reported and not required.
+    def consecutive_three_ports(cycles, flagged_fetch):
+        async def prepare():
+            misses = []
+            for delay in range(cycles):
+                for port in (FETCH, LOAD, STORE):
+                    if flagged_fetch and delay == 0 and port == FETCH:
+                        other = pages.new(PageSize.SIZE_64K)
+                        await translated(env, node, STORE, other)
+                        va = pages.new_in_set(set_of(other))
+                    else:
+                        va = pages.new(PageSize.SIZE_4K)
+                    await pages.in_l2(port, va)
+                    misses.append((port, va, delay))
+            await bench.drain()
+            return misses
+        return prepare
+
+    for name, prepare in (("seven_probes_two_cycles", consecutive_three_ports(2, True)),
+                          ("nine_lookups_three_cycles", consecutive_three_ports(3, False))):
+        await run(name, prepare, limits=None)
+        refill, answer = figures[name]
+        env.measure(f"l2_hit_refill_{name}", refill, 4)
+        env.measure(f"l2_hit_answer_{name}", answer, 5)
+
     # Miss queue full of held walks, and an L2 hit from the fetch port
     held_pages = []
     read = bench.reads[node]
