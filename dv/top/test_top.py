@@ -396,7 +396,8 @@ def set_of(va):
     return (va >> 16) & 0xFF
 
 
-async def l2_hit_round(env, node, space, misses, probed, offset, before=None, lead=4):
+async def l2_hit_round(env, node, space, misses, probed, offset, before=None, lead=4,
+                       exact=True):
     """Present misses (port, va, delay) from one start cycle and probe one of them once.
 
     The probe asks for the probed miss's page on the other port of its TLB (the fetch
@@ -405,7 +406,8 @@ async def l2_hit_round(env, node, space, misses, probed, offset, before=None, le
     from the other port hits the arriving entry in the refill cycle itself, and one from
     the missing port, whose ready is low then, hits from the next cycle, so a hit bounds
     the refill cycle from above. before is awaited with the start cycle once the
-    requests are queued.
+    requests are queued. With exact, every miss must be taken in the cycle it is
+    presented.
     """
     bench = env.bench
     core = bench.cores[node]
@@ -419,7 +421,7 @@ async def l2_hit_round(env, node, space, misses, probed, offset, before=None, le
     await answered_all(env, requests + [probe], 6000)
     problems = []
     for request, (_, page, delay) in zip(requests, misses):
-        if request.accept_cycle != start + delay:
+        if exact and request.accept_cycle != start + delay:
             problems.append(f"miss presented in {start + delay} was accepted in "
                             f"{request.accept_cycle}: {request.describe()}")
         walked = [item for item in leaf_reads_since(env, node, space, page, mark)
@@ -434,12 +436,14 @@ async def l2_hit_round(env, node, space, misses, probed, offset, before=None, le
 
 
 async def l2_hit_case(env, node, space, name, prepare, before=None, lead=4,
-                      offsets=range(2, 9)):
+                      offsets=range(2, 9), usable=None, exact=True):
     """Refill and answer cycles of every miss of a case, relative to each miss's acceptance.
 
     prepare() makes fresh pages, puts them in the L2 only and returns the misses. The case
     is run once for each miss and each probe offset, from the earliest, until the probe
-    hits, so every figure comes from a round of its own.
+    hits, so every figure comes from a round of its own. When usable() says after a round
+    that the case did not arise as placed, the case is given up and (None, None, [])
+    returned.
     """
     answers = {}
     refills = {}
@@ -451,7 +455,12 @@ async def l2_hit_case(env, node, space, name, prepare, before=None, lead=4,
             misses = first if first is not None else await prepare()
             first = None
             requests, probe, refill, trouble = await l2_hit_round(env, node, space, misses,
-                                                                  probed, offset, before, lead)
+                                                                  probed, offset, before, lead,
+                                                                  exact)
+            if usable is not None and not usable():
+                env.dut._log.info("%s: not placed as meant, left out", name)
+                await env.bench.drain()
+                return None, None, []
             problems += [f"{name}: {item}" for item in trouble]
             for index, request in enumerate(requests):
                 answers[index] = max(answers.get(index, 0), request.latency)
@@ -647,7 +656,13 @@ async def l2_hit_target(dut):
 
     # Miss queue full, a refused load waiting, and the load port missing on three L2
     # pages in consecutive cycles placed around the cycle in which a freed entry wakes
-    # the refused load, so that its request and the three misses share the load channel
+    # the refused load, so that its request and the three misses share the load channel.
+    # The entry comes from a held store walk that is let go, which also frees its data-TLB
+    # slot. A placement counts only when that store is answered before the third miss,
+    # because with a single free slot the load and store ports would take turns for it.
+    # The answer cycle of the woken load's new lookup drops the load port's ready, so a
+    # miss can be taken a cycle after it is presented, and the figures count from the
+    # cycle in which each miss is taken.
     placements = {}
 
     async def woken_refused(offset):
@@ -656,7 +671,7 @@ async def l2_hit_target(dut):
             for va in vas:
                 await pages.in_l2(LOAD, va)
             await bench.drain()
-            walks, leaves = hold_walks(8, (FETCH, STORE))
+            walks, _ = hold_walks(8, (FETCH, STORE))
             await held_walks(walks)
             refused_va = pages.new(PageSize.SIZE_4K)
             refused = core.load(refused_va + 0x18)
@@ -664,38 +679,54 @@ async def l2_hit_target(dut):
             if refused.accept_cycle is None or refused.resp is not None:
                 problems.append(f"woken refused miss, placement {offset}: the ninth walk was "
                                 f"not accepted and waiting: {refused.describe()}")
-            prepare.state = (walks, refused, refused_va, sorted(leaves)[0])
+            stores = {leaf_address(space, request.vaddr) & ~7: request for request in walks
+                      if request.port == STORE}
+            held = [item["addr"] & ~7 for item in read.held if item["addr"] & ~7 in stores]
+            released = (held[0], stores[held[0]]) if held else (None, None)
+            prepare.state = {"walks": walks, "refused": refused, "released": released,
+                             "usable": False}
             return [(LOAD, va, delay) for delay, va in enumerate(vas)]
 
         async def before(start):
-            walks, refused, refused_va, first_leaf = prepare.state
-            # One walk is let go so that its data returns a fixed time before the misses
+            state = prepare.state
+            leaf, store = state["released"]
             release = start + offset - read.latency
             await bench.until(release)
-            read.release(lambda item: item["addr"] & ~7 == first_leaf)
+            read.release(lambda item: item["addr"] & ~7 == leaf)
             await bench.until(start + 24)
             read.hold = None
             read.release()
-            await answered_all(env, walks + [refused], 6000)
-            mark_reads = [item["cycle"] for item in read.log
-                          if item["addr"] & ~7 == leaf_address(space, refused_va) & ~7]
+            await answered_all(env, state["walks"] + [state["refused"]], 6000)
+            refused_leaf = leaf_address(space, state["refused"].vaddr) & ~7
+            refused_reads = [item["cycle"] for item in read.log
+                             if item["addr"] & ~7 == refused_leaf]
+            state["usable"] = store is not None and store.resp_cycle <= start + 1
             placements.setdefault(offset, []).append(
-                (mark_reads[0] - start) if mark_reads else None)
-            if not mark_reads or mark_reads[0] <= release:
+                (store.resp_cycle - start) if store is not None else None)
+            if not refused_reads or refused_reads[0] <= release:
                 problems.append(f"woken refused miss, placement {offset}: its walk did not "
-                                f"wait for the released entry (leaf reads {mark_reads}, "
+                                f"wait for the released entry (leaf reads {refused_reads}, "
                                 f"release in {release})")
         return prepare, before
 
     worst = (0, 0)
-    for offset in range(-8, 3):
+    usable = []
+    for offset in range(-22, -10):
         prepare, before = await woken_refused(offset)
         refill, answer, trouble = await l2_hit_case(env, node, space, f"woken_refused_{offset}",
-                                                    prepare, before, lead=60)
+                                                    prepare, before, lead=60,
+                                                    usable=lambda: prepare.state["usable"],
+                                                    exact=False)
+        if refill is None:
+            continue
+        usable.append(offset)
         problems.extend(trouble)
         worst = (max(worst[0], refill), max(worst[1], answer))
-    dut._log.info("woken refused miss: leaf read of its walk relative to the first miss, by "
-                  "placement: %s", placements)
+    dut._log.info("woken refused miss: answer of the released store relative to the first "
+                  "miss, by placement: %s; placements used: %s", placements, usable)
+    if len(usable) < 4:
+        problems.append(f"woken refused miss: only placements {usable} freed the store's slot "
+                        f"in time ({placements})")
     ok = env.measure("l2_hit_refill_consecutive_woken_refused", worst[0], 4)
     ok &= env.measure("l2_hit_answer_consecutive_woken_refused", worst[1], 5)
     if not ok:
