@@ -429,10 +429,13 @@ async def l2_hit_round(env, node, space, misses, probed, offset, before=None, le
         if walked:
             problems.append(f"the page was walked, so the miss did not hit in the L2: "
                             f"{request.describe()}")
-    refill = None
-    if probe.latency == 1:
-        refill = probe.accept_cycle - requests[probed].accept_cycle - (PROBE_PORT[port] == port)
-    return requests, probe, refill, problems
+    # A probe from the other port hits from the refill cycle on and one from the missing
+    # port from the cycle after, so a hit gives an upper bound of the refill and a miss a
+    # lower one
+    taken = probe.accept_cycle - requests[probed].accept_cycle
+    same_port = PROBE_PORT[port] == port
+    bound = ("upper", taken - same_port) if probe.latency == 1 else ("lower", taken + 1 - same_port)
+    return requests, probe, bound, problems
 
 
 async def l2_hit_case(env, node, space, name, prepare, before=None, lead=4,
@@ -441,9 +444,12 @@ async def l2_hit_case(env, node, space, name, prepare, before=None, lead=4,
 
     prepare() makes fresh pages, puts them in the L2 only and returns the misses. The case
     is run once for each miss and each probe offset, from the earliest, until the probe
-    hits, so every figure comes from a round of its own. When usable() says after a round
-    that the case did not arise as placed, the case is given up and (None, None, [])
-    returned.
+    hits, so every figure comes from a round of its own. A probe taken later than it was
+    presented can bound the refill loosely, so the figure is the lower of the probe's
+    bound and the cycle in which the miss's answer was loaded, which is never before
+    the refill. A figure below what an earlier probe's miss showed is a fault. When
+    usable() says after a round that the case did not arise as placed, the case is
+    given up and (None, None, []) returned.
     """
     answers = {}
     refills = {}
@@ -451,12 +457,13 @@ async def l2_hit_case(env, node, space, name, prepare, before=None, lead=4,
     first = await prepare()
     count = len(first)
     for probed in range(count):
+        lowest = 0
         for offset in offsets:
             misses = first if first is not None else await prepare()
             first = None
-            requests, probe, refill, trouble = await l2_hit_round(env, node, space, misses,
-                                                                  probed, offset, before, lead,
-                                                                  exact)
+            requests, probe, bound, trouble = await l2_hit_round(env, node, space, misses,
+                                                                 probed, offset, before, lead,
+                                                                 exact)
             if usable is not None and not usable():
                 env.dut._log.info("%s: not placed as meant, left out", name)
                 await env.bench.drain()
@@ -467,9 +474,22 @@ async def l2_hit_case(env, node, space, name, prepare, before=None, lead=4,
             env.dut._log.info("%s, miss %d probed from t+%d: misses %s, probe %s", name, probed,
                               offset, [(item.accept_cycle, item.resp_cycle) for item in requests],
                               probe.describe())
-            if refill is not None:
-                refills[probed] = refill
-                break
+            kind, cycle = bound
+            if kind == "lower":
+                lowest = max(lowest, cycle)
+                continue
+            # The answer's load cycle is an upper bound too, because the answer is loaded
+            # in the refill cycle or, behind an older L2 hit of the port, later
+            loaded = requests[probed].latency - 1
+            refill = min(cycle, loaded)
+            if refill < lowest:
+                problems.append(f"{name}: miss {probed} was answered from a load in t+{loaded}, "
+                                f"but a probe showed no refill before t+{lowest}")
+            elif refill < cycle:
+                env.dut._log.info("%s, miss %d: the probe bounds the refill by t+%d and the "
+                                  "answer's load by t+%d", name, probed, cycle, loaded)
+            refills[probed] = refill
+            break
         if probed not in refills:
             problems.append(f"{name}: no probe of miss {probed} hit in the L1 up to "
                             f"t+{offsets[-1]}")
