@@ -595,13 +595,15 @@ async def dr4_outstanding_limit(dut):
     outstanding = env.model.outstanding(node)
     limit = 235
 
-    # A translation is counted in its response cycle, so an acceptance in cycle a sees the
-    # responses of cycles before a; every token is held, so none of them has retired.
+    # Ready in cycle a follows the total as it stood at the end of cycle a-2, which holds
+    # the responses of cycles up to a-2, because a response is counted in the cycle the
+    # core sees it and ready leaves a register. Every token is held, so none of them has
+    # retired.
     answered = [request for request in requests if request.resp is not None]
     counted = sorted(request.resp_cycle for request in answered)
     over = []
     for request in answered:
-        seen = sum(1 for cycle in counted if cycle < request.accept_cycle)
+        seen = sum(1 for cycle in counted if cycle <= request.accept_cycle - 2)
         if seen >= limit:
             over.append((request.accept_cycle, seen))
     env.require(not over, f"requests accepted with {limit} or more responses outstanding, as "
