@@ -11,12 +11,15 @@ A request's life
 ----------------
 
 Take a load from a guest in VS mode. The data TLB compares it with all 48
-entries in the cycle it is accepted. On a hit it answers in the next cycle.
-On a miss the request takes one of the eight miss slots with its whole
-translation context, and the slot's request enters the L2 TLB in that same
-cycle. The L2 addresses its SRAM in the next cycle, compares and registers the
-outcome in the cycle after, and hands the entry to the data TLB in the third,
-which answers the load and writes the entry into its array in that cycle.
+entries in the cycle it is accepted, and a hit is checked, coded and tagged
+into the load port's response register in that cycle, so the core has it in
+the next. On a miss the request takes one of the eight miss slots with its
+whole translation context, and the slot's request enters the L2 TLB in that
+same cycle. The L2 addresses its SRAM in the next cycle, compares and
+registers the outcome in the cycle after, and hands the entry to the data
+TLB in the third. The data TLB writes the entry into its array and loads the
+load's answer into the response register in that cycle, and the core sees
+the answer one cycle later.
 
 When the L2 misses, the request joins the miss queue, or merges onto a walk
 for the same page and context that is already queued or running. A walker
@@ -117,7 +120,8 @@ where checked work is still on its way:
    * - ``l2_epoch_busy``
      - the L2 holds a walk result not yet given to the L1 slots
    * - ``tlb_epoch_busy``
-     - an L1 miss slot holds a walk result not yet answered to the core
+     - an L1 miss slot holds a walk result not yet loaded into its port's
+       response register
 
 A result moving from one unit to the next raises the next unit's busy in the
 cycle after the handshake, so there is no gap. Once the hold has been seen for
@@ -355,41 +359,127 @@ with ``l2_sdn_inval_ready``) reach both sides in the same cycle.
 Ready and answers in the L1
 ---------------------------
 
-The L1 answers a missed request straight from the L2's outputs, in the
-answer cycle of an L2 hit and in the delivery cycle of a walk result, so
-these answers pass through no response register of the L1. A port gives at
-most one response a cycle, and its ready is a function of registers alone,
-never of the request of the same cycle. It drops ready in every cycle that
-comes before one in which one of its slots can be answered, which is the case
-when
+Every response of a port leaves the port's response register, so the core
+sees no logic of the block behind its response. The register is loaded at
+the end of every cycle, with a hit accepted in that cycle or with one answer
+of a miss slot, and it is empty otherwise. A hit accepted in cycle t is
+compared, checked, coded and tagged in t and reaches the core in t+1. A miss
+slot loads the register in the answer cycle of an L2 hit, in the delivery
+cycle of a walk result, or later from a finished answer that it holds, and
+the core sees the answer one cycle after the load. So a lone miss that hits
+in the L2 refills the array in t+3 and is answered in t+4.
 
-* a lookup that one of its slots sent or waits on is in its compare cycle
-  (``l2_tlb_compare``),
-* a walk result for one of its slots or for a slot that one of them waits on
-  is announced (``l2_tlb_announce``),
-* one of its slots holds a finished answer that has not gone out, or will
-  hold one in the next cycle, for example the second of two answers that
-  one L2 outcome gives to one port,
-* an out-of-range request of the port is answered in the next cycle.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
 
-Answers that meet in one cycle go out one a cycle, each with ready dropped
-in the cycle before, so a waiting answer is never passed over by new hits. An
-L2 hit goes out in its answer cycle ahead of held answers and walk results,
-which keeps the L2-hit target whatever else the port has to answer. When two
-L2 hits of one port have the same answer cycle, the older slot goes first and
-the other goes out in the next cycle, ahead of the other held answers. The
-rest go out oldest first. A dropped ready can be wasted, for example when the
-compared lookup misses in the L2.
+   * - source
+     - loads the register in
+     - ahead of it
+   * - hit of the port
+     - its acceptance cycle t
+     - the compare with every entry and with the arriving entries, the
+       permission check, the address and the tag read
+   * - L2 hit of a slot or of the slot it waits on
+     - the lookup's answer cycle
+     - the slot's permission check and fault coding on the registered
+       outcome, the stale check, the answer select, the tag read
+   * - walk result
+     - its delivery cycle
+     - as for an L2 hit, on the result
+   * - finished answer held in a slot
+     - a later cycle
+     - the permission check and fault coding on the stored result
 
-A held answer is still on its way into the L1, so the events that make a
-lookup stale also reach it. A bump drops every held answer that came from an
-L2 hit, and a taken invalidation drops every held answer, from an L2 hit or a
-walk, whose slot context it covers. The slot and the slots waiting on it are
-then looked up again. A held walk result never meets a bump, because the
-bump waits while the L1 holds one (``tlb_epoch_busy``). A walk result is also
-dropped, with the same effect, when an invalidation that covers the slot is
-taken in its announcement cycle or its delivery cycle, and the L2 keeps
-``l2_epoch_busy`` high in both cycles so that no bump falls there.
+The tag is read inside the L1 from its own copy of the 64 epochs in the
+load cycle (see `Epoch counting`_). A translation names the entry's owner and
+a fault names the slot's requester.
+
+Nothing stays in the register for a second cycle. A port's ``ready`` is a
+register too, and it is low in every cycle in which a slot of the port can
+load the response register, so a hit accepted in a cycle never meets a
+slot's answer. We
+compute ``ready`` for cycle c+1 at the end of c from the next slot state and
+from L2 outputs that are registered in the L2. It is low in c+1 when
+
+* a slot of the port, or a slot that one of them waits on, has its lookup in
+  the compare cycle in c (``l2_tlb_compare``), so its answer cycle is c+1,
+* a walk result is announced in c for such a slot (``l2_tlb_announce``), so
+  it is delivered in c+1,
+* a slot of the port will hold a finished answer in c+1, because an answer
+  of c lost the register or a range fault is coded,
+* no miss slot will be free for the port in c+1, counting the slots that c
+  takes and frees, or the epoch unit's registered accept flag, which
+  follows the outstanding total at the end of c-1, is low.
+
+A request that misses in c and follows a slot whose lookup is in the compare
+cycle, or whose walk result is announced, counts with its leader. Answers
+that meet in one cycle load the register one a cycle, and each one left over
+holds its slot in the finished state, which keeps ``ready`` low for the next
+cycle, so a waiting answer is never passed over by new hits. An L2 hit goes
+first in its answer cycle, ahead of held answers and walk results, which
+keeps the L2-hit target whatever else the port has to answer. When two L2
+hits of one port have the same answer cycle, the older slot goes first and
+the other goes in the next cycle, ahead of the other held answers. The rest
+go oldest first. A dropped ``ready`` can be wasted, for example when the
+compared lookup misses in the L2. Note that ``ready`` is low in the first
+cycle after reset, because the register resets low.
+
+A held answer is still on its way to the core, so the events that make a
+lookup stale also reach it, up to and including its load cycle. A bump (of
+any enclave) drops every answer from an L2 hit that is not yet loaded, in its
+answer cycle or held, and a taken invalidation drops every such answer, from
+an L2 hit or a walk, whose slot context it covers. The slot and the slots
+waiting on it are then looked up again. We drop on any bump, which is more
+than the bump of the requester or owner that needs it, because the L2 makes
+the lookup stale on any bump as well. A walk result that is not yet loaded
+never meets a bump, because the bump waits while the L1 holds one
+(``tlb_epoch_busy``) and while the L2 announces and delivers one
+(``l2_epoch_busy``). A walk result is also dropped, with the same effect,
+when an invalidation that covers the slot is taken in its announcement cycle
+or its delivery cycle. An answer that is loaded has been given to the core,
+and nothing takes it back. A range fault reads no entry and is never
+dropped.
+
+The table gives what each event does in the cycle c in which a response is
+loaded. The response reaches the core in c+1 and is counted in c+1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 19 27 27 27
+
+   * - event in c
+     - hit accepted in c
+     - L2-hit answer, in its answer cycle or held
+     - walk result, in its delivery cycle or held
+   * - bump of enclave E
+     - loaded with E's epoch as it stood in c, when E is the owner. The
+       entry is cleared at the end of c, and the response is counted in
+       E's previous counter in c+1.
+     - not loaded. The request is looked up again.
+     - cannot happen. The bump waits until every walk result is loaded.
+   * - taken invalidation that covers the slot's context
+     - loaded, since the entry was read before the invalidation takes
+       effect. The entry is cleared at the end of c.
+     - not loaded. The request is looked up again.
+     - not loaded. The request is looked up again.
+   * - taken invalidation that does not cover it
+     - loaded
+     - loaded, and the entry is written
+     - loaded
+   * - context CSR write
+     - loaded. The lookup used the copies as they stood in c.
+     - loaded with the captured context. A request accepted in c+1 misses,
+       also for this page.
+     - loaded with the captured context
+   * - reset
+     - lost with the core's reset
+     - lost
+     - lost
+
+A range fault held in a slot is loaded like a hit in every row. A bump of
+the tag's enclave in the count cycle c+1 sends the count to the previous
+counter, because the bump moves the current counter first.
 
 Refused misses
 --------------
@@ -647,35 +737,52 @@ Epoch counting
 --------------
 
 ``pgo_epoch`` keeps an 8-bit epoch and two 8-bit counters for each of the 64
-enclaves in flops. Three capture channels (fetch, load, store) carry the
-enclave of each response in the response cycle, from whatever gives the
-response (the L1's response register for a hit, the L2's answer or walk
-result for a missed request, a slot for a held answer), and ``pgo_epoch``
-returns the epoch for the response and increments the counter that the tag
-names in that cycle. Three token channels decrement.
+enclaves in flops. Each L1 keeps its own copy of the 64 epochs
+(``epoch_copy_q``), reset to zero and incremented for the enclave of the
+bump broadcast (``epoch_bump_valid``) at the end of the broadcast cycle,
+which is when ``pgo_epoch`` writes its own. The copies therefore always
+equal the epoch unit's epochs, and the top checker asserts it. The tag of a
+response is read from the copy in the cycle the response register is loaded,
+so no lookup or answer path reaches ``pgo_epoch``.
 
-Capturing in the response cycle keeps the epoch read off the long path from
-the L2's SRAM through the compare into the L1. For an L1 hit the tag must
-still describe the epoch at the time the entry was read, one cycle
-earlier. ``pgo_epoch``
-remembers the enclave it bumped in the previous cycle and returns that
-enclave's epoch minus one, which then names the previous counter. The
-prev-zero vector tells ``pgo_sdn`` which enclaves have drained, and it reads
-as not drained for an enclave that has a capture of an old epoch in the same
-cycle, so an access is never missed between its bump and its count. A missed
-request's answer needs no such correction, because no bump can have taken
-effect in the cycle before it. A bump in its lookup's three cycles makes the
-lookup stale, a bump drops the held L2-hit answers that have not gone out,
-and a bump waits while a walk result is on its way.
+Three count channels (fetch, load, store) take the valid bit and the tag of
+each response register, which is the core's response itself. In the cycle
+after the load, when the core sees the response, ``pgo_epoch`` adds one to
+the counter that the tag names then. That is the current counter when the
+tag's epoch equals the enclave's epoch and the enclave is not bumped in this
+cycle, and the previous counter otherwise. Within a bump cycle the counter
+move comes first, then the tokens, then the counts. Three token channels
+decrement, and tokens are registered on entry, which costs one cycle of the
+shootdown budget after the last token but keeps the counter update inside
+the clock period.
+
+Take a bump of enclave 5 broadcast in cycle c. A hit of an enclave-5 entry
+accepted in c-1 is counted in c, the bump cycle, in the previous counter
+after the move. A hit accepted in c reads epoch e from the copy, whose new
+value e+1 is written at the end of c, so it is counted in c+1 with tag e,
+which names the previous counter. A hit accepted in c+1 reads e+1 and is
+counted in the current counter. So a previous counter rises only in its
+enclave's bump cycle or, in the cycle after it, by the count of a
+translation loaded in the bump cycle, and the epoch checker asserts exactly
+that. Every other answer of a missed request that could be loaded in the
+bump cycle is dropped or cannot exist there (see `Ready and answers in the
+L1`_).
+
+The prev-zero vector tells ``pgo_sdn`` which enclaves have drained. For
+enclave E it is high when E's previous counter is zero, no bump of E waits
+or is parked, E is not bumped in this cycle, and E was not bumped in the
+previous cycle. The last term stands for a translation loaded in the bump
+cycle and not yet counted, which the drain check must treat as outstanding.
+It is taken from the registered bump select rather than from the count
+channels, so the vector follows registers of ``pgo_epoch`` alone, at the
+cost of one cycle after a bump with nothing to count. The outstanding total
+that the ports' limit follows adds the counts of the response registers and
+subtracts the tokens applied.
 
 A bump is taken in cycle c and broadcast from a register in c+1, when the
-epoch, the counters and every array change together. Bump ready is low during
-a broadcast, so bumps are at least two cycles apart, and captures of the
-enclave bumped in this cycle or the last one go to the previous counter
-without an epoch compare. Within a bump cycle the counter move comes first,
-then the tokens, then the captures. Tokens are registered on entry, which
-costs one cycle of the shootdown budget after the last token but keeps the
-counter update inside the clock period.
+epoch, the counters, the L1 copies and every array change together. Bump
+ready is low during a broadcast, so bumps are at least two cycles apart, and
+a count never meets two bumps of its enclave.
 
 Ring node and fences
 --------------------

@@ -185,56 +185,115 @@ context, so a later CSR write never changes its answer.
 Ready
 ~~~~~
 
-A port is ready when all of these hold:
+Each port's ``ready`` leaves a register of the block. Its value for cycle c
+is decided at the end of cycle c-1, and it is high in c when all of these
+hold:
 
-* a miss slot is free for the port (four for the fetch port, eight shared by
-  load and store). When exactly one of the eight is free, the load and store
-  ports take turns for it cycle by cycle, the load port in the first cycle
-  after reset, so each of them counts it only in every other cycle,
-* fewer than 235 responses are counted as outstanding,
-* no answer to a missed request of the port can be due in the next cycle.
+* a miss slot is free for the port in c, after the requests accepted in c-1
+  and the answers loaded in c-1 (four slots for the fetch port, eight shared
+  by load and store). When exactly one of the eight is free, the load and
+  store ports take turns for it cycle by cycle, the store port in the
+  second cycle after reset, so each of them counts it only in every other
+  cycle,
+* the outstanding total, as it stood at the end of cycle c-2, is below 235,
+* none of the port's missed requests can be answered in c+1, that is, none
+  can load the port's response register in c (see `Responses`_).
 
-Requests accepted before the count reached 235 are still answered, which
-can take the count up to 255 (twelve miss slots, three response registers,
-three requests accepted in the last cycle and one cycle in which a response
-is not yet counted) but never past it.
+``ready`` is low in reset and in the first cycle after it, and a request
+presented in the first cycle after reset is taken in the second. ``ready``
+never depends on ``valid`` or the request of the same cycle.
 
-``ready`` depends on the block's registers alone and never on ``valid`` or
-the request of the same cycle. A port gives at most one response a cycle.
-The last rule keeps a hit and a miss answer from meeting in one response
-cycle, so ``ready`` is low in the cycle before every answer to a missed
-request. It can also be low in a cycle that no answer follows, for example
-when an L2 lookup of one of the port's misses finds no entry. Answers to
-missed requests that could go out in one cycle go out one a cycle, each with
-``ready`` low in the cycle before it.
+The outstanding total counts a response from the cycle after it reaches the
+core until its retire token is applied. Requests accepted while the total
+was below 235 are still answered, which can take it up to 255 (234, twelve
+miss slots, and up to nine requests accepted in the three cycles that the
+total takes to reach ``ready``) but never past it.
+
+A port gives at most one response a cycle, so ``ready`` is low in the cycle
+before every answer to a missed request, and a hit never meets such an
+answer. ``ready`` can also be low in a cycle that no answer follows, for
+example when an L2 lookup of one of the port's misses finds no entry.
+Answers to missed requests that could go out in one cycle go out one a
+cycle, each with ``ready`` low in the cycle before it.
+
+For example, a load that misses in cycle t and hits in the L2 with its lookup
+started at once has its answer cycle in t+3. The load port's ``ready`` is low
+in t+3 and the answer reaches the core in t+4, when ``ready`` is high again
+unless another answer of the port is due. The store port's ``ready`` is not
+touched.
 
 Responses
 ~~~~~~~~~
 
-Responses have no ready, so the core accepts every response. A request
-accepted in cycle t that hits in its first-level TLB and passes its permission
-check is answered in cycle t+1. Any other request is answered later. Responses
-to missed requests come in any order relative to other responses of the same
-port, and requests of one port waiting on one page are answered one a cycle
-in the order in which they arrived.
+Responses have no ready, so the core accepts every response. Each port's
+response leaves that port's response register, which the block loads with
+at most one answer a cycle, and the core sees it in the cycle after the
+load. A request accepted in cycle t that hits in its first-level TLB and
+passes its permission check is loaded in t and answered in t+1. Any other
+request is answered later. Responses to missed requests come in any order
+relative to other responses of the same port, and requests of one port
+waiting on one page are answered one a cycle in the order in which they
+arrived.
 
 A request that misses in its first-level TLB is looked up in the L2 TLB in
-three cycles, the address, compare and answer cycles. A miss that hits in the
-L2 is answered in its answer cycle, ahead of the port's other answers, or in
-the next cycle when an older request of the same port hits in the L2 with
-the same answer cycle. When its L2 lookup is granted at once, the address
-cycle is t+1 and the answer cycle t+3, so an L2 hit is answered in t+3. Up
-to two lookups start a cycle, and only one when a lookup must also probe for
-64 KiB pages, so with the fetch, load and store ports missing in one cycle
-the last answer can come in t+5 (see `Targets`_). A request of the same page
-and context accepted in the answer cycle, or in any later cycle, hits in the
-first-level TLB and is answered in the next cycle, unless a bump, an
-invalidation or a context CSR write comes between. A lookup in flight when a
-bump takes effect, or when an invalidation that covers the request's context
-is taken, is made again, which costs at least four cycles. The same holds
-for an answer that waits in the block for its response cycle, and for a walk
-result in the two cycles before it reaches the request. A context CSR write
-does not change a miss in flight.
+three cycles, the address, compare and answer cycles. The first-level TLB
+writes an L2 hit into its array at the end of the answer cycle (the refill)
+and loads the answer into the response register in the answer cycle, so it
+is answered in the next cycle. When a port has several answers in one cycle,
+an L2 hit in its answer cycle goes first, then an older L2 hit of the same
+answer cycle, in the next cycle and ahead of the rest, then the held answers
+and walk results, oldest first, one a cycle. When the L2 lookup is granted
+at once, the address cycle is t+1 and the answer cycle t+3, so an L2 hit
+refills in t+3 and is answered in t+4. A walk result is loaded in the cycle
+in which the L2 delivers it to the slot and answered in the next. See
+`Targets`_ for the cases in which the L2 starts a lookup later.
+
+A request of the same page and context accepted in the cycle after the
+refill, or in any later cycle, hits in the first-level TLB and is answered
+in the next cycle, unless a bump, an invalidation or a context CSR write
+comes between. A request of another port accepted in the refill cycle itself
+also hits the arriving entry. A lookup in flight when a bump takes effect, or
+when an invalidation that covers the request's context is taken, is made
+again, which costs at least four cycles. The same holds up to and including
+the load cycle for an answer that waits in the block for the response
+register (any bump drops an answer from an L2 hit), and for a walk result in
+the two cycles before it reaches the request. A context CSR write does not
+change a miss in flight.
+
+The table gives the outcome of each event in the cycle c in which a
+response would be loaded. A loaded response reaches the core in c+1 and
+is never taken back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 19 27 27 27
+
+   * - event in c
+     - hit accepted in c, or a range fault
+     - answer from an L2 hit
+     - answer from a walk result
+   * - bump of enclave E
+     - loaded. The tag names E's epoch before the bump when the tag's
+       enclave is E, and the response is counted under E's previous epoch.
+     - not loaded, the request is looked up again
+     - cannot happen, because a bump waits until every checked walk result
+       is loaded
+   * - taken invalidation that covers the request's context
+     - loaded
+     - not loaded, the request is looked up again
+     - not loaded, the request is looked up again
+   * - taken invalidation that does not cover it
+     - loaded
+     - loaded
+     - loaded
+   * - context CSR write
+     - loaded, looked up with the CSRs as they stood in c
+     - loaded. A request accepted in c+1 misses, also for this page.
+     - loaded
+   * - reset
+     - lost with the core's reset
+     - lost
+     - lost
 
 .. list-table::
    :header-rows: 1
@@ -399,12 +458,13 @@ the host, the bump also makes stale every walk and completion whose
 requester is E. A stale walk finishes its outstanding read, installs nothing
 and restarts from the root. An L2 hit on its way into an L1 when a bump takes
 effect is dropped, and the request is looked up again, also when the answer
-is held in the first-level TLB waiting for its response cycle. A host bump
-restarts no walk.
+is held in the first-level TLB waiting for the response register. A host
+bump restarts no walk.
 
 A bump does not take effect at once. It first waits until every walk result
-whose checks have finished has been answered to the core, and meanwhile no
-ownership check starts and none ends, except a check that was already sent
+whose checks have finished has been loaded into a response register, and
+meanwhile no ownership check starts and none ends, except a check that was
+already sent
 again or was already in the checker's pipeline (see `Bump wait`_). Other work
 goes on, and results already checked keep moving. A check still in progress
 is not waited for. It is marked with the bumped enclave, and when it ends it
@@ -432,14 +492,28 @@ other enclaves. When the counter drains it goes through the wait above and
 takes effect. Retire tokens are registered on entry and applied one cycle
 after they arrive.
 
-A translation's tag is the owner's epoch as it stood when the entry was read
-(for a hit accepted in cycle t, cycle t), and the translation is counted in
-the cycle of its response. A bump of the owner in the cycle the entry is read
-therefore gives the response the old epoch and counts it in the previous
-counter, with the other accesses of the old epoch. Nothing that the block
-still has to count is left out of the previous counter when the bump's
-waiting starts, so a shootdown never completes while such an access is on
-its way to the core.
+A response is given to the core when it is loaded into the port's response
+register, and its tag is the epoch current in that load cycle: for a hit
+accepted in cycle t, the epoch in t, and for a missed request, the epoch in
+the cycle in which its answer is loaded. The block counts the response in
+the next cycle, when the core sees it, in the counter that its tag names
+then. A bump of the tag's enclave in the load cycle therefore gives the
+response the old epoch and counts it in the previous counter, with the other
+accesses of the old epoch, and a bump in the count cycle moves the current
+counter into the previous one before the count is added. The previous
+counter of an enclave thus rises only in a cycle in which the enclave is
+bumped, or in the cycle after, by the count of a response loaded in the bump
+cycle.
+
+An enclave reads as drained to the shootdown only when its previous counter
+is zero, it is bumped neither in this cycle nor in the previous one, and no
+bump of it waits or is parked. So a response loaded in the bump cycle and
+not yet counted holds the shootdown back like a counted one, and a shootdown
+never completes while such an access is on its way to the core. For example,
+enclave 5's shootdown bump takes effect in cycle c while the load port loads
+a hit on an enclave-5 page. The hit reaches the core in c+1 with the old
+epoch, the previous counter reads 1 from c+2, and the shootdown's part at
+this instance waits for that response's retire token.
 
 Ownership checks across a bump
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -513,10 +587,10 @@ into 0 or 128 while the previous counter is not zero, it is parked for its
 enclave. Otherwise it enters a one-entry wait. From the cycle after it enters,
 no ownership check starts and no check in its first pass takes another step,
 so only the checks already in the checker's pipeline end, within three
-cycles, and their results are waited for. It takes
-effect two cycles after entering at the earliest, once every walk result
-checked earlier has been answered to the core and no check sent again is in
-progress. Fences are carried out while a bump waits.
+cycles, and their results are waited for. It takes effect two cycles after
+entering at the earliest, once every walk result checked earlier has been
+loaded into a response register and no check sent again is in progress.
+Fences are carried out while a bump waits.
 
 The wait depends on memory in one case only, a check sent again that is still
 in progress. With S such checks in progress when the bump enters the wait
@@ -1101,11 +1175,17 @@ Requests that meet
        both miss, the later slot waits on the earlier one and both are
        answered from one walk.
    * - a bump and a lookup in one cycle
-     - a hit answers with the epoch tag read in that cycle and is counted
-       under the previous epoch. An L2 answer arriving in that cycle is
-       dropped and the request is looked up again. No walk result can
-       arrive in that cycle, because the bump waits until every checked
-       result has been answered.
+     - a hit is loaded with the epoch tag read in that cycle, answered in
+       the next and counted under the previous epoch. An L2 answer arriving
+       in that cycle is dropped and the request is looked up again. No walk
+       result can arrive in that cycle, because the bump waits until every
+       checked result has been loaded into a response register.
+   * - a bump, an invalidation, a context CSR write or a reset in the cycle
+       in which a response is loaded
+     - as the table under `Responses`_ gives
+   * - a bump of the tag's enclave in the cycle after a response is loaded
+     - the response is counted after the bump's counter move, in the
+       previous counter
    * - a token and a bump in one cycle
      - the token is applied after the bump's counter move, so a token of the
        old epoch decrements the previous counter
@@ -1159,13 +1239,17 @@ Requests that meet
    * - an L2 lookup while a fence's probe or sweep runs
      - the lookup does not hit an entry that the fence covers
    * - a bump or a covering invalidation while a missed request's answer
-       waits for its response cycle
+       waits for the response register
      - the answer is dropped and the request is looked up again
    * - a reset in the address, compare or answer cycle of an L2 lookup
      - the request is lost with the core's own reset and never answered
    * - the fetch, load and store ports missing in one cycle
      - up to two L2 lookups start a cycle, and every miss that hits in the
-       L2 is answered by t+5
+       L2 refills by the end of t+4 and is answered by t+5, unless the
+       three lookups need five or six probes (see `Targets`_)
+   * - two answers of one port in one cycle
+     - one is loaded into the response register, the other in the next
+       cycle, and ``ready`` is low in both cycles
    * - a miss while refused misses wait
      - refused too, even when a place in the L2 is free, and served after
        them
@@ -1191,10 +1275,16 @@ before layout.
      - a request accepted in cycle t answers in t+1, with a load and a store
        accepted every cycle back to back
    * - L2 hit
-     - an L1 miss in cycle t refills the L1 by the end of t+4 and is answered
-       by t+5, for 4 KiB, 64 KiB and superpage entries, also when the fetch,
-       load and store ports miss in the same cycle and while the miss queue is
-       full
+     - an L1 miss in cycle t refills the L1 by the end of t+4, so a request
+       of that page accepted in t+5 hits, for 4 KiB, 64 KiB and superpage
+       entries, also while the miss queue is full, when one port misses in
+       consecutive cycles, and when the fetch, load and store ports miss in
+       the same cycle. A lone miss refills in t+3. The answer is loaded in
+       the refill cycle and reaches the core in the next, or one cycle
+       later for each older answer of the port that meets it. Three misses
+       in one cycle whose lookups need five or six probes refill the last
+       in t+5 and answer it in t+6, which misses this target and stands on
+       the known-issues list with its figure.
    * - walk throughput
      - against a memory that answers each read 40 cycles after its address
        handshake, independent L2 misses sustain at least one refill every 16
