@@ -240,12 +240,13 @@ three cycles, the address, compare and answer cycles. The first-level TLB
 writes an L2 hit into its array at the end of the answer cycle (the refill)
 and loads the answer into the response register in the answer cycle, so it
 is answered in the next cycle. When a port has several answers in one cycle,
-an L2 hit in its answer cycle goes first, then an older L2 hit of the same
-answer cycle, in the next cycle and ahead of the rest, then the held answers
-and walk results, oldest first, one a cycle. When the L2 lookup is granted
-at once, the address cycle is t+1 and the answer cycle t+3, so an L2 hit
-refills in t+3 and is answered in t+4. A walk result is loaded in the cycle
-in which the L2 delivers it to the slot and answered in the next. See
+an L2 hit in its answer cycle goes first. When two L2 hits of the port have
+the same answer cycle, the older goes first and the younger in the next
+cycle, ahead of the rest. The held answers and walk results follow, oldest
+first, one a cycle. When the L2 lookup is granted at once, the address cycle
+is t+1 and the answer cycle t+3, so an L2 hit refills in t+3 and is answered
+in t+4. A walk result is loaded in the cycle in which the L2 delivers it to
+the slot and answered in the next. See
 `Targets`_ for the cases in which the L2 starts a lookup later.
 
 A request of the same page and context accepted in the cycle after the
@@ -1246,7 +1247,8 @@ Requests that meet
    * - the fetch, load and store ports missing in one cycle
      - up to two L2 lookups start a cycle, and every miss that hits in the
        L2 refills by the end of t+4 and is answered by t+5, unless the
-       three lookups need five or six probes (see `Targets`_)
+       three lookups need five or six probes or a fill or sweep hold falls
+       in their window (see `Targets`_)
    * - two answers of one port in one cycle
      - one is loaded into the response register, the other in the next
        cycle, and ``ready`` is low in both cycles
@@ -1280,11 +1282,17 @@ before layout.
        entries, also while the miss queue is full, when one port misses in
        consecutive cycles, and when the fetch, load and store ports miss in
        the same cycle. A lone miss refills in t+3. The answer is loaded in
-       the refill cycle and reaches the core in the next, or one cycle
-       later for each older answer of the port that meets it. Three misses
-       in one cycle whose lookups need five or six probes refill the last
-       in t+5 and answer it in t+6, which misses this target and stands on
-       the known-issues list with its figure.
+       the refill cycle and reaches the core in the next, or one cycle later
+       when an older L2 hit of the same port has the same answer cycle. The
+       L2 starts at most two probes and two lookups a cycle, so the target
+       holds while the misses of any k consecutive cycles need no more than
+       2(k+1) probes and lookups and no fill or sweep hold falls in their
+       window. The cases beyond that miss this target and stand on the
+       known-issues list with their figures: three misses of one cycle that
+       need five or six probes (the last refills in t+5), the three ports
+       missing in two consecutive cycles with seven probes between them (the
+       last miss of the second cycle refills one cycle late), and a fill or
+       sweep hold in the window (one cycle late).
    * - walk throughput
      - against a memory that answers each read 40 cycles after its address
        handshake, independent L2 misses sustain at least one refill every 16
