@@ -22,11 +22,8 @@ module pgo_dtlb
 
     input csr_state_t regs_tlb_csr_i,
 
-    // Epoch capture: load, store
-    output logic [1:0]                dtlb_epoch_capture_valid_o,
-    output logic [1:0][ENCLAVE_W-1:0] dtlb_epoch_capture_enclave_o,
-    input  logic [1:0][  EPOCH_W-1:0] epoch_dtlb_capture_epoch_i,
-    input  logic                      epoch_tlb_accept_i,
+    // Outstanding limit
+    input logic epoch_tlb_accept_i,
 
     // Clears
     input logic   epoch_bump_valid_i,
@@ -90,9 +87,6 @@ module pgo_dtlb
       .tlb_core_resp_valid_o      (core_resp_valid),
       .tlb_core_resp_o            (core_resp),
       .regs_tlb_csr_i             (regs_tlb_csr_i),
-      .tlb_epoch_capture_valid_o  (dtlb_epoch_capture_valid_o),
-      .tlb_epoch_capture_enclave_o(dtlb_epoch_capture_enclave_o),
-      .epoch_tlb_capture_epoch_i  (epoch_dtlb_capture_epoch_i),
       .epoch_tlb_accept_i         (epoch_tlb_accept_i),
       .epoch_bump_valid_i         (epoch_bump_valid_i),
       .epoch_bump_i               (epoch_bump_i),

@@ -15,11 +15,8 @@ module pgo_itlb
 
     input csr_state_t regs_tlb_csr_i,
 
-    // Epoch capture
-    output logic                 itlb_epoch_capture_valid_o,
-    output logic [ENCLAVE_W-1:0] itlb_epoch_capture_enclave_o,
-    input  logic [  EPOCH_W-1:0] epoch_itlb_capture_epoch_i,
-    input  logic                 epoch_tlb_accept_i,
+    // Outstanding limit
+    input logic epoch_tlb_accept_i,
 
     // Clears
     input logic   epoch_bump_valid_i,
@@ -67,9 +64,6 @@ module pgo_itlb
       .tlb_core_resp_valid_o      (core_fetch_resp_valid_o),
       .tlb_core_resp_o            (core_fetch_resp_o),
       .regs_tlb_csr_i             (regs_tlb_csr_i),
-      .tlb_epoch_capture_valid_o  (itlb_epoch_capture_valid_o),
-      .tlb_epoch_capture_enclave_o(itlb_epoch_capture_enclave_o),
-      .epoch_tlb_capture_epoch_i  (epoch_itlb_capture_epoch_i),
       .epoch_tlb_accept_i         (epoch_tlb_accept_i),
       .epoch_bump_valid_i         (epoch_bump_valid_i),
       .epoch_bump_i               (epoch_bump_i),

@@ -1,10 +1,11 @@
 // Answers of the miss slots of a first-level TLB
 //
-// We give at most one answer per port and cycle, and it goes to the core in this cycle. An L2
-// hit in its answer cycle goes first, then the finished slots (held L2 hits ahead of the rest),
-// then a walk result, each group oldest first, and the slot that may take a new result is
-// chosen from registered state. A finished slot keeps the raw result, so the permission check and fault coding of a
-// waiting answer run here, from registers, when it leaves. A new result runs them at once.
+// We give at most one answer per port and cycle, and it loads the port's response register in
+// this cycle. An L2 hit in its answer cycle goes first, then the finished slots (held L2 hits
+// ahead of the rest), then a walk result, each group oldest first, and the slot that may take
+// a new result is chosen from registered state. A finished slot keeps the raw result, so the
+// permission check and fault coding of a waiting answer run here, from registers, when it
+// leaves. A new result runs them at once.
 
 module pgo_l1_answer
   import pgo_pkg::*;
@@ -17,6 +18,7 @@ module pgo_l1_answer
 ) (
     // Registered slot state
     input logic         [SLOTS-1:0]             slot_done_i,
+    input logic         [SLOTS-1:0]             done_stale_i,
     input logic         [SLOTS-1:0]             held_hit_i,
     input logic         [SLOTS-1:0]             lookup_group_i,
     input logic         [SLOTS-1:0]             walk_group_i,
@@ -35,8 +37,6 @@ module pgo_l1_answer
     input logic            [SLOTS-1:0] slot_stale_i,
     input logic            [SLOTS-1:0] walk_stale_i,
 
-    // A hit accepted in the last cycle holds the port's response
-    input  logic [PORTS-1:0] port_busy_i,
     output logic [SLOTS-1:0] answered_o,
 
     output logic        [PORTS-1:0]                answer_valid_o,
@@ -153,6 +153,7 @@ module pgo_l1_answer
         lookup_here[s]    = lookup_group_i[s] && (port_i[s] == PORT_W'(p));
         walk_here_port[s] = walk_group_i[s] && (port_i[s] == PORT_W'(p));
       end
+      done_here       = done_here & ~done_stale_i;
       done_waiting[p] = |done_here;
       new_lookup[p]   = |lookup_here;
       if ((done_here & held_hit_i) != '0) begin
@@ -299,7 +300,7 @@ module pgo_l1_answer
       answer_from_done[p] = done_waiting[p] && !(new_valid[p] && new_lookup[p]);
       answer_enclave_o[p] = answer_from_done[p] ? done_answer[p].enclave : new_enclave[p];
       answer_select[p]    = answer_from_done[p] ? done_select[p] : new_select[p];
-      answer_valid_o[p]   = !port_busy_i[p] && (done_waiting[p] || new_valid[p]);
+      answer_valid_o[p]   = done_waiting[p] || new_valid[p];
       if (answer_valid_o[p]) begin
         answered_o = answered_o | answer_select[p];
       end

@@ -4,7 +4,8 @@
 // the L2 and turns the L2 outcome or walk result into the response for its own access. A
 // request whose page and context equal a waiting slot's follows that slot and takes its result.
 // The L2 shows a lookup in its compare cycle, so the slot knows a cycle ahead that its answer
-// cycle comes, and the ports drop ready in that cycle. A refused slot waits for its wake-up.
+// cycle comes, and the port's ready register is loaded low for the answer cycle. A refused
+// slot waits for its wake-up.
 
 module pgo_l1_slots
   import pgo_pkg::*;
@@ -25,11 +26,12 @@ module pgo_l1_slots
     input  xlate_ctx_t [PORTS-1:0] alloc_ctx_i,
     input  logic       [PORTS-1:0] alloc_force_walk_i,
     input  logic       [PORTS-1:0] alloc_out_of_range_i,
-    output logic       [PORTS-1:0] port_slot_free_o,
-    output logic       [PORTS-1:0] port_answer_due_o,
+
+    // Ready terms of the next cycle
+    output logic [PORTS-1:0] port_free_next_o,
+    output logic [PORTS-1:0] port_due_next_o,
 
     // Answers of missed requests, without the epoch
-    input  logic        [PORTS-1:0]                port_busy_i,
     output logic        [PORTS-1:0]                answer_valid_o,
     output xlate_resp_t [PORTS-1:0]                answer_o,
     output logic        [PORTS-1:0][ENCLAVE_W-1:0] answer_enclave_o,
@@ -99,11 +101,6 @@ module pgo_l1_slots
       end
     end
     return index;
-  endfunction
-
-  // Two or more bits set
-  function automatic logic several(logic [SLOTS-1:0] request);
-    return (request & (request - SLOTS'(1'b1))) != '0;
   endfunction
 
   // Slot state
@@ -223,16 +220,6 @@ module pgo_l1_slots
         free_high[s] = 1'b1;
       end
     end
-  end
-
-  // With a single free slot and two ports, the ports take turns so that neither starves
-  if (PORTS == 1) begin : g_one_port
-    assign port_slot_free_o[0] = |slot_free;
-  end else begin : g_two_ports
-    logic free_many;
-    assign free_many = free_low != free_high;
-    assign port_slot_free_o[0] = free_many || ((|slot_free) && !turn_q);
-    assign port_slot_free_o[1] = free_many || ((|slot_free) && turn_q);
   end
 
   logic [PORTS-1:0][SLOTS-1:0] alloc_slot;
@@ -370,6 +357,7 @@ module pgo_l1_slots
       .IS_DTLB(IS_DTLB)
   ) u_answer (
       .slot_done_i       (slot_done),
+      .done_stale_i      (slot_stale & ~out_of_range_q),
       .held_hit_i        (held_hit_q),
       .lookup_group_i    (lookup_group),
       .walk_group_i      (walk_group),
@@ -385,7 +373,6 @@ module pgo_l1_slots
       .l2_walk_result_i  (l2_walk_resp_i.result),
       .slot_stale_i      (slot_stale),
       .walk_stale_i      (walk_stale),
-      .port_busy_i       (port_busy_i),
       .answered_o        (answered),
       .answer_valid_o    (answer_valid_o),
       .answer_o          (answer_o),
@@ -393,28 +380,6 @@ module pgo_l1_slots
       .answer_log_valid_o(answer_log_valid_o),
       .answer_log_o      (answer_log_o)
   );
-
-  // Ready is dropped in every cycle before one in which a slot of the port can be answered:
-  // its lookup or its leader's is in the compare cycle, a walk result for it is announced, a
-  // range fault is coded, or more than one answer can be due now so that one is left over
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      logic [SLOTS-1:0] port_compare;
-      logic [SLOTS-1:0] port_announce;
-      logic [SLOTS-1:0] port_range;
-      logic [SLOTS-1:0] port_pending;
-      for (int s = 0; s < SLOTS; s++) begin
-        logic mine;
-        mine             = port_q[s] == PORT_W'(p);
-        port_compare[s]  = mine && compare_mask[source[s]] && !slot_free[s];
-        port_announce[s] = mine && announce_mask[source[s]] && !slot_free[s];
-        port_range[s]    = mine && (state_q[s] == SLOT_SEND) && out_of_range_q[s];
-        port_pending[s]  = mine && (slot_done[s] || lookup_group[s] || walk_group[s]);
-      end
-      port_answer_due_o[p] = (|port_compare) || (|port_announce) || (|port_range) ||
-          several(port_pending);
-    end
-  end
 
   // L2 offers. A woken slot goes first, from its wake-up cycle on, then the others in
   // round-robin order from the slot after the last one taken. A new miss is offered on its port's channel in the cycle it
@@ -601,6 +566,65 @@ module pgo_l1_slots
       held_hit_q   <= held_hit_d;
       turn_q       <= !turn_q;
     end
+  end
+
+  // Ready terms of the next cycle. A port's ready register is loaded low when one of its slots
+  // can load the response register in the next cycle: the slot or its leader is in the compare
+  // cycle now, a walk result for it is announced now, or it will hold a finished answer. A
+  // request that misses now counts with the leader that it follows.
+  logic [SLOTS-1:0]             free_next;
+  logic [SLOTS-1:0][PORT_W-1:0] port_next;
+  logic [SLOTS-1:0][SLOT_W-1:0] source_next;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      free_next[s]   = state_d[s] == SLOT_FREE;
+      port_next[s]   = port_q[s];
+      source_next[s] = source[s];
+      for (int p = 0; p < PORTS; p++) begin
+        if (alloc_slot[p][s]) begin
+          port_next[s]   = PORT_W'(p);
+          source_next[s] = merge[p] ? index_of(merge_with[p]) : SLOT_W'(s);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      logic [SLOTS-1:0] due;
+      for (int s = 0; s < SLOTS; s++) begin
+        due[s] = (port_next[s] == PORT_W'(p)) && !free_next[s]
+              && ((state_d[s] == SLOT_DONE) || compare_mask[source_next[s]]
+                  || announce_mask[source_next[s]]);
+      end
+      port_due_next_o[p] = |due;
+    end
+  end
+
+  if (PORTS == 1) begin : g_one_port_next
+    assign port_free_next_o[0] = |free_next;
+  end else begin : g_two_ports_next
+    logic [SLOTS-1:0] next_low;
+    logic [SLOTS-1:0] next_high;
+    logic             next_many;
+
+    always_comb begin
+      next_low  = lowest(free_next);
+      next_high = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (free_next[s]) begin
+          next_high = '0;
+          next_high[s] = 1'b1;
+        end
+      end
+    end
+
+    // With a single free slot and two ports, the ports take turns so that neither starves. The
+    // turn flips every cycle, so the next cycle's turn is the inverse of this one's.
+    assign next_many = next_low != next_high;
+    assign port_free_next_o[0] = next_many || ((|free_next) && turn_q);
+    assign port_free_next_o[1] = next_many || ((|free_next) && !turn_q);
   end
 
   // Request, context and age, loaded at allocation

@@ -1,9 +1,10 @@
 // First-level TLB with one or two lookup ports
 //
 // A request accepted in cycle t is compared with every entry and with this cycle's L2 hits in
-// t, and a hit that passes its permission check is answered from the response register in t+1.
-// Everything else takes a miss slot, whose answer goes to the core in the cycle it is decided.
-// A port drops ready in every cycle before one in which a slot may answer, so the two never meet.
+// t, and a hit that passes its permission check is loaded into the port's response register in
+// t, tagged from the TLB's own copy of the epochs. Everything else takes a miss slot, whose
+// answer loads the same register later. Ready is a register too, loaded low for every cycle in
+// which a slot may load the response register, so a hit and a slot answer never meet.
 
 module pgo_l1_tlb
   import pgo_pkg::*;
@@ -27,11 +28,8 @@ module pgo_l1_tlb
 
     input csr_state_t regs_tlb_csr_i,
 
-    // Epoch capture
-    output logic [PORTS-1:0]                tlb_epoch_capture_valid_o,
-    output logic [PORTS-1:0][ENCLAVE_W-1:0] tlb_epoch_capture_enclave_o,
-    input  logic [PORTS-1:0][  EPOCH_W-1:0] epoch_tlb_capture_epoch_i,
-    input  logic                            epoch_tlb_accept_i,
+    // Outstanding limit
+    input logic epoch_tlb_accept_i,
 
     // Clears
     input logic   epoch_bump_valid_i,
@@ -162,9 +160,8 @@ module pgo_l1_tlb
   );
 
   // Miss slots and fill ports
-  logic        [PORTS-1:0]                resp_valid_q;
-  logic        [PORTS-1:0]                slot_free;
-  logic        [PORTS-1:0]                answer_due;
+  logic        [PORTS-1:0]                free_next;
+  logic        [PORTS-1:0]                due_next;
   logic        [PORTS-1:0]                answer_valid;
   xlate_resp_t [PORTS-1:0]                answer;
   logic        [PORTS-1:0][ENCLAVE_W-1:0] answer_enclave;
@@ -185,9 +182,8 @@ module pgo_l1_tlb
       .alloc_ctx_i         (lookup_ctx),
       .alloc_force_walk_i  (alloc_force_walk),
       .alloc_out_of_range_i(~lookup_in_range),
-      .port_slot_free_o    (slot_free),
-      .port_answer_due_o   (answer_due),
-      .port_busy_i         (resp_valid_q),
+      .port_free_next_o    (free_next),
+      .port_due_next_o     (due_next),
       .answer_valid_o      (answer_valid),
       .answer_o            (answer),
       .answer_enclave_o    (answer_enclave),
@@ -221,31 +217,55 @@ module pgo_l1_tlb
       .write_source_o      (write_source)
   );
 
-  // Ready is gated by the reset itself, which is released synchronously, so the ports are
-  // closed in reset and open from the first cycle after it
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      tlb_core_ready_o[p] = rst_ni && epoch_tlb_accept_i && slot_free[p] && !answer_due[p];
+  // Ready register. It resets low, so a port opens in the second cycle after reset.
+  logic [PORTS-1:0] ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= {PORTS{epoch_tlb_accept_i}} & free_next & ~due_next;
     end
   end
 
-  // Response register of the hits, and the response with its epoch capture. A slot answers
-  // only while the register is empty. The ready rule keeps it so, and the checker asserts it.
-  logic        [PORTS-1:0] log_valid_q;
+  assign tlb_core_ready_o = ready_q;
+
+  // Epoch copy, stepped by the registered bump broadcast in the cycle the epoch unit steps its
+  // own, so a response is tagged without a path into the epoch unit
+  logic [ENCLAVES-1:0][EPOCH_W-1:0] epoch_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_copy_q <= '0;
+    end else if (epoch_bump_valid_i) begin
+      epoch_copy_q[epoch_bump_i.enclave] <= epoch_copy_q[epoch_bump_i.enclave] + EPOCH_W'(1);
+    end
+  end
+
+  // Response register. A hit and a slot answer never load it together, because the port's
+  // ready is low whenever a slot can answer, and the checker asserts it.
+  logic        [PORTS-1:0] resp_valid_d;
+  xlate_resp_t [PORTS-1:0] resp_d;
+  logic        [PORTS-1:0] resp_valid_q;
   xlate_resp_t [PORTS-1:0] resp_q;
+  logic        [PORTS-1:0] log_valid_q;
   log_record_t [PORTS-1:0] log_q;
-  logic        [PORTS-1:0] resp_valid;
-  xlate_resp_t [PORTS-1:0] resp;
-  xlate_resp_t [PORTS-1:0] hit_resp;
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      hit_resp[p]                   = '0;
-      hit_resp[p].tag               = core_tlb_req_i[p].tag;
-      hit_resp[p].paddr             = entry_paddr(lookup_entry[p], core_tlb_req_i[p].vaddr);
-      hit_resp[p].key               = lookup_entry[p].key;
-      hit_resp[p].pbmt              = lookup_entry[p].pbmt;
-      hit_resp[p].epoch_tag.enclave = lookup_entry[p].owner;
+      resp_valid_d[p] = hit_accept[p] || answer_valid[p];
+      if (hit_accept[p]) begin
+        resp_d[p]                   = '0;
+        resp_d[p].tag               = core_tlb_req_i[p].tag;
+        resp_d[p].paddr             = entry_paddr(lookup_entry[p], core_tlb_req_i[p].vaddr);
+        resp_d[p].key               = lookup_entry[p].key;
+        resp_d[p].pbmt              = lookup_entry[p].pbmt;
+        resp_d[p].epoch_tag.enclave = lookup_entry[p].owner;
+      end else begin
+        resp_d[p]                   = answer[p];
+        resp_d[p].epoch_tag.enclave = answer_enclave[p];
+      end
+      resp_d[p].epoch_tag.epoch = epoch_copy_q[resp_d[p].epoch_tag.enclave];
     end
   end
 
@@ -254,15 +274,15 @@ module pgo_l1_tlb
       resp_valid_q <= '0;
       log_valid_q  <= '0;
     end else begin
-      resp_valid_q <= hit_accept;
+      resp_valid_q <= resp_valid_d;
       log_valid_q  <= answer_log_valid;
     end
   end
 
   for (genvar p = 0; p < PORTS; p++) begin : g_resp
     always_ff @(posedge clk_i) begin
-      if (hit_accept[p]) begin
-        resp_q[p] <= hit_resp[p];
+      if (resp_valid_d[p]) begin
+        resp_q[p] <= resp_d[p];
       end
       if (answer_log_valid[p]) begin
         log_q[p] <= answer_log[p];
@@ -270,27 +290,8 @@ module pgo_l1_tlb
     end
   end
 
-  // The epoch is read in the response cycle. For a hit the epoch unit returns the epoch as it
-  // stood when the entry was read, a cycle earlier, so a bump in that cycle still names the
-  // previous counter. A slot answer never follows a bump of its owner by one cycle, because
-  // the bump makes the lookup stale or sends a finished slot back.
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      resp_valid[p] = resp_valid_q[p] || answer_valid[p];
-      if (resp_valid_q[p]) begin
-        resp[p] = resp_q[p];
-      end else begin
-        resp[p]                   = answer[p];
-        resp[p].epoch_tag.enclave = answer_enclave[p];
-      end
-      tlb_epoch_capture_valid_o[p]       = resp_valid[p];
-      tlb_epoch_capture_enclave_o[p]     = resp[p].epoch_tag.enclave;
-      tlb_core_resp_o[p]                 = resp[p];
-      tlb_core_resp_o[p].epoch_tag.epoch = epoch_tlb_capture_epoch_i[p];
-    end
-  end
-
-  assign tlb_core_resp_valid_o = resp_valid;
+  assign tlb_core_resp_valid_o = resp_valid_q;
+  assign tlb_core_resp_o       = resp_q;
   assign tlb_fault_log_valid_o = log_valid_q;
   assign tlb_fault_log_o       = log_q;
 
