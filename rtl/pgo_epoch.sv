@@ -2,9 +2,9 @@
 // and the previous epoch. A bump from the ring node first waits in a one-entry stage, which
 // holds ownership checks in their first pass, until the results already checked have reached
 // the core and no check sent again is in progress. It is then broadcast from a register, and
-// the epoch and both counters change at the end of the broadcast cycle. A bump into epoch 0
-// or 128 with old accesses outstanding is parked per enclave instead, and enters the wait
-// once they retire.
+// the epoch, both counters and the TLBs' epoch copies change at the end of the broadcast cycle.
+// A bump into epoch 0 or 128 with old accesses outstanding is parked per enclave instead, and
+// enters the wait once they retire. Responses are counted from the TLBs' response registers.
 
 module pgo_epoch
   import pgo_pkg::*;
@@ -22,10 +22,9 @@ module pgo_epoch
     // Bump broadcast to the arrays
     output logic                                           epoch_bump_valid_o,
     output bump_t                                          epoch_bump_o,
-    // Captures of the fetch, load and store responses
-    input  logic            [ CHANNELS-1:0]                tlb_epoch_capture_valid_i,
-    input  logic            [ CHANNELS-1:0][ENCLAVE_W-1:0] tlb_epoch_capture_enclave_i,
-    output logic            [ CHANNELS-1:0][  EPOCH_W-1:0] epoch_tlb_capture_epoch_o,
+    // Fetch, load and store responses to count, from the response registers
+    input  logic            [ CHANNELS-1:0]                tlb_epoch_count_valid_i,
+    input  epoch_tag_t      [ CHANNELS-1:0]                tlb_epoch_count_tag_i,
     output logic                                           epoch_tlb_accept_o,
     // Retire tokens
     input  logic            [ CHANNELS-1:0]                core_retire_valid_i,
@@ -82,16 +81,12 @@ module pgo_epoch
   logic       [ CHANNELS-1:0]               retire_valid_q;
   epoch_tag_t [ CHANNELS-1:0]               retire_tag_q;
 
-  // Bump in its broadcast cycle, and the one broadcast in the previous cycle
+  // Bump in its broadcast cycle, and the enclave broadcast in the previous cycle
   logic                                     bump_valid_q;
   logic       [ENCLAVE_W-1:0]               bump_enclave_q;
-  logic       [  EPOCH_W-1:0]               bump_epoch_q;
   logic       [  EPOCH_W-1:0]               bump_next_epoch_q;
-  logic                                     bumped_valid_q;
-  logic       [ENCLAVE_W-1:0]               bumped_enclave_q;
   logic       [ ENCLAVES-1:0]               bump_select_q;
   logic       [ ENCLAVES-1:0]               bumped_select_q;
-  logic       [  EPOCH_W-1:0]               bumped_epoch_q;
 
   // Bump wait and parked bumps
   logic                                     wait_valid_q;
@@ -122,12 +117,13 @@ module pgo_epoch
   logic       [  COUNT_W-1:0]               bump_current;
   logic       [  COUNT_W-1:0]               bump_moved;
   logic       [ CHANNELS-1:0]               token_next_epoch;
+  logic       [ CHANNELS-1:0]               count_fresh;
   logic       [ ENCLAVES-1:0]               counter_load;
   logic       [ ENCLAVES-1:0][ COUNT_W-1:0] current_d;
   logic       [ ENCLAVES-1:0][ COUNT_W-1:0] previous_d;
   logic       [ ENCLAVES-1:0][CHANNELS-1:0] enclave_drops;
   logic       [ CHANNELS-1:0]               token_dropped;
-  logic       [  TALLY_W-1:0]               capture_count;
+  logic       [  TALLY_W-1:0]               count_total;
   logic       [  TALLY_W-1:0]               applied_count;
   logic       [  TOTAL_W-1:0]               total_d;
 
@@ -136,8 +132,8 @@ module pgo_epoch
   // that bump takes effect after the request and so serves it too. A bump into epoch 0 or 128
   // parks while the previous counter holds accesses, so that every tag held there stays less
   // than 128 epochs behind and never aliases the current epoch. In the cycle after the
-  // enclave's broadcast the counter may still gain a capture, so the park is decided there
-  // as if it had.
+  // enclave's broadcast the counter may still gain the count of a response loaded in the
+  // broadcast cycle, so the park is decided there as if it had.
   assign pending = wait_select_q | parked_q;
 
   always_comb begin
@@ -249,37 +245,25 @@ module pgo_epoch
       bumped_select_q   <= '0;
       bump_valid_q      <= 1'b0;
       bump_enclave_q    <= '0;
-      bump_epoch_q      <= '0;
       bump_next_epoch_q <= '0;
-      bumped_valid_q    <= 1'b0;
-      bumped_enclave_q  <= '0;
-      bumped_epoch_q    <= '0;
     end else begin
       running_q       <= 1'b1;
       bump_valid_q    <= bump_fire;
-      bumped_valid_q  <= bump_valid_q;
       bump_select_q   <= bump_fire ? wait_select_q : '0;
       bumped_select_q <= bump_select_q;
       if (bump_fire) begin
         bump_enclave_q    <= wait_enclave_q;
-        bump_epoch_q      <= epoch_q[wait_enclave_q];
         bump_next_epoch_q <= epoch_q[wait_enclave_q] + EPOCH_W'(1);
-      end
-      if (bump_valid_q) begin
-        bumped_enclave_q <= bump_enclave_q;
-        bumped_epoch_q   <= bump_epoch_q;
       end
     end
   end
 
-  // Capture epochs
+  // Counted responses whose tag is their enclave's epoch. A response loaded in a bump cycle
+  // carries the epoch before the bump and is counted in the next cycle, so it fails this
+  // compare and goes to the previous counter.
   always_comb begin
     for (int c = 0; c < CHANNELS; c++) begin
-      if (bumped_valid_q && (tlb_epoch_capture_enclave_i[c] == bumped_enclave_q)) begin
-        epoch_tlb_capture_epoch_o[c] = bumped_epoch_q;
-      end else begin
-        epoch_tlb_capture_epoch_o[c] = epoch_q[tlb_epoch_capture_enclave_i[c]];
-      end
+      count_fresh[c] = tlb_epoch_count_tag_i[c].epoch == epoch_q[tlb_epoch_count_tag_i[c].enclave];
     end
   end
 
@@ -309,20 +293,18 @@ module pgo_epoch
 
   // Counters of each enclave
   // In a bump cycle the counter move comes first, then the tokens, each to the counter
-  // that its tag names after the bump, then the captures. Bumps are two cycles apart, so a
-  // capture names the current epoch unless its enclave is bumped in this cycle or was in
-  // the previous one.
+  // that its tag names after the bump, then the counts, which all go to the previous counter.
   for (genvar e = 0; e < ENCLAVES; e++) begin : g_enclave
     localparam logic [ENCLAVE_W-1:0] ID = ENCLAVE_W'(e);
 
     logic                bump_here;
     logic                bumped_here;
-    logic [CHANNELS-1:0] capture_here;
+    logic [CHANNELS-1:0] count_here;
     logic [CHANNELS-1:0] token_here;
     logic [CHANNELS-1:0] token_current;
     logic [CHANNELS-1:0] token_previous;
-    logic [CHANNELS-1:0] capture_current;
-    logic [CHANNELS-1:0] capture_previous;
+    logic [CHANNELS-1:0] count_current;
+    logic [CHANNELS-1:0] count_previous;
     logic [ COUNT_W-1:0] current_base;
     logic [ COUNT_W-1:0] previous_base;
     logic [CHANNELS-1:0] current_drops;
@@ -339,7 +321,7 @@ module pgo_epoch
 
     always_comb begin
       for (int c = 0; c < CHANNELS; c++) begin
-        capture_here[c] = tlb_epoch_capture_valid_i[c] && (tlb_epoch_capture_enclave_i[c] == ID);
+        count_here[c] = tlb_epoch_count_valid_i[c] && (tlb_epoch_count_tag_i[c].enclave == ID);
         token_here[c]   = retire_valid_q[c] && (retire_tag_q[c].enclave == ID);
         if (bump_here) begin
           token_current[c] = token_here[c] && token_next_epoch[c];
@@ -350,8 +332,8 @@ module pgo_epoch
       end
     end
 
-    assign capture_previous = (bump_here || bumped_here) ? capture_here : '0;
-    assign capture_current = capture_here & ~capture_previous;
+    assign count_current  = bump_here ? '0 : (count_here & count_fresh);
+    assign count_previous = count_here & ~count_current;
 
     assign current_base = bump_here ? '0 : current_q[e];
     assign previous_base = bump_here ? bump_moved : previous_q[e];
@@ -360,10 +342,10 @@ module pgo_epoch
     assign enclave_drops[e] = current_drops | previous_drops;
 
     // The change is formed from the decodes alone and added in one step. A counter that the
-    // tokens would take below zero keeps only this cycle's captures.
-    assign current_added = tally(capture_current);
+    // tokens would take below zero keeps only this cycle's counts.
+    assign current_added = tally(count_current);
     assign current_removed = tally(token_current);
-    assign previous_added = tally(capture_previous);
+    assign previous_added = tally(count_previous);
     assign previous_removed = tally(token_previous);
     assign current_delta = COUNT_W'(current_added) - COUNT_W'(current_removed);
     assign previous_delta = COUNT_W'(previous_added) - COUNT_W'(previous_removed);
@@ -381,11 +363,12 @@ module pgo_epoch
       end
     end
 
-    assign counter_load[e] = bump_here || (|capture_here) || (|token_here);
+    assign counter_load[e] = bump_here || (|count_here) || (|token_here);
 
-    // Drained once no bump of the enclave waits or is parked, and unless the counter move or
-    // an old-epoch capture lands in this cycle
-    assign epoch_sdn_prev_zero_o[e] = (previous_q[e] == '0) && !bump_here && !(|capture_previous)
+    // Drained once no bump of the enclave waits or is parked, and not in the bump cycle or the
+    // one after it. The second stands for a response loaded in the bump cycle and counted in
+    // the next, and comes from the bump select so that no TLB path reaches the ring node.
+    assign epoch_sdn_prev_zero_o[e] = (previous_q[e] == '0) && !bump_here && !bumped_here
                                       && !pending[e];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -413,9 +396,9 @@ module pgo_epoch
     end
   end
 
-  assign capture_count = tally(tlb_epoch_capture_valid_i);
+  assign count_total = tally(tlb_epoch_count_valid_i);
   assign applied_count = tally(retire_valid_q & ~token_dropped);
-  assign total_d = total_q + TOTAL_W'(capture_count) - TOTAL_W'(applied_count);
+  assign total_d = total_q + TOTAL_W'(count_total) - TOTAL_W'(applied_count);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -423,7 +406,7 @@ module pgo_epoch
       accept_q    <= 1'b1;
       underflow_q <= 1'b0;
     end else begin
-      if ((|tlb_epoch_capture_valid_i) || (|retire_valid_q)) begin
+      if ((|tlb_epoch_count_valid_i) || (|retire_valid_q)) begin
         total_q <= total_d;
       end
       accept_q    <= total_d < TOTAL_LIMIT;

@@ -71,9 +71,9 @@ package pgo_pkg;
   localparam int unsigned OWN_READS = 4;
   localparam int unsigned AXI_READS = 8;
 
-  // Counted accesses at which the ports stop taking requests. Up to 20 more can still be
-  // counted after that: the twelve miss slots, three response registers, three requests
-  // accepted in the same cycle, and one cycle of capture lag.
+  // Counted accesses at which the ports stop taking requests. With 234 counted, up to 21 more
+  // can still come: the twelve miss slots and the nine requests accepted in the three cycles
+  // that a count takes to reach the ports' ready registers.
   localparam int unsigned OUTSTANDING_LIMIT = 255 - 20;
 
   // Request kinds and modes

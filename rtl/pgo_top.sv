@@ -133,9 +133,8 @@ module pgo_top
   logic [ENCLAVES-1:0]  epoch_parked;
   logic                 epoch_bump_valid;
   bump_t                epoch_bump;
-  logic [2:0]           tlb_epoch_capture_valid;
-  logic [2:0][ENCLAVE_W-1:0] tlb_epoch_capture_enclave;
-  logic [2:0][EPOCH_W-1:0]   epoch_tlb_capture_epoch;
+  logic [2:0]           tlb_epoch_count_valid;
+  epoch_tag_t [2:0]     tlb_epoch_count_tag;
   logic                 epoch_tlb_accept;
   logic [ENCLAVE_W-1:0] regs_epoch_enclave;
   epoch_readback_t      epoch_regs_readback;
@@ -255,9 +254,6 @@ module pgo_top
     .core_fetch_resp_valid_o   (core_fetch_resp_valid_o),
     .core_fetch_resp_o         (core_fetch_resp_o),
     .regs_tlb_csr_i            (regs_tlb_csr),
-    .itlb_epoch_capture_valid_o(tlb_epoch_capture_valid[0]),
-    .itlb_epoch_capture_enclave_o(tlb_epoch_capture_enclave[0]),
-    .epoch_itlb_capture_epoch_i(epoch_tlb_capture_epoch[0]),
     .epoch_tlb_accept_i        (epoch_tlb_accept),
     .epoch_bump_valid_i        (epoch_bump_valid),
     .epoch_bump_i              (epoch_bump),
@@ -297,9 +293,6 @@ module pgo_top
     .core_store_resp_valid_o     (core_store_resp_valid_o),
     .core_store_resp_o           (core_store_resp_o),
     .regs_tlb_csr_i              (regs_tlb_csr),
-    .dtlb_epoch_capture_valid_o  (tlb_epoch_capture_valid[2:1]),
-    .dtlb_epoch_capture_enclave_o(tlb_epoch_capture_enclave[2:1]),
-    .epoch_dtlb_capture_epoch_i  (epoch_tlb_capture_epoch[2:1]),
     .epoch_tlb_accept_i          (epoch_tlb_accept),
     .epoch_bump_valid_i          (epoch_bump_valid),
     .epoch_bump_i                (epoch_bump),
@@ -406,6 +399,12 @@ module pgo_top
     .own_epoch_resent_o  (own_epoch_resent)
   );
 
+  // Responses to count, as the core sees them
+  assign tlb_epoch_count_valid = {core_store_resp_valid_o, core_load_resp_valid_o,
+                                  core_fetch_resp_valid_o};
+  assign tlb_epoch_count_tag = {core_store_resp_o.epoch_tag, core_load_resp_o.epoch_tag,
+                                core_fetch_resp_o.epoch_tag};
+
   // Epochs and outstanding counters
   pgo_epoch u_epoch (
     .clk_i                      (clk_i),
@@ -417,9 +416,8 @@ module pgo_top
     .epoch_parked_o             (epoch_parked),
     .epoch_bump_valid_o         (epoch_bump_valid),
     .epoch_bump_o               (epoch_bump),
-    .tlb_epoch_capture_valid_i  (tlb_epoch_capture_valid),
-    .tlb_epoch_capture_enclave_i(tlb_epoch_capture_enclave),
-    .epoch_tlb_capture_epoch_o  (epoch_tlb_capture_epoch),
+    .tlb_epoch_count_valid_i    (tlb_epoch_count_valid),
+    .tlb_epoch_count_tag_i      (tlb_epoch_count_tag),
     .epoch_tlb_accept_o         (epoch_tlb_accept),
     .core_retire_valid_i        (core_retire_valid_i),
     .core_retire_tag_i          (core_retire_tag_i),
