@@ -37,6 +37,15 @@ module pgo_dtlb_checker
       core_store_req_i.tag
   )));
 
+  // Ready is low in the cycle before every answer to a missed request
+  a_load_ready_before_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_load_ready_o && !core_load_valid_i |=> !core_load_resp_valid_o);
+
+  a_store_ready_before_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_store_ready_o && !core_store_valid_i |=> !core_store_resp_valid_o);
+
   // Both channels never carry the same slot
   a_channels_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -31,6 +31,13 @@ module pgo_epoch_checker
     input logic  [    COUNT_W:0]              total_q,
     input logic  [ CHANNELS-1:0]              token_dropped,
 
+    // Counts from the response registers
+    input logic       [CHANNELS-1:0] tlb_epoch_count_valid_i,
+    input epoch_tag_t [CHANNELS-1:0] tlb_epoch_count_tag_i,
+    input logic       [ENCLAVES-1:0] epoch_sdn_prev_zero_o,
+    input logic       [ENCLAVES-1:0] bump_select_q,
+    input logic       [ENCLAVES-1:0] bumped_select_q,
+
     // Bump wait
     input logic                 own_epoch_busy_i,
     input logic                 own_epoch_resent_i,
@@ -220,6 +227,53 @@ module pgo_epoch_checker
 
   total_within_counter :
   assert property (@(posedge clk_i) disable iff (!rst_ni) counter_sum <= SUM_W'(2 ** COUNT_W - 1));
+
+  // A previous counter rises only in its enclave's bump cycle, or in the cycle after it by the
+  // count of a response loaded in the bump cycle. A count names an old epoch only in that
+  // cycle, and the enclave does not read as drained while it does.
+  logic                             past_valid_q;
+  logic [ENCLAVES-1:0]              count_old;
+  logic [ENCLAVES-1:0]              count_old_last_q;
+  logic [ENCLAVES-1:0]              bump_last_q;
+  logic [ENCLAVES-1:0][COUNT_W-1:0] previous_last_q;
+
+  always_comb begin
+    count_old = '0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (tlb_epoch_count_valid_i[c]
+          && (tlb_epoch_count_tag_i[c].epoch != epoch_q[tlb_epoch_count_tag_i[c].enclave])) begin
+        count_old[tlb_epoch_count_tag_i[c].enclave] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_valid_q     <= 1'b0;
+      count_old_last_q <= '0;
+      bump_last_q      <= '0;
+      previous_last_q  <= '0;
+    end else begin
+      past_valid_q     <= 1'b1;
+      count_old_last_q <= count_old;
+      bump_last_q      <= bump_select_q;
+      previous_last_q  <= previous_q;
+    end
+  end
+
+  for (genvar e = 0; e < ENCLAVES; e++) begin : g_previous
+    previous_rises_at_bump :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      past_valid_q && (previous_q[e] > previous_last_q[e])
+      |-> bump_last_q[e] || count_old_last_q[e]);
+
+    old_count_after_bump :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_old[e] |-> bumped_select_q[e]);
+
+    old_count_not_drained :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_old[e] |-> !epoch_sdn_prev_zero_o[e]);
+  end
 
   accept_below_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -10,9 +10,8 @@ module pgo_epoch_props
 ) (
     input logic                                     clk_i,
     input logic                                     rst_ni,
-    input logic       [CHANNELS-1:0]                tlb_epoch_capture_valid_i,
-    input logic       [CHANNELS-1:0][ENCLAVE_W-1:0] tlb_epoch_capture_enclave_i,
-    input logic       [CHANNELS-1:0][  EPOCH_W-1:0] epoch_tlb_capture_epoch_o,
+    input logic       [CHANNELS-1:0]                tlb_epoch_count_valid_i,
+    input epoch_tag_t [CHANNELS-1:0]                tlb_epoch_count_tag_i,
     input logic       [CHANNELS-1:0]                core_retire_valid_i,
     input epoch_tag_t [CHANNELS-1:0]                core_retire_tag_i,
     input logic       [ENCLAVES-1:0]                epoch_sdn_prev_zero_o,
@@ -36,7 +35,7 @@ module pgo_epoch_props
   localparam int unsigned SUM_W = COUNT_W + ENCLAVE_W + 2;
   localparam int unsigned AGE_W = $clog2(PENDING_BOUND + 1);
 
-  // Captures less applied tokens
+  // Counts less applied tokens
   logic [SUM_W-1:0] balance_q;
   logic [SUM_W-1:0] counter_sum;
 
@@ -51,7 +50,7 @@ module pgo_epoch_props
     if (!rst_ni) begin
       balance_q <= '0;
     end else begin
-      balance_q <= balance_q + SUM_W'($countones(tlb_epoch_capture_valid_i)) -
+      balance_q <= balance_q + SUM_W'($countones(tlb_epoch_count_valid_i)) -
           SUM_W'($countones(retire_valid_q & ~token_dropped));
     end
   end
@@ -82,10 +81,10 @@ module pgo_epoch_props
 
     always_comb begin
       for (int c = 0; c < CHANNELS; c++) begin
-        capture_fresh[c] = tlb_epoch_capture_valid_i[c] && (tlb_epoch_capture_enclave_i[c] == ID)
-                           && (epoch_tlb_capture_epoch_o[c] == epoch_q[e]);
-        capture_old[c] = tlb_epoch_capture_valid_i[c] && (tlb_epoch_capture_enclave_i[c] == ID)
-                         && (epoch_tlb_capture_epoch_o[c] != epoch_q[e]);
+        capture_fresh[c] = tlb_epoch_count_valid_i[c] && (tlb_epoch_count_tag_i[c].enclave == ID)
+                           && (tlb_epoch_count_tag_i[c].epoch == epoch_q[e]);
+        capture_old[c] = tlb_epoch_count_valid_i[c] && (tlb_epoch_count_tag_i[c].enclave == ID)
+                         && (tlb_epoch_count_tag_i[c].epoch != epoch_q[e]);
         token_fresh[c] = core_retire_valid_i[c] && (core_retire_tag_i[c].enclave == ID)
                          && (core_retire_tag_i[c].epoch == epoch_q[e]);
         token_old[c] = core_retire_valid_i[c] && (core_retire_tag_i[c].enclave == ID)
@@ -157,10 +156,12 @@ module pgo_epoch_props
       end
     end
 
-    // Drained only with no old access outstanding and no bump pending
+    // Drained only with no old access outstanding, counted or being counted, and no bump
+    // pending
     drained_no_old :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      epoch_sdn_prev_zero_o[e] |-> (old_q[e] == '0) && !pending);
+      epoch_sdn_prev_zero_o[e] |-> (old_q[e] == '0) && !pending
+                                   && !(|g_count[e].capture_old));
 
     pending_in_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) age_q < AGE_W'(PENDING_BOUND));

@@ -27,6 +27,11 @@ module pgo_itlb_checker
       core_fetch_req_i.tag
   )));
 
+  // Ready is low in the cycle before every answer to a missed request
+  a_ready_before_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_fetch_ready_o && !core_fetch_valid_i |=> !core_fetch_resp_valid_o);
+
   a_request_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     itlb_l2_req_valid_o |-> !itlb_l2_req_o.dtlb && (itlb_l2_req_o.slot < L1_SLOT_W'(ITLB_SLOTS)));

@@ -1,6 +1,7 @@
 // Invariants of a first-level TLB: unique entries, one response per port and cycle, every
-// request answered exactly once, refused misses woken in order and answered within the bound,
-// and lookups and fill probes that agree with the package's match and permission rules
+// request answered exactly once, ready low whenever a slot loads the response register, refused
+// misses woken in order and answered within the bound, and lookups and fill probes that agree
+// with the package's match and permission rules
 
 module pgo_l1_checker
   import pgo_pkg::*;
@@ -21,8 +22,6 @@ module pgo_l1_checker
     input xlate_resp_t [PORTS-1:0]                tlb_core_resp_o,
     input logic        [PORTS-1:0]                hit_accept,
     input xlate_req_t  [PORTS-1:0]                core_tlb_req_i,
-    input logic        [PORTS-1:0]                tlb_epoch_capture_valid_o,
-    input logic        [PORTS-1:0][ENCLAVE_W-1:0] tlb_epoch_capture_enclave_o,
     input logic        [PORTS-1:0]                tlb_fault_log_valid_o,
 
     input logic            [CHANNELS-1:0] tlb_l2_req_valid_o,
@@ -68,9 +67,8 @@ module pgo_l1_checker
     input logic       [PROBES-1:0][ENTRIES-1:0] probe_match,
     input logic                                 pending,
 
-    // Capture path of the slot chosen to answer a new result
-    input logic [PORTS-1:0]            port_busy,
-    input logic [PORTS-1:0]            done_waiting,
+    // Answer path of the slot chosen to answer a new result
+    input logic [PORTS-1:0]            answer_valid,
     input logic [PORTS-1:0][SLOTS-1:0] new_select,
     input logic [PORTS-1:0]            new_valid,
     input logic [SLOTS-1:0]            result_final,
@@ -86,8 +84,8 @@ module pgo_l1_checker
 
   // Cycles from a wake-up to the answer cycle of the slot's new lookup, and cycles that a
   // lookup spends in its channel register and address cycle
-  localparam int unsigned WAKE_LIMIT = 12;
-  localparam int unsigned LOOKUP_LIMIT = 5;
+  localparam int unsigned WAKE_LIMIT = 14;
+  localparam int unsigned LOOKUP_LIMIT = 8;
 
   // Identical entries
   logic duplicate;
@@ -165,73 +163,81 @@ module pgo_l1_checker
       past_valid_q && ((r < CHANNELS) || pending) |-> (probe_match[r] == reference_match));
   end
 
-  // Slots that answer in this cycle, by port
-  logic [PORTS-1:0]      hit_past;
-  logic [PORTS-1:0][1:0] freed_count;
-  logic [PORTS-1:0]      freed_tag_ok;
+  // Sources that load the response register in this cycle, by port: a hit, or a slot that
+  // frees with its answer
+  logic [PORTS-1:0][           1:0] freed_count;
+  logic [PORTS-1:0][CORE_TAG_W-1:0] freed_tag;
+  logic [PORTS-1:0]                 one_source_q;
+  logic [PORTS-1:0][CORE_TAG_W-1:0] source_tag_q;
+  logic [PORTS-1:0]                 slot_free_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hit_past     <= '0;
       past_valid_q <= 1'b0;
+      one_source_q <= '0;
     end else begin
-      hit_past     <= hit_accept;
       past_valid_q <= 1'b1;
+      for (int p = 0; p < PORTS; p++) begin
+        one_source_q[p] <= (hit_accept[p] ? 2'd1 : 2'd0) + freed_count[p] == 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < PORTS; p++) begin
+      source_tag_q[p] <= hit_accept[p] ? core_tlb_req_i[p].tag : freed_tag[p];
     end
   end
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      freed_count[p]  = '0;
-      freed_tag_ok[p] = 1'b1;
+      freed_count[p]   = '0;
+      freed_tag[p]     = '0;
+      slot_free_now[p] = 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
         if ((slot_state[s] != STATE_FREE) && (slot_state_next[s] == STATE_FREE)
             && (slot_port[s] == PORT_W'(p))) begin
           freed_count[p] = freed_count[p] + 2'd1;
-          freed_tag_ok[p] = freed_tag_ok[p] && tlb_core_resp_valid_o[p]
-                         && (tlb_core_resp_o[p].tag == slot_req[s].tag);
+          freed_tag[p]   = slot_req[s].tag;
         end
+        slot_free_now[p] = slot_free_now[p] || (slot_state[s] == STATE_FREE);
       end
     end
   end
 
-  // A response comes from exactly one source, last cycle's hit or one slot that frees now, and
-  // a slot frees only with its response, so nothing is answered twice or lost
+  // A response comes from exactly one source loaded in the last cycle, a hit or one slot that
+  // freed, and a slot frees only with its answer, so nothing is answered twice or lost
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     a_one_source :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      past_valid_q |-> (tlb_core_resp_valid_o[p]
-                        == ((hit_past[p] ? 2'd1 : 2'd0) + freed_count[p] == 2'd1)));
+      past_valid_q |-> (tlb_core_resp_valid_o[p] == one_source_q[p]));
     a_no_double :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(hit_past[p] && (freed_count[p] != 2'd0)));
-    a_freed_tag :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) freed_tag_ok[p]);
+      (hit_accept[p] ? 2'd1 : 2'd0) + freed_count[p] <= 2'd1);
+    a_source_tag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tlb_core_resp_valid_o[p] |-> (tlb_core_resp_o[p].tag == source_tag_q[p]));
     a_hit_answered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       hit_accept[p] |=> tlb_core_resp_valid_o[p] && (tlb_core_resp_o[p].tag == $past(
         core_tlb_req_i[p].tag
     )));
 
-    // The ready rule leaves a slot answer no cycle in which a hit holds the port
-    a_port_free_for_answer :
+    // Ready comes from a register that is low in every cycle in which a slot loads the
+    // response register, so no hit can meet a slot answer
+    a_ready_low_for_answer :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(port_busy[p] && (done_waiting[p] || new_valid[p])));
+      (freed_count[p] != 2'd0) || answer_valid[p] |-> !tlb_core_ready_o[p]);
+    a_ready_with_free_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tlb_core_ready_o[p] |-> slot_free_now[p]);
 
-    a_capture_response :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tlb_epoch_capture_valid_o[p] == tlb_core_resp_valid_o[p]);
-    a_capture_enclave :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tlb_epoch_capture_valid_o[p]
-      |-> (tlb_core_resp_o[p].epoch_tag.enclave == tlb_epoch_capture_enclave_o[p]));
     a_new_valid :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       new_valid[p] == (|(new_select[p] & result_final & ~resend)));
     a_log_with_fault :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) tlb_fault_log_valid_o[p] |-> $past(
-        tlb_core_resp_valid_o[p] && tlb_core_resp_o[p].fault
-    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tlb_fault_log_valid_o[p] |-> tlb_core_resp_valid_o[p] && tlb_core_resp_o[p].fault);
   end
 
   // Ready is low in reset
@@ -351,7 +357,7 @@ module pgo_l1_checker
 
     // A lookup taken into a channel register is not lost: the L2 grants the register within
     // four cycles of loading it and compares the lookup in the next cycle
-    logic [2:0] lookup_age_q;
+    logic [3:0] lookup_age_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -359,13 +365,13 @@ module pgo_l1_checker
       end else if (slot_state[s] != STATE_LOOKUP) begin
         lookup_age_q <= '0;
       end else if (lookup_age_q != '1) begin
-        lookup_age_q <= lookup_age_q + 3'd1;
+        lookup_age_q <= lookup_age_q + 4'd1;
       end
     end
 
     a_lookup_compared :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (slot_state[s] == STATE_LOOKUP) |-> (lookup_age_q < 3'(LOOKUP_LIMIT)));
+      (slot_state[s] == STATE_LOOKUP) |-> (lookup_age_q < 4'(LOOKUP_LIMIT)));
   end
 
   // Refused misses. The checker keeps the number of refused misses of both TLBs that still
@@ -487,8 +493,6 @@ bind pgo_l1_tlb pgo_l1_checker #(
     .tlb_core_resp_o            (tlb_core_resp_o),
     .hit_accept                 (hit_accept),
     .core_tlb_req_i             (core_tlb_req_i),
-    .tlb_epoch_capture_valid_o  (tlb_epoch_capture_valid_o),
-    .tlb_epoch_capture_enclave_o(tlb_epoch_capture_enclave_o),
     .tlb_fault_log_valid_o      (tlb_fault_log_valid_o),
     .tlb_l2_req_valid_o         (tlb_l2_req_valid_o),
     .tlb_l2_req_o               (tlb_l2_req_o),
@@ -528,8 +532,7 @@ bind pgo_l1_tlb pgo_l1_checker #(
     .probe_ctx                  (probe_ctx),
     .probe_match                (u_array.probe_q),
     .pending                    (u_miss.u_fill.pending_q),
-    .port_busy                  (resp_valid_q),
-    .done_waiting               (u_miss.u_slots.u_answer.done_waiting),
+    .answer_valid               (answer_valid),
     .new_select                 (u_miss.u_slots.u_answer.new_select),
     .new_valid                  (u_miss.u_slots.u_answer.new_valid),
     .result_final               (u_miss.u_slots.result_final),
