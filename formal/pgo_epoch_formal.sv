@@ -1,11 +1,13 @@
 // Proof harness for the epoch unit: counters, drain, the bump wait and parked bumps
 //
-// The core is modelled as a small pool of accesses, each holding the tag that its capture
-// returned. A token names a held access and frees it, so the token stream is always legal.
-// A freed access stays in the pool for one more cycle as retiring, because the unit applies
-// a token in the cycle after it arrives. Only enclaves 0 and 1 are active, and we build the
-// enclave inputs from one bit so that the other 62 enclaves are constants of the model. The
-// busy inputs of the bump wait are free.
+// The core is modelled as a small pool of accesses, each holding the tag that it was loaded
+// with. A load takes the epoch of its cycle, as a TLB's copy gives it, and is counted from a
+// response register in the next cycle, while the access is loaded. A token names a loaded or
+// held access and frees it, so the token stream is always legal. A freed access stays in the
+// pool for one more cycle as retiring, because the unit applies a token in the cycle after it
+// arrives. Only enclaves 0 and 1 are active, and we build the enclave inputs from one bit so
+// that the other 62 enclaves are constants of the model. The busy inputs of the bump wait are
+// free.
 
 module pgo_epoch_formal
   import pgo_pkg::*;
@@ -18,8 +20,8 @@ module pgo_epoch_formal
     input logic                               clk_i,
     input logic                               bump_valid_i,
     input logic                               bump_enclave_i,
-    input logic [ CHANNELS-1:0]               capture_valid_i,
-    input logic [ CHANNELS-1:0]               capture_enclave_i,
+    input logic [ CHANNELS-1:0]               load_valid_i,
+    input logic [ CHANNELS-1:0]               load_enclave_i,
     input logic [ CHANNELS-1:0]               retire_valid_i,
     input logic [ CHANNELS-1:0][ACCESS_W-1:0] retire_access_i,
     input logic [ENCLAVE_W-1:0]               readback_enclave_i,
@@ -49,19 +51,13 @@ module pgo_epoch_formal
   logic            [ENCLAVES-1:0]                prev_zero;
   logic                                          broadcast_valid;
   bump_t                                         broadcast;
-  logic            [CHANNELS-1:0][ENCLAVE_W-1:0] capture_enclave;
-  logic            [CHANNELS-1:0][  EPOCH_W-1:0] capture_epoch;
+  logic            [CHANNELS-1:0]                count_valid_q;
+  epoch_tag_t      [CHANNELS-1:0]                count_tag_q;
   logic                                          accept;
   epoch_tag_t      [CHANNELS-1:0]                retire_tag;
   epoch_readback_t                               readback;
   logic                                          underflow;
   logic                                          hold;
-
-  always_comb begin
-    for (int c = 0; c < CHANNELS; c++) begin
-      capture_enclave[c] = ENCLAVE_W'(capture_enclave_i[c]);
-    end
-  end
 
   pgo_epoch u_dut (
       .clk_i                      (clk_i),
@@ -72,9 +68,8 @@ module pgo_epoch_formal
       .epoch_sdn_prev_zero_o      (prev_zero),
       .epoch_bump_valid_o         (broadcast_valid),
       .epoch_bump_o               (broadcast),
-      .tlb_epoch_capture_valid_i  (capture_valid_i),
-      .tlb_epoch_capture_enclave_i(capture_enclave),
-      .epoch_tlb_capture_epoch_o  (capture_epoch),
+      .tlb_epoch_count_valid_i    (count_valid_q),
+      .tlb_epoch_count_tag_i      (count_tag_q),
       .epoch_tlb_accept_o         (accept),
       .core_retire_valid_i        (retire_valid_i),
       .core_retire_tag_i          (retire_tag),
@@ -104,6 +99,7 @@ module pgo_epoch_formal
   // Accesses held by the core
   typedef enum logic [1:0] {
     ACCESS_FREE,
+    ACCESS_LOADED,
     ACCESS_HELD,
     ACCESS_RETIRING
   } access_e;
@@ -115,7 +111,7 @@ module pgo_epoch_formal
   logic    [ACCESSES-1:0]               captured;
   logic    [ACCESSES-1:0]               retired;
 
-  // Each capture takes the lowest free access not taken by a lower channel
+  // Each load takes the lowest free access not taken by a lower channel
   logic    [CHANNELS-1:0]               capture_room;
 
   always_comb begin
@@ -130,7 +126,7 @@ module pgo_epoch_formal
           capture_room[c]   = 1'b1;
         end
       end
-      if (capture_valid_i[c]) begin
+      if (load_valid_i[c]) begin
         taken[capture_access[c]] = 1'b1;
       end
     end
@@ -156,31 +152,51 @@ module pgo_epoch_formal
         if (access_q[a] == ACCESS_RETIRING) begin
           access_q[a] <= ACCESS_FREE;
         end
+        if (access_q[a] == ACCESS_LOADED) begin
+          access_q[a] <= ACCESS_HELD;
+        end
         if (retired[a]) begin
           access_q[a] <= ACCESS_RETIRING;
         end
       end
       for (int c = 0; c < CHANNELS; c++) begin
-        if (capture_valid_i[c]) begin
-          access_q[capture_access[c]]         <= ACCESS_HELD;
-          access_enclave_q[capture_access[c]] <= capture_enclave_i[c];
-          access_epoch_q[capture_access[c]]   <= capture_epoch[c];
+        if (load_valid_i[c]) begin
+          access_q[capture_access[c]]         <= ACCESS_LOADED;
+          access_enclave_q[capture_access[c]] <= load_enclave_i[c];
+          access_epoch_q[capture_access[c]]   <= u_dut.epoch_q[load_enclave_i[c]];
         end
       end
     end
   end
 
-  // Environment: a capture needs a free access, a token names a held one, and no access is
-  // retired twice or in the cycle it is captured
+  // Response registers, loaded with the epoch of the load cycle and counted in the next
+  logic [CHANNELS-1:0][ACCESS_W-1:0] count_access_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      count_valid_q <= '0;
+    end else begin
+      count_valid_q <= load_valid_i;
+    end
+    for (int c = 0; c < CHANNELS; c++) begin
+      count_tag_q[c].enclave <= ENCLAVE_W'(load_enclave_i[c]);
+      count_tag_q[c].epoch   <= u_dut.epoch_q[load_enclave_i[c]];
+      count_access_q[c]      <= capture_access[c];
+    end
+  end
+
+  // Environment: a load needs a free access, a token names a loaded or held one, and no access
+  // is retired twice or in the cycle it is loaded
   always_comb begin
     if (rst_ni) begin
       for (int c = 0; c < CHANNELS; c++) begin
-        if (capture_valid_i[c]) begin
+        if (load_valid_i[c]) begin
           assume (capture_room[c]);
         end
         if (retire_valid_i[c]) begin
           assume (retire_access_i[c] < ACCESS_W'(ACCESSES));
-          assume (access_q[retire_access_i[c]] == ACCESS_HELD);
+          assume ((access_q[retire_access_i[c]] == ACCESS_HELD)
+                  || (access_q[retire_access_i[c]] == ACCESS_LOADED));
           for (int d = 0; d < c; d++) begin
             assume (!retire_valid_i[d] || (retire_access_i[d] != retire_access_i[c]));
           end
@@ -208,7 +224,8 @@ module pgo_epoch_formal
     end
   end
 
-  // Accesses by the counter that their tag names
+  // Counted accesses by the counter that their tag names, and accesses of an old epoch still
+  // outstanding, counted or loaded
   logic [            1:0][COUNT_W-1:0] current_held;
   logic [            1:0][COUNT_W-1:0] previous_held;
   logic [            1:0]              old_held;
@@ -221,11 +238,14 @@ module pgo_epoch_formal
     for (int a = 0; a < ACCESSES; a++) begin
       for (int e = 0; e < 2; e++) begin
         if ((access_q[a] != ACCESS_FREE) && (access_enclave_q[a] == e[0])) begin
-          if (access_epoch_q[a] == epoch[e]) begin
+          if (access_epoch_q[a] != epoch[e]) begin
+            old_held[e] = old_held[e] || (access_q[a] == ACCESS_HELD)
+                       || (access_q[a] == ACCESS_LOADED);
+          end
+          if ((access_q[a] != ACCESS_LOADED) && (access_epoch_q[a] == epoch[e])) begin
             current_held[e] += COUNT_W'(1);
-          end else begin
+          end else if (access_q[a] != ACCESS_LOADED) begin
             previous_held[e] += COUNT_W'(1);
-            old_held[e] = old_held[e] || (access_q[a] == ACCESS_HELD);
           end
         end
       end
@@ -234,7 +254,7 @@ module pgo_epoch_formal
                   + COUNT_SUM_W'(previous[0]) + COUNT_SUM_W'(previous[1]);
   end
 
-  // Captures less applied tokens
+  // Counts less applied tokens
   logic [COUNT_SUM_W-1:0] balance_q;
   logic [CHANNELS-1:0]    applied_q;
 
@@ -245,7 +265,7 @@ module pgo_epoch_formal
     end else begin
       applied_q <= retire_valid_i;
       balance_q <= balance_q + COUNT_SUM_W'($countones(
-          capture_valid_i
+          count_valid_q
       )) - COUNT_SUM_W'($countones(
           applied_q
       ));
@@ -265,8 +285,9 @@ module pgo_epoch_formal
 
     for (genvar c = 0; c < CHANNELS; c++) begin : g_channel
       always_comb begin
-        if (rst_ni && prev_zero[e] && capture_valid_i[c] && (capture_enclave_i[c] == e[0])) begin
-          drained_capture_current : assert (capture_epoch[c] == epoch[e]);
+        if (rst_ni && prev_zero[e] && count_valid_q[c]
+            && (count_tag_q[c].enclave == ENCLAVE_W'(e))) begin
+          drained_count_current : assert (count_tag_q[c].epoch == epoch[e]);
         end
       end
     end
@@ -332,23 +353,17 @@ module pgo_epoch_formal
   always_comb begin
     if (rst_ni) begin
       running : assert (!settled_q || u_dut.running_q);
-      bumps_apart : assert (!(u_dut.bump_valid_q && u_dut.bumped_valid_q));
+      bumps_apart : assert (!(u_dut.bump_valid_q && (u_dut.bumped_select_q != '0)));
       if (u_dut.bump_valid_q) begin
         broadcast_select : assert (u_dut.bump_select_q == (ENCLAVES'(1) << u_dut.bump_enclave_q));
-        broadcast_epoch : assert (u_dut.bump_epoch_q == u_dut.epoch_q[u_dut.bump_enclave_q]);
-        broadcast_next : assert (u_dut.bump_next_epoch_q == u_dut.bump_epoch_q + 1'b1);
+        broadcast_next :
+        assert (u_dut.bump_next_epoch_q == u_dut.epoch_q[u_dut.bump_enclave_q] + 1'b1);
         broadcast_enclave : assert (u_dut.bump_enclave_q < ENCLAVE_W'(2));
       end else begin
         broadcast_idle : assert (u_dut.bump_select_q == '0);
       end
-      if (u_dut.bumped_valid_q) begin
-        bumped_select : assert (u_dut.bumped_select_q == (ENCLAVES'(1) << u_dut.bumped_enclave_q));
-        bumped_epoch :
-        assert (u_dut.bumped_epoch_q + 1'b1 == u_dut.epoch_q[u_dut.bumped_enclave_q]);
-        bumped_enclave : assert (u_dut.bumped_enclave_q < ENCLAVE_W'(2));
-      end else begin
-        bumped_idle : assert (u_dut.bumped_select_q == '0);
-      end
+      bumped_two : assert (u_dut.bumped_select_q[ENCLAVES-1:2] == '0);
+      bumped_one : assert (u_dut.bumped_select_q[1:0] != 2'b11);
       if (u_dut.wait_valid_q) begin
         wait_select : assert (u_dut.wait_select_q == (ENCLAVES'(1) << u_dut.wait_enclave_q));
         wait_enclave : assert (u_dut.wait_enclave_q < ENCLAVE_W'(2));
@@ -382,6 +397,11 @@ module pgo_epoch_formal
     // A bump into epoch 0 or 128 needs an empty previous counter, so an old tag is never
     // older than the epoch before the last of these bumps
     always_comb begin
+      if (rst_ni && (access_q[a] == ACCESS_LOADED)) begin
+        loaded_epoch :
+        assert ((distance == '0) || ((distance == EPOCH_W'(1))
+                                     && u_dut.bumped_select_q[access_enclave_q[a]]));
+      end
       if (rst_ni && (access_q[a] != ACCESS_FREE)) begin
         tag_window :
         assert (EPOCH_W'(distance - 1'b1)
@@ -419,8 +439,74 @@ module pgo_epoch_formal
   always_comb begin
     if (rst_ni) begin
       retiring_tokens : assert ($countones(u_dut.retire_valid_q) == $countones(retiring));
-      for (int a = 0; a < ACCESSES; a++) begin
-        assert (access_q[a] != 2'd3);
+    end
+  end
+
+  // Each loaded access sits in exactly one response register, with its tag
+  logic [ACCESSES-1:0] loaded;
+
+  always_comb begin
+    for (int a = 0; a < ACCESSES; a++) begin
+      loaded[a] = access_q[a] == ACCESS_LOADED;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      loaded_counted : assert ($countones(count_valid_q) == $countones(loaded));
+    end
+  end
+
+  for (genvar c = 0; c < CHANNELS; c++) begin : g_count
+    always_comb begin
+      if (rst_ni && count_valid_q[c]) begin
+        count_loaded : assert (access_q[count_access_q[c]] == ACCESS_LOADED);
+        count_tag :
+        assert ((count_tag_q[c].epoch == access_epoch_q[count_access_q[c]])
+                            && (count_tag_q[c].enclave
+                                == ENCLAVE_W'(access_enclave_q[count_access_q[c]])));
+        for (int d = 0; d < c; d++) begin
+          if (count_valid_q[d]) begin
+            assert (count_access_q[d] != count_access_q[c]);
+          end
+        end
+      end
+    end
+  end
+
+  // A previous counter rises only in its enclave's bump cycle, or in the cycle after it by the
+  // count of a response loaded in the bump cycle
+  logic [1:0]              old_count;
+  logic [1:0]              old_count_last_q;
+  logic [1:0]              bump_last_q;
+  logic [1:0][COUNT_W-1:0] previous_last_q;
+
+  always_comb begin
+    old_count = '0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      for (int e = 0; e < 2; e++) begin
+        if (count_valid_q[c] && (count_tag_q[c].enclave == ENCLAVE_W'(e))
+            && (count_tag_q[c].epoch != epoch[e])) begin
+          old_count[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    old_count_last_q <= old_count;
+    bump_last_q      <= u_dut.bump_select_q[1:0];
+    previous_last_q  <= previous;
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_rise
+    always_comb begin
+      if (rst_ni && settled_q) begin
+        previous_rises_at_bump :
+        assert ((previous[e] <= previous_last_q[e]) || bump_last_q[e] || old_count_last_q[e]);
+        if (old_count[e]) begin
+          old_count_after_bump : assert (u_dut.bumped_select_q[e]);
+        end
       end
     end
   end
