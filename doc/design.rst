@@ -606,7 +606,7 @@ other and is offered from the cycle after its wake-up at the latest. A slot
 whose lookup was refused is not offered again until it is woken, so refused
 misses cannot hold the SRAM ports that the fills need. A new miss is offered
 in the cycle it misses when no slot of its TLB waits to be offered and a
-channel register can take it, and otherwise waits in its slot like any
+channel can take it, and otherwise waits in its slot like any
 other.
 
 A hit that fails the permission check takes a slot with the force-walk flag,

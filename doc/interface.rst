@@ -1246,9 +1246,8 @@ Requests that meet
      - the request is lost with the core's own reset and never answered
    * - the fetch, load and store ports missing in one cycle
      - up to two L2 lookups start a cycle, and every miss that hits in the
-       L2 refills by the end of t+4 and is answered by t+5, unless the
-       three lookups need five or six probes or a fill or sweep hold falls
-       in their window (see `Targets`_)
+       L2 refills by the end of t+4 and is answered by t+5, except in the
+       cases that `Targets`_ lists
    * - two answers of one port in one cycle
      - one is loaded into the response register, the other in the next
        cycle, and ``ready`` is low in both cycles
@@ -1284,15 +1283,20 @@ before layout.
        the same cycle. A lone miss refills in t+3. The answer is loaded in
        the refill cycle and reaches the core in the next, or one cycle later
        when an older L2 hit of the same port has the same answer cycle. The
-       L2 starts at most two probes and two lookups a cycle, so the target
-       holds while the misses of any k consecutive cycles need no more than
-       2(k+1) probes and lookups and no fill or sweep hold falls in their
-       window. The cases beyond that miss this target and stand on the
-       known-issues list with their figures: three misses of one cycle that
-       need five or six probes (the last refills in t+5), the three ports
-       missing in two consecutive cycles with seven probes between them (the
-       last miss of the second cycle refills one cycle late), and a fill or
-       sweep hold in the window (one cycle late).
+       L2 starts at most two lookups and two probes a cycle, and one probe
+       in a cycle that it holds for a fill or sweep step, so the target
+       holds while the misses of any k consecutive cycles need no more
+       lookups and probes than the L2 can start in the k+1 cycles after the
+       first of them. The cases beyond
+       that miss this target and stand on the known-issues list with their
+       figures: three misses of one cycle that need five or six probes (the
+       last refills in t+5), misses in consecutive cycles beyond two lookups
+       and two probes a cycle (fetch, load and store with four probes in t
+       and three in t+1, where one lookup of t+1 refills in t+6, or one
+       probe on each port in t, t+1 and t+2, where one lookup of t+2
+       refills in t+7), and a hold in t+1 or t+2 while the misses of t need
+       four or more probes (refill in t+5, or t+6 with five or six
+       probes).
    * - walk throughput
      - against a memory that answers each read 40 cycles after its address
        handshake, independent L2 misses sustain at least one refill every 16
