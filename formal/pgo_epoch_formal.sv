@@ -47,41 +47,41 @@ module pgo_epoch_formal
   assign rst_ni = started_q;
 
   // Design
-  logic                                          bump_ready;
-  logic            [ENCLAVES-1:0]                prev_zero;
-  logic                                          broadcast_valid;
-  bump_t                                         broadcast;
-  logic            [CHANNELS-1:0]                count_valid_q;
-  epoch_tag_t      [CHANNELS-1:0]                count_tag_q;
-  logic                                          accept;
-  epoch_tag_t      [CHANNELS-1:0]                retire_tag;
-  epoch_readback_t                               readback;
-  logic                                          underflow;
-  logic                                          hold;
+  logic                           bump_ready;
+  logic            [ENCLAVES-1:0] prev_zero;
+  logic                           broadcast_valid;
+  bump_t                          broadcast;
+  logic            [CHANNELS-1:0] count_valid_q;
+  epoch_tag_t      [CHANNELS-1:0] count_tag_q;
+  logic                           accept;
+  epoch_tag_t      [CHANNELS-1:0] retire_tag;
+  epoch_readback_t                readback;
+  logic                           underflow;
+  logic                           hold;
 
   pgo_epoch u_dut (
-      .clk_i                      (clk_i),
-      .rst_ni                     (rst_ni),
-      .sdn_epoch_bump_valid_i     (bump_valid_i),
-      .sdn_epoch_bump_enclave_i   (ENCLAVE_W'(bump_enclave_i)),
-      .epoch_sdn_bump_ready_o     (bump_ready),
-      .epoch_sdn_prev_zero_o      (prev_zero),
-      .epoch_bump_valid_o         (broadcast_valid),
-      .epoch_bump_o               (broadcast),
-      .tlb_epoch_count_valid_i    (count_valid_q),
-      .tlb_epoch_count_tag_i      (count_tag_q),
-      .epoch_tlb_accept_o         (accept),
-      .core_retire_valid_i        (retire_valid_i),
-      .core_retire_tag_i          (retire_tag),
-      .regs_epoch_enclave_i       (readback_enclave_i),
-      .epoch_regs_readback_o      (readback),
-      .epoch_regs_underflow_o     (underflow),
-      .own_epoch_busy_i           (busy_i[0]),
-      .ptw_epoch_busy_i           (busy_i[1]),
-      .l2_epoch_busy_i            (busy_i[2]),
-      .tlb_epoch_busy_i           (busy_i[4:3]),
-      .own_epoch_resent_i         (busy_i[5]),
-      .epoch_hold_o               (hold)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .sdn_epoch_bump_valid_i  (bump_valid_i),
+      .sdn_epoch_bump_enclave_i(ENCLAVE_W'(bump_enclave_i)),
+      .epoch_sdn_bump_ready_o  (bump_ready),
+      .epoch_sdn_prev_zero_o   (prev_zero),
+      .epoch_bump_valid_o      (broadcast_valid),
+      .epoch_bump_o            (broadcast),
+      .tlb_epoch_count_valid_i (count_valid_q),
+      .tlb_epoch_count_tag_i   (count_tag_q),
+      .epoch_tlb_accept_o      (accept),
+      .core_retire_valid_i     (retire_valid_i),
+      .core_retire_tag_i       (retire_tag),
+      .regs_epoch_enclave_i    (readback_enclave_i),
+      .epoch_regs_readback_o   (readback),
+      .epoch_regs_underflow_o  (underflow),
+      .own_epoch_busy_i        (busy_i[0]),
+      .ptw_epoch_busy_i        (busy_i[1]),
+      .l2_epoch_busy_i         (busy_i[2]),
+      .tlb_epoch_busy_i        (busy_i[4:3]),
+      .own_epoch_resent_i      (busy_i[5]),
+      .epoch_hold_o            (hold)
   );
 
   // Epoch and counters of the two active enclaves, through the read-back port

@@ -11,35 +11,35 @@ module pgo_epoch
 #(
     localparam int unsigned CHANNELS = 3
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Bump requests, and per enclave whether no bump is pending and the previous counter is empty
-    input  logic                                           sdn_epoch_bump_valid_i,
-    input  logic            [ENCLAVE_W-1:0]                sdn_epoch_bump_enclave_i,
-    output logic                                           epoch_sdn_bump_ready_o,
-    output logic            [ ENCLAVES-1:0]                epoch_sdn_prev_zero_o,
-    output logic            [ ENCLAVES-1:0]                epoch_parked_o,
+    input  logic                            sdn_epoch_bump_valid_i,
+    input  logic            [ENCLAVE_W-1:0] sdn_epoch_bump_enclave_i,
+    output logic                            epoch_sdn_bump_ready_o,
+    output logic            [ ENCLAVES-1:0] epoch_sdn_prev_zero_o,
+    output logic            [ ENCLAVES-1:0] epoch_parked_o,
     // Bump broadcast to the arrays
-    output logic                                           epoch_bump_valid_o,
-    output bump_t                                          epoch_bump_o,
+    output logic                            epoch_bump_valid_o,
+    output bump_t                           epoch_bump_o,
     // Fetch, load and store responses to count, from the response registers
-    input  logic            [ CHANNELS-1:0]                tlb_epoch_count_valid_i,
-    input  epoch_tag_t      [ CHANNELS-1:0]                tlb_epoch_count_tag_i,
-    output logic                                           epoch_tlb_accept_o,
+    input  logic            [ CHANNELS-1:0] tlb_epoch_count_valid_i,
+    input  epoch_tag_t      [ CHANNELS-1:0] tlb_epoch_count_tag_i,
+    output logic                            epoch_tlb_accept_o,
     // Retire tokens
-    input  logic            [ CHANNELS-1:0]                core_retire_valid_i,
-    input  epoch_tag_t      [ CHANNELS-1:0]                core_retire_tag_i,
+    input  logic            [ CHANNELS-1:0] core_retire_valid_i,
+    input  epoch_tag_t      [ CHANNELS-1:0] core_retire_tag_i,
     // Register read-back
-    input  logic            [ENCLAVE_W-1:0]                regs_epoch_enclave_i,
-    output epoch_readback_t                                epoch_regs_readback_o,
-    output logic                                           epoch_regs_underflow_o,
+    input  logic            [ENCLAVE_W-1:0] regs_epoch_enclave_i,
+    output epoch_readback_t                 epoch_regs_readback_o,
+    output logic                            epoch_regs_underflow_o,
     // Bump wait: checked results on their way to the core, and checks sent again
-    input  logic                                           own_epoch_busy_i,
-    input  logic                                           own_epoch_resent_i,
-    input  logic                                           ptw_epoch_busy_i,
-    input  logic                                           l2_epoch_busy_i,
-    input  logic            [          1:0]                tlb_epoch_busy_i,
-    output logic                                           epoch_hold_o
+    input  logic                            own_epoch_busy_i,
+    input  logic                            own_epoch_resent_i,
+    input  logic                            ptw_epoch_busy_i,
+    input  logic                            l2_epoch_busy_i,
+    input  logic            [          1:0] tlb_epoch_busy_i,
+    output logic                            epoch_hold_o
 );
 
   localparam int unsigned TOTAL_W = COUNT_W + 1;
@@ -322,7 +322,7 @@ module pgo_epoch
     always_comb begin
       for (int c = 0; c < CHANNELS; c++) begin
         count_here[c] = tlb_epoch_count_valid_i[c] && (tlb_epoch_count_tag_i[c].enclave == ID);
-        token_here[c]   = retire_valid_q[c] && (retire_tag_q[c].enclave == ID);
+        token_here[c] = retire_valid_q[c] && (retire_tag_q[c].enclave == ID);
         if (bump_here) begin
           token_current[c] = token_here[c] && token_next_epoch[c];
         end else begin
@@ -332,7 +332,7 @@ module pgo_epoch
       end
     end
 
-    assign count_current  = bump_here ? '0 : (count_here & count_fresh);
+    assign count_current = bump_here ? '0 : (count_here & count_fresh);
     assign count_previous = count_here & ~count_current;
 
     assign current_base = bump_here ? '0 : current_q[e];

@@ -21,11 +21,11 @@ module pgo_l1_slots
     input logic rst_ni,
 
     // Allocation from the lookup stage
-    input  logic       [PORTS-1:0] alloc_valid_i,
-    input  xlate_req_t [PORTS-1:0] alloc_req_i,
-    input  xlate_ctx_t [PORTS-1:0] alloc_ctx_i,
-    input  logic       [PORTS-1:0] alloc_force_walk_i,
-    input  logic       [PORTS-1:0] alloc_out_of_range_i,
+    input logic       [PORTS-1:0] alloc_valid_i,
+    input xlate_req_t [PORTS-1:0] alloc_req_i,
+    input xlate_ctx_t [PORTS-1:0] alloc_ctx_i,
+    input logic       [PORTS-1:0] alloc_force_walk_i,
+    input logic       [PORTS-1:0] alloc_out_of_range_i,
 
     // Ready terms of the next cycle
     output logic [PORTS-1:0] port_free_next_o,

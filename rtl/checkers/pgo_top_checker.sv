@@ -7,11 +7,11 @@ module pgo_top_checker
     // Cycles for the checker's pipeline and the results already checked to reach the core
     parameter int unsigned DELIVERY = 32
 ) (
-    input logic                              clk_i,
-    input logic                              rst_ni,
-    input logic                              epoch_hold_i,
-    input logic                              epoch_bump_valid_i,
-    input logic                              own_epoch_resent_i,
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             epoch_hold_i,
+    input logic                             epoch_bump_valid_i,
+    input logic                             own_epoch_resent_i,
     input logic [ENCLAVES-1:0][EPOCH_W-1:0] epoch_q,
     input logic [ENCLAVES-1:0][EPOCH_W-1:0] itlb_epoch_copy_q,
     input logic [ENCLAVES-1:0][EPOCH_W-1:0] dtlb_epoch_copy_q
