@@ -11,12 +11,15 @@ A request's life
 ----------------
 
 Take a load from a guest in VS mode. The data TLB compares it with all 48
-entries in the cycle it is accepted. On a hit it answers in the next cycle.
-On a miss the request takes one of the eight miss slots with its whole
-translation context, and the slot's request enters the L2 TLB in that same
-cycle. The L2 addresses its SRAM in the next cycle, compares and registers the
-outcome in the cycle after, and hands the entry to the data TLB in the third,
-which answers the load and writes the entry into its array in that cycle.
+entries in the cycle it is accepted, and a hit is checked, coded and tagged
+into the load port's response register in that cycle, so the core has it in
+the next. On a miss the request takes one of the eight miss slots with its
+whole translation context, and the slot's request enters the L2 TLB in that
+same cycle. The L2 addresses its SRAM in the next cycle, compares and
+registers the outcome in the cycle after, and hands the entry to the data
+TLB in the third. The data TLB writes the entry into its array and loads the
+load's answer into the response register in that cycle, and the core sees
+the answer one cycle later.
 
 When the L2 misses, the request joins the miss queue, or merges onto a walk
 for the same page and context that is already queued or running. A walker
@@ -117,7 +120,8 @@ where checked work is still on its way:
    * - ``l2_epoch_busy``
      - the L2 holds a walk result not yet given to the L1 slots
    * - ``tlb_epoch_busy``
-     - an L1 miss slot holds a walk result not yet answered to the core
+     - an L1 miss slot holds a walk result not yet loaded into its port's
+       response register
 
 A result moving from one unit to the next raises the next unit's busy in the
 cycle after the handshake, so there is no gap. Once the hold has been seen for
@@ -133,8 +137,9 @@ L1 and L2 lookup pipeline
 -------------------------
 
 The L2 TLB works on a lookup in three cycles: address, compare and answer.
-The table follows one load that misses in the data TLB in cycle t and hits in
-the L2.
+A miss enters one of the L2's three channels in its miss cycle, so the
+address cycle is the next one at the earliest. The table follows one load
+that misses in the data TLB in cycle t and hits in the L2.
 
 .. list-table::
    :header-rows: 1
@@ -146,58 +151,111 @@ the L2.
    * - t
      - compare with 48 entries, miss, slot captured and the request offered
        on a load-side channel
-     - request taken into the channel register, its 64 KiB flag read and
-       registered beside it
+     - request taken into the channel, with its two probe sets, its port
+       need and the 64 KiB flag of set VPN[11:4] registered beside it
    * - t+1 (address)
      - ready may stay high
-     - grant from the channel registers, SRAM addresses driven, every
-       channel register compared with the superpage array, match vectors
-       and the granted lanes registered
+     - grant from registered inputs, SRAM pins driven through the grant's
+       port select, the oldest request of every channel compared with the
+       superpage array and the match vectors registered, the granted lanes
+       and their stale marks registered
    * - t+2 (compare)
-     - lookup shown on ``l2_tlb_compare``, ready dropped for every port
-       with a slot that sent or waits on it
-     - SRAM data out (about 5.3 ns after the clock at the slow corner), tag
-       and context compare, one entry picked, hit with the entry or miss
-       registered. Nothing else follows the read data.
+     - lookup shown on ``l2_tlb_compare``, and the ready register of every
+       port with a slot that sent or waits on it loaded low
+     - SRAM data out (about 5.3 ns after the clock at the slow corner),
+       ways compared, one entry picked and the SRAM outcome registered. The
+       superpage array picks from its match vectors and registers its own
+       outcome. Nothing else follows the read data.
    * - t+3 (answer)
-     - the waiting load answered to the core from the registered outcome,
-       with the permission check and fault coding of this cycle. The entry
-       is compared with this cycle's lookups as an entry and written into
-       the array at the end of the cycle.
-     - outcome driven from registers. A miss joins a walk, takes a
-       miss-queue entry or is refused, decided from registers with the
-       other lane's decision and this cycle's freed entries forwarded.
+     - ready low, permission check, fault coding, stale check and answer
+       select on the L2's outcome, the port's response register loaded, the
+       entry written into the array at the end of the cycle and compared
+       with this cycle's lookups as an entry
+     - outcome chosen from the two registered outcomes, superpage first. A
+       miss joins a walk, takes a miss-queue entry or is refused, decided
+       from registers with the other lane's decision and this cycle's freed
+       entries forwarded.
    * - t+4
-     - lookups hit the new entry in the array
+     - the core sees the answer, lookups hit the new entry in the array
      -
 
-So a single miss that hits in the L2 is answered in t+3. A load of the same
-page accepted in t+3 hits the arriving entry and is answered in t+4, and one
-accepted in t+4 hits the array and is answered in t+5.
+So a single miss that hits in the L2 refills the L1 in t+3 and is answered
+in t+4. The load port's ready is low in t+3, but a store of the same page
+accepted in t+3 hits the arriving entry, a request accepted in t+4 hits the
+array, and each is answered in the cycle after it is accepted.
 
-Each SRAM port serves one probe a cycle. The 4 KiB probe reads set VPN[7:0]
-and the 64 KiB probe reads set VPN[11:4]. A flop per set says whether that
-set may hold a 64 KiB entry, and only then does a lookup need both probes.
-Entries keep their full page number, so either probe can hit an entry of
-either size. Up to two lookups are granted a cycle, round-robin over the
-three channel registers from the one after the last grant, stopping at the
-first request that does not fit, so that a request needing both ports is
-never passed over for ever. A force-walk request takes a lane and no port.
+Channels
+~~~~~~~~
 
-The grant and the SRAM addresses come from registers of the L2 alone. That
-is why a request enters a channel register of the L2 one cycle ahead of its
-address cycle, and why the 64 KiB flag is read then. The L1 offers a new miss
-in the cycle it misses, from the request and context it is capturing into
-the slot, so the channel register costs no cycle. A 64 KiB entry written
-while a request is offered or waits in a channel register is ORed into that
-request's flag from the array's written-entry registers in the next cycle,
-which is the first in which the lookup can read the new entry. The grant and
-the fill thus never reach the flag registers. A flag that is cleared
-meanwhile only costs a second probe.
+Channel 0 takes the instruction TLB's misses, channels 1 and 2 the data
+TLB's. Each channel is a queue of two requests, and only its oldest request
+can be granted, so a channel serves its requests in the order it took them.
+A channel is ready (``l2_tlb_req_ready``) while it holds fewer than two
+requests. Ready is the channel's count register compared with two, so it
+never depends on the grant or on anything else of the same cycle. An offer
+is taken at the end of a cycle in which valid and ready are both high.
 
-In the worst case the fetch, load and store ports all miss in cycle t, and
-every lookup needs both probes. The example below has the three lookups hit
-in the L2, with the round-robin pointer at the fetch channel.
+When a request is taken, the channel registers with it the two sets it can
+probe, VPN[7:0] for the 4 KiB probe and VPN[11:4] for the 64 KiB probe, the
+64 KiB flag of set VPN[11:4] as the array's flag register holds it in that
+cycle, and its port need. The need is none for a force-walk request, two
+when the flag is set and the two sets differ, and one otherwise.
+
+Two queued requests keep a port that misses in consecutive cycles at full
+rate. Take a load port that misses on pages X, Y and Z in cycles t, t+1 and
+t+2, all L2 hits, with no other channel busy. X is taken at the end of t and
+granted in t+1. Y finds the channel holding one request in t+1 and is taken,
+and it is granted in t+2, while Z is taken at the end of t+2 and granted in
+t+3. Each refills the L1 three cycles after its miss.
+
+Grant and SRAM ports
+~~~~~~~~~~~~~~~~~~~~
+
+The SRAM macros have two ports and each port serves one probe a cycle. A
+flag register per set says whether that set may hold a 64 KiB entry, and
+only then does a lookup need both probes. Entries keep their full page
+number, so either probe can hit an entry of either size. Whether a lookup
+needs two probes follows the flag of its set VPN[11:4], whatever the size of
+the entry it hits.
+
+The grant takes up to two lookups a cycle. It visits the channels in
+round-robin order from its pointer register and grants a channel's oldest
+request when a lane and the ports it needs are still free. A request that
+does not fit is passed over, and the grant goes on to the next channel. The
+pointer then moves to the first channel passed over, or, when none was, to
+the channel after the last one granted. A request passed over is therefore
+first in the next cycle, which keeps a request that needs both ports from
+being passed over for ever. A force-walk request takes a lane and no port.
+
+The grant's inputs are all registers: the count, need and probe sets of each
+channel's oldest request, the pointer, the hold register, the sweep's next
+two steps and the fill's request, set, way and entry. Each macro pin
+(address, enable, write, mask and data) is driven from one of those
+registers through the grant's port select and nothing else. The sets of the
+two probes, the sweep's step sets and the fill's set are computed before
+they are registered, and the fill's way and record are registered in the
+cycle before the fill asks for a port. No compare, flag, miss-queue select or
+set computation lies between a register and a macro pin.
+
+A request is granted in the cycle in which it becomes the oldest of its
+channel or in one of the next three. A request passed over is first in the
+next cycle, and a request that is first is granted unless that cycle is a
+hold cycle and the request needs two probes or can read the set that the
+fill writes then, in which case it stays first.
+With three channels and hold cycles at least five cycles apart, that leaves
+at most three cycles without a grant. A request taken at the end of cycle x
+is therefore granted by x+4 when it is the oldest of its channel, and by x+7
+when it is the second.
+
+When the fetch, load and store ports all miss in cycle t, the three lookups
+need between three and six probes. With three or four probes, two lookups
+are granted in t+1 and one in t+2, or one in t+1 and two in t+2, so every
+lookup refills the L1 by t+4 and is answered by t+5. A lookup needing both
+ports that meets two needing one in t+1 is passed over and granted in t+2.
+Five or six probes do not fit into two cycles of two ports, so one lookup is
+granted in t+3, refills its L1 in t+5 and is answered in t+6, one cycle over
+the L2-hit target. The example below has all three lookups hit, each needing
+both probes, with the pointer at the fetch channel.
 
 .. list-table::
    :header-rows: 1
@@ -208,81 +266,260 @@ in the L2, with the round-robin pointer at the fetch channel.
      - load
      - store
    * - t
-     - miss, offered, taken
-     - miss, offered, taken
-     - miss, offered, taken
+     - miss, taken
+     - miss, taken
+     - miss, taken
    * - t+1
      - address
-     - waits in its channel register
-     - waits in its channel register
+     - passed over
+     - passed over
    * - t+2
-     - compare, fetch ready low
+     - compare
      - address
-     - waits
+     - passed over
    * - t+3
-     - answer and response
-     - compare, load ready low
+     - answer, refill
+     - compare
      - address
    * - t+4
-     - array hit for the page
-     - answer and response
-     - compare, store ready low
+     - response
+     - answer, refill
+     - compare
    * - t+5
      -
-     - array hit for the page
-     - answer and response
+     - response
+     - answer, refill
+   * - t+6
+     -
+     -
+     - response
 
-The store is answered in t+5 and lookups from t+5 on hit its entry, which is
-the L2-hit target. Had the load and store needed one probe each, both would
-have been granted in t+2 and answered in t+4. A third miss of one port while
-its channel register is full waits in its slot and is offered once the
-register has been granted.
+With five probes the last lookup is the same, whatever the order: the
+grant cannot place two lookups in either cycle that holds the two-probe
+lookups.
 
-Fills and sweep steps take only SRAM ports that no lookup needs. A fill or
-sweep step that has waited four cycles for a port is granted its ports in the
-next cycle, and no lookup is granted in that cycle. The hold is decided from
-a counter register, so it adds nothing to the grant path. A fill write must
-not meet a read of its set on the other port, so it waits while any channel
-register or the sweep could read that set, except in a hold cycle, in which
-no channel register can be granted and so none blocks it. The sweep takes
-the free ports ahead of a fill, so a fill waits while a probe or sweep runs.
-That costs nothing, because a fill still pending when an invalidation is
-taken is dropped anyway.
+A miss in cycle t meets the L2-hit target when its lookup is granted by t+2.
+Every cycle grants at most two lookups and two probes, and a hold cycle one
+probe, so the target is missed when the lookups due by a cycle need more
+than that. The known-issues list gives these cases with their figures until
+a third probe path is added:
 
-Several entries can match one address after a partial fence, because fills do
-not search for overlapping sizes. Every lookup then picks one entry by fixed
-priority. An L1 takes the lowest index, and the L2 takes the superpage array
-first, then the 4 KiB probe's ways in order, then the 64 KiB probe's.
+* three misses of one cycle that need five or six probes, as above, with the
+  last lookup granted in t+3, refilled in t+5 and answered in t+6,
+* misses of several ports in consecutive cycles that need more ports than
+  the cycles up to their deadlines give. Fetch, load and store missing in t
+  with four probes and again in t+1 with three put a lookup of t+1 into t+4
+  (refill in t+6). The three ports missing with one probe each in t, t+1
+  and t+2 put a lookup of t+2 into t+5 (refill in t+7).
+* a hold cycle in t+1 or t+2 while the misses of t need four probes or more,
+  which puts one lookup into t+3 (refill in t+5), or into t+4 with five or
+  six probes.
 
-The superpage array is compared in the address cycle, one cycle ahead of the
-SRAM compare. We compare every channel register with all 64 entries, granted
-or not, and register the three match vectors. In the compare cycle a lane
-takes its own channel's vector, masks it with the valid bits, picks the
-lowest matching index and reads that entry out. That keeps the 64-entry
-compare off the path from the SRAM data to the outcome registers, which is
-one one-hot select across the superpage hit and the eight SRAM ways.
+A lone miss, three misses of one port in consecutive cycles, and three
+misses of one cycle with three probes meet the target also with one hold
+cycle in their window.
 
-The vectors describe the array as it stood in the address cycle, and only a
-fill can change an entry's contents between the two cycles. A one-hot
-register marks the entry written by the address cycle's fill, and for that
-entry the lane uses the request's compare with the fill entry, which is
-registered beside the vectors. For example, a 2 MiB fill of page P in cycle
-t that evicts page Q makes a request for P addressed in t hit in t+1 and a
-request for Q miss. The match registers are not reset, because they are read
-only under the valid bits and the fill marker, which are. The L2 checker
-asserts that every lane's superpage answer equals a search of the array as
-it stands in the compare cycle.
+The 64 KiB flag
+~~~~~~~~~~~~~~~
+
+A request's flag is read once, in the cycle it is taken, and is not updated
+while the request waits in its channel. A flag that is cleared meanwhile only
+costs a second probe. A flag that is set meanwhile can make the lookup miss
+a 64 KiB entry that the SRAM already holds.
+
+The flag register of a set reads 1 while a 64 KiB fill for that set is in
+its steps, and after that while a valid 64 KiB entry is in the set. A 64 KiB
+fill picked in cycle p (see Fills and sweeps) sets the flag of its set S at
+the end of p+1, so it reads 1 from p+2. The fill writes in some cycle w, at
+the earliest p+3, and a lookup of set S whose address cycle is w+1 or later
+reads the new record and valid bit. So a lookup can miss the new entry
+exactly when its request was taken at the end of p+1 or earlier with a clear
+flag, its set VPN[11:4] is S and differs from VPN[7:0], and its address cycle
+is w+1 or later. A request is granted within seven cycles of being taken, so
+only lookups with address cycles from w+1 to p+8 can be affected, and none
+when the write comes after p+7. A request taken at the end of p+2 or later
+sees the flag. A flag set for a fill that is then dropped reads 0 again,
+which costs the requests taken meanwhile a second probe at most.
+
+Such a lookup misses in the L2 and starts or joins a walk of its page. The
+walk's fill reads set S, finds the entry of the same page and context and
+overwrites it, so the set then holds one entry of that page. For example, a
+64 KiB fill for page P into set 0x3c is picked in cycle 100 and written in
+103, while a load of P taken at the end of cycle 99 with a clear flag waits
+in its channel. It is granted in 104 with the 4 KiB probe only, misses,
+walks P again, and its fill rewrites the same way of set 0x3c. A lone miss
+whose walk completes in cycle c is picked in c, so every request taken from
+the end of c+2 on sees the flag.
+
+Fills and sweeps
+~~~~~~~~~~~~~~~~
+
+Fills and sweep steps take only the SRAM ports that no lookup takes, the
+sweep's steps ahead of the fill. One counter register counts the cycles in
+which background work could have used a port and got none. Background work
+is a sweep step, a fill read, or a fill write that no probe or sweep holds
+back. When the counter reaches four, the next cycle is a hold cycle, and the
+counter starts again from zero, so hold cycles are at least five cycles
+apart. In a hold cycle port 1 is kept for background work and the grant
+gives lookups port 0 alone, that is, lookups needing one probe in all.
+Whatever ports the lookups leave go to the sweep and then to the fill, as in
+every cycle. The counter is a register, so the hold adds nothing to the
+grant path.
+
+A walk completion that reaches the miss queue in cycle c makes its fill
+ready there from c+1, and the first ready fill is the one in the lowest
+miss-queue entry. An SRAM fill goes through four steps, each from registers.
+
+1. Pick. When no SRAM fill is in the later steps, the miss queue's first
+   ready SRAM fill is picked, its entry and set registered, and its
+   miss-queue entry freed, so a fill waiting for a port holds no entry that
+   a walk could use. When none is ready, a walk result of 4 KiB or 64 KiB is
+   picked straight from the walker in its completion cycle c, and never
+   becomes ready in the miss queue. A lone SRAM fill thus reads in c+1,
+   compares in c+2 and writes in c+3 when the ports are free, and lookups
+   addressed from c+4 on read it.
+2. Read. The fill asks for one port and reads its set.
+3. Compare. In the next cycle the four ways are compared with the fill's page
+   and context. The way written is the one that matches, else an invalid
+   way, else the pseudo-LRU victim, and it is registered with the record.
+4. Write. The fill asks for one port and writes its way.
+
+A write must not meet a read of its set on the other port. Each channel
+keeps a registered bit that says whether its oldest request can probe the
+fill's set. Outside a hold cycle the write waits while a valid channel has
+that bit set. In a hold cycle the write goes ahead, and the grant passes
+over every channel with that bit set. The write also waits while a probe or
+sweep runs.
+
+A bump or a taken invalidation drops every fill that is not yet written,
+because a fill must not be written behind an invalidation or a bump that it
+has missed. The miss queue drops the fills waiting in it, no fill is picked
+in that cycle, and a picked fill in its read, compare or write-wait step is
+dropped. In the write cycle itself the event cannot stop the write, since it
+would then reach the macro pins. The record is written, and the flop fields
+leave the way invalid in the next cycle, so nothing is installed and the
+way's old entry is lost.
+
+The SRAM side
+~~~~~~~~~~~~~
+
+Several entries can match one address after a partial fence, because fills
+do not search for overlapping sizes. Every lookup then picks one entry by
+fixed priority. An L1 takes the lowest index, and the L2 takes the superpage
+array first, then the 4 KiB probe's ways in order, then the 64 KiB probe's.
+
+In the compare cycle each SRAM port compares its four ways with the page and
+context of the lane that owns it. Those were registered with the grant in
+the address cycle, as were the lane's ports. Entries that a running probe or
+sweep covers count as invalid. The lane picks the first matching way of its
+4 KiB probe, else of its 64 KiB probe, and registers its SRAM outcome: hit,
+the entry with its flop fields, and nothing else. The SRAM outcome never
+includes the superpage array.
 
 Pseudo-LRU updates and the flop fields of an SRAM fill (valid, owner,
-requester, the 64 KiB flag) are applied one cycle after the SRAM write. A
-bypass makes the 64 KiB flag read 1 in that cycle, which can only cost a
-second probe, and a bump checks the owner that the entry is about to get.
+requester, size) are applied one cycle after the SRAM write. A bump checks
+the owner that a written entry is about to get.
+
+The superpage array
+~~~~~~~~~~~~~~~~~~~
+
+The superpage array compares the oldest request of every channel with all 64
+entries in the address cycle, granted or not, and registers the three match
+vectors. In the compare cycle a lane takes its channel's vector, masks it
+with the valid bits, picks the lowest matching index and registers its
+superpage outcome: hit and the picked entry. A force-walk lane never hits.
+The answer cycle takes the superpage outcome when it hits and the SRAM
+outcome otherwise, so the choice between the two is one select between
+registers.
+
+A superpage fill goes through three cycles, and only one is in them at a
+time. A superpage fill whose walk completes in cycle c is picked in c+1 when
+no other superpage fill is in its compare or write cycle, so it is written in
+c+3 and a lookup addressed in c+3 is the first to see it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - cycle
+     - fill
+     - lookup with this address cycle
+   * - p (pick)
+     - the miss queue's first ready superpage fill is picked, its entry
+       registered and its miss-queue entry freed. A bump or a taken
+       invalidation in this cycle stops the pick, and the miss queue drops
+       the fill.
+     - does not see the fill
+   * - p+1 (compare)
+     - the fill is compared with the 64 entries. The index written is the
+       entry of the same page and context, else the first invalid entry,
+       else the first entry not used since the used bits last rolled over,
+       and it is registered.
+     - does not see the fill, and can hit the entry that it replaces
+   * - p+2 (write)
+     - the entry and its valid bit are written at the end of the cycle,
+       unless a bump or a taken invalidation comes in this cycle
+     - sees the fill when it is written. Its compare cycle marks the written
+       index and uses the request's own compare with the fill, registered
+       beside the vectors.
+   * - p+3
+     - 
+     - sees the new entry in the array
+
+So no cycle holds the fill pick, the 64-way compare and the write together.
+For example, a 2 MiB fill of page P that replaces page Q, with its write in
+cycle p+2, makes a request for P addressed in p+2 hit and a request for Q
+addressed in p+2 miss, while a request for Q addressed in p+1 still hits Q.
+A bump or a taken invalidation in p, p+1 or p+2 drops the fill, so nothing
+is written. The write marker is set only by a write that takes place, so a
+lookup addressed in a p+2 whose write was dropped uses its match vector for
+the old entry, which is still valid. A bump or invalidation in p+3 or later
+clears the written entry as any other. The match registers are not reset,
+because they are read only under the valid bits and the write marker, which
+are. The L2 checker asserts
+that every lane's superpage pick equals a search of the array as it stands
+in the compare cycle.
+
+The L1s
+~~~~~~~
 
 In the L1s every entry keeps registered context-match bits for V clear and V
 set. A CSR write is seen one cycle later, so a lookup in the cycle after a
 CSR write simply misses, the arriving entry included, and takes a slot. The
 permission check runs on every entry beside the compare, and the fill
 victims are chosen a cycle ahead from registered state.
+
+Layout parts
+~~~~~~~~~~~~
+
+The L2 is laid out in four parts, each a module, cut at registers on the
+lookup path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - module
+     - contents
+   * - ``pgo_l2_sram``
+     - the channels, the grant and the lane registers (``pgo_l2_issue``),
+       the fill's registers, the sweep (``pgo_l2_sweep``), the macros and
+       flop fields (``pgo_l2_array``), the way compare and the SRAM outcome
+       registers
+   * - ``pgo_l2_super``
+     - the superpage entries, the match vectors, the superpage outcome
+       registers and the fill pipeline
+   * - ``pgo_l2_answer``
+     - the answer-cycle copies of the lanes, the stale check, the status and
+       the miss queue (``pgo_l2_missq``)
+   * - ``pgo_l2tlb``
+     - the superpage-first select of the answered entry, and wiring
+
+A lookup crosses a cut only from or into a register. The answer status is
+decided inside ``pgo_l2_answer`` from its own registers, the outcome
+registers' hit bits and that cycle's bump or invalidation, and it reaches
+the L1's registers through logic, which is the one boundary of the L2 with
+logic on both sides.
 
 L2 to L1 interface
 ------------------
@@ -292,9 +529,10 @@ cycle in which it is driven. Channel 0 is the instruction TLB's, channels 1
 and 2 the data TLB's. Lanes 0 and 1 are the two lookups that the L2 can have
 in each stage, and a lookup keeps its lane from the address cycle to the
 answer cycle. Every output of the L2 in the table is driven from its
-registers, except the status in ``l2_tlb_lookup_resp``, which is decided in
-the answer cycle from registers, and ``l2_tlb_req_ready``, which follows the
-grant.
+registers, with two exceptions in ``l2_tlb_lookup_resp``. Its status is
+decided in the answer cycle from registers and from that cycle's bump or
+invalidation, and its entry is one select between the superpage and SRAM
+outcome registers.
 
 .. list-table::
    :header-rows: 1
@@ -305,20 +543,21 @@ grant.
      - cycle and meaning
    * - ``tlb_l2_req_valid[2:0]``, ``tlb_l2_req[2:0]``
      - ``l2_req_t``
-     - an offer for channel register k (TLB, slot, page, captured context,
+     - an offer for channel k (TLB, slot, page, captured context,
        force-walk). It is taken at the end of a cycle in which valid and
        ready are both high, and its address cycle is the next cycle at the
        earliest. An offer that is not taken is simply not sent, and valid
        never waits for ready.
    * - ``l2_tlb_req_ready[2:0]``
      - bit
-     - channel register k is empty, or its request is granted in this
-       cycle. Derived from L2 registers alone.
+     - channel k holds fewer than two requests. Driven from the channel's
+       count register alone, never from the grant.
    * - ``l2_tlb_compare_valid[1:0]``, ``l2_tlb_compare[1:0]``
      - ``l2_slot_t``
-     - the TLB and slot of the lookup in its compare cycle on lane k. The
-       L1 drops ready in this cycle on every port that has a slot which
-       sent this lookup or waits on it.
+     - the TLB and slot of the lookup in its compare cycle on lane k. In
+       this cycle the L1 loads a low ready for the next cycle, the answer
+       cycle, into every port that has a slot which sent this lookup or
+       waits on it.
    * - ``l2_tlb_lookup_valid[1:0]``, ``l2_tlb_lookup_resp[1:0]``
      - ``l2_lookup_resp_t``
      - the answer cycle of the lookup on lane k: TLB, slot, status and, for
@@ -328,9 +567,9 @@ grant.
        (the slot offers the request again).
    * - ``l2_tlb_announce_valid``, ``l2_tlb_announce``
      - ``l2_slots_t``
-     - a walk result reaches the slots in the masks in the next cycle. The
-       L1 drops ready in this cycle on every port that the result can
-       answer.
+     - a walk result reaches the slots in the masks in the next cycle. In
+       this cycle the L1 loads a low ready for the next cycle, the delivery
+       cycle, into every port that the result can answer.
    * - ``l2_tlb_walk_valid``, ``l2_tlb_walk_resp``
      - ``l2_walk_resp_t``
      - the walk result, with the same masks as the announcement of the
@@ -355,41 +594,127 @@ with ``l2_sdn_inval_ready``) reach both sides in the same cycle.
 Ready and answers in the L1
 ---------------------------
 
-The L1 answers a missed request straight from the L2's outputs, in the
-answer cycle of an L2 hit and in the delivery cycle of a walk result, so
-these answers pass through no response register of the L1. A port gives at
-most one response a cycle, and its ready is a function of registers alone,
-never of the request of the same cycle. It drops ready in every cycle that
-comes before one in which one of its slots can be answered, which is the case
-when
+Every response of a port leaves the port's response register, so the core
+sees no logic of the block behind its response. The register is loaded at
+the end of every cycle, with a hit accepted in that cycle or with one answer
+of a miss slot, and it is empty otherwise. A hit accepted in cycle t is
+compared, checked, coded and tagged in t and reaches the core in t+1. A miss
+slot loads the register in the answer cycle of an L2 hit, in the delivery
+cycle of a walk result, or later from a finished answer that it holds, and
+the core sees the answer one cycle after the load. So a lone miss that hits
+in the L2 refills the array in t+3 and is answered in t+4.
 
-* a lookup that one of its slots sent or waits on is in its compare cycle
-  (``l2_tlb_compare``),
-* a walk result for one of its slots or for a slot that one of them waits on
-  is announced (``l2_tlb_announce``),
-* one of its slots holds a finished answer that has not gone out, or will
-  hold one in the next cycle, for example the second of two answers that
-  one L2 outcome gives to one port,
-* an out-of-range request of the port is answered in the next cycle.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
 
-Answers that meet in one cycle go out one a cycle, each with ready dropped
-in the cycle before, so a waiting answer is never passed over by new hits. An
-L2 hit goes out in its answer cycle ahead of held answers and walk results,
-which keeps the L2-hit target whatever else the port has to answer. When two
-L2 hits of one port have the same answer cycle, the older slot goes first and
-the other goes out in the next cycle, ahead of the other held answers. The
-rest go out oldest first. A dropped ready can be wasted, for example when the
-compared lookup misses in the L2.
+   * - source
+     - loads the register in
+     - ahead of it
+   * - hit of the port
+     - its acceptance cycle t
+     - the compare with every entry and with the arriving entries, the
+       permission check, the address and the tag read
+   * - L2 hit of a slot or of the slot it waits on
+     - the lookup's answer cycle
+     - the slot's permission check and fault coding on the registered
+       outcome, the stale check, the answer select, the tag read
+   * - walk result
+     - its delivery cycle
+     - as for an L2 hit, on the result
+   * - finished answer held in a slot
+     - a later cycle
+     - the permission check and fault coding on the stored result
 
-A held answer is still on its way into the L1, so the events that make a
-lookup stale also reach it. A bump drops every held answer that came from an
-L2 hit, and a taken invalidation drops every held answer, from an L2 hit or a
-walk, whose slot context it covers. The slot and the slots waiting on it are
-then looked up again. A held walk result never meets a bump, because the
-bump waits while the L1 holds one (``tlb_epoch_busy``). A walk result is also
-dropped, with the same effect, when an invalidation that covers the slot is
-taken in its announcement cycle or its delivery cycle, and the L2 keeps
-``l2_epoch_busy`` high in both cycles so that no bump falls there.
+The tag is read inside the L1 from its own copy of the 64 epochs in the
+load cycle (see `Epoch counting`_). A translation names the entry's owner and
+a fault names the slot's requester.
+
+Nothing stays in the register for a second cycle. A port's ``ready`` is a
+register too, and it is low in every cycle in which a slot of the port can
+load the response register, so a hit accepted in a cycle never meets a
+slot's answer. We
+compute ``ready`` for cycle c+1 at the end of c from the next slot state and
+from L2 outputs that are registered in the L2. It is low in c+1 when
+
+* a slot of the port, or a slot that one of them waits on, has its lookup in
+  the compare cycle in c (``l2_tlb_compare``), so its answer cycle is c+1,
+* a walk result is announced in c for such a slot (``l2_tlb_announce``), so
+  it is delivered in c+1,
+* a slot of the port will hold a finished answer in c+1, because an answer
+  of c lost the register or a range fault is coded,
+* no miss slot will be free for the port in c+1, counting the slots that c
+  takes and frees, or the epoch unit's registered accept flag, which
+  follows the outstanding total at the end of c-1, is low.
+
+A request that misses in c and follows a slot whose lookup is in the compare
+cycle, or whose walk result is announced, counts with its leader. Answers
+that meet in one cycle load the register one a cycle, and each one left over
+holds its slot in the finished state, which keeps ``ready`` low for the next
+cycle, so a waiting answer is never passed over by new hits. An L2 hit goes
+first in its answer cycle, ahead of held answers and walk results, which
+keeps the L2-hit target whatever else the port has to answer. When two L2
+hits of one port have the same answer cycle, the older slot goes first and
+the other goes in the next cycle, ahead of the other held answers. The rest
+go oldest first. A dropped ``ready`` can be wasted, for example when the
+compared lookup misses in the L2. Note that ``ready`` is low in the first
+cycle after reset, because the register resets low.
+
+A held answer is still on its way to the core, so the events that make a
+lookup stale also reach it, up to and including its load cycle. A bump (of
+any enclave) drops every answer from an L2 hit that is not yet loaded, in its
+answer cycle or held, and a taken invalidation drops every such answer, from
+an L2 hit or a walk, whose slot context it covers. The slot and the slots
+waiting on it are then looked up again. We drop on any bump, which is more
+than the bump of the requester or owner that needs it, because the L2 makes
+the lookup stale on any bump as well. A walk result that is not yet loaded
+never meets a bump, because the bump waits while the L1 holds one
+(``tlb_epoch_busy``) and while the L2 announces and delivers one
+(``l2_epoch_busy``). A walk result is also dropped, with the same effect,
+when an invalidation that covers the slot is taken in its announcement cycle
+or its delivery cycle. An answer that is loaded has been given to the core,
+and nothing takes it back. A range fault reads no entry and is never
+dropped.
+
+The table gives what each event does in the cycle c in which a response is
+loaded. The response reaches the core in c+1 and is counted in c+1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 19 27 27 27
+
+   * - event in c
+     - hit accepted in c
+     - L2-hit answer, in its answer cycle or held
+     - walk result, in its delivery cycle or held
+   * - bump of enclave E
+     - loaded with E's epoch as it stood in c, when E is the owner. The
+       entry is cleared at the end of c, and the response is counted in
+       E's previous counter in c+1.
+     - not loaded. The request is looked up again.
+     - cannot happen. The bump waits until every walk result is loaded.
+   * - taken invalidation that covers the slot's context
+     - loaded, since the entry was read before the invalidation takes
+       effect. The entry is cleared at the end of c.
+     - not loaded. The request is looked up again.
+     - not loaded. The request is looked up again.
+   * - taken invalidation that does not cover it
+     - loaded
+     - loaded, and the entry is written
+     - loaded
+   * - context CSR write
+     - loaded. The lookup used the copies as they stood in c.
+     - loaded with the captured context. A request accepted in c+1 misses,
+       also for this page.
+     - loaded with the captured context
+   * - reset
+     - lost with the core's reset
+     - lost
+     - lost
+
+A range fault held in a slot is loaded like a hit in every row. A bump of
+the tag's enclave in the count cycle c+1 sends the count to the previous
+counter, because the bump moves the current counter first.
 
 Refused misses
 --------------
@@ -426,14 +751,15 @@ which is woken and takes it.
 
 A refused miss therefore waits for at most as many freed entries as there are
 refused misses ahead of it, plus one, and plus its own resend. A woken slot's
-lookup has its answer cycle at most 12 cycles after its wake-up: the L1
-offers it within two cycles, a channel register is granted within four
-cycles of being loaded (three channels and one cycle of background hold),
-and the lookup is answered two cycles after its address cycle. The L2
-checker asserts that refused slots are woken in the order of refusal, that
-each waits for no more freed entries than that bound, that every wake is
-followed by the slot's answer cycle within 12 cycles, and that every kept
-entry is kept for exactly one woken slot or is free.
+lookup has its answer cycle at most 14 cycles after its wake-up w. The L1
+offers it from w+1. A channel that holds two requests then grants its oldest
+by w+4, so it takes the woken request at the end of w+5 at the latest. The
+request is granted at most seven cycles after it is taken (see Grant and
+SRAM ports), and answered two cycles after its address cycle. The L2 checker
+asserts that refused slots are woken in the order of refusal, that each
+waits for no more freed entries than that bound, that every wake is followed
+by the slot's answer cycle within 14 cycles, and that every kept entry is
+kept for exactly one woken slot or is free.
 
 Lookups in flight
 -----------------
@@ -445,11 +771,25 @@ covers its captured context is taken (``inval_covers_ctx``, the address
 ignored), in its address, compare or answer cycle. An invalidation that does
 not cover the context cannot clear an entry that the lookup can hit, because
 a hit matches the lookup's own V, VMID and ASID, and ASID fences spare global
-entries. A stale lookup is answered ``L2_STALE`` in its answer cycle. It gives no hit, joins no
-walk, takes no entry, does not go on the refused list, passes on an entry
-kept for its slot, and the L1 writes nothing and offers the request again. A
-context CSR write changes nothing in flight, because the slot and the L2 hold
-the context captured with the request.
+entries. The address cycle registers the mark with the lane, the compare cycle adds
+its own event and registers the mark again, and the answer cycle adds the
+event of its own cycle. For example, a bump of enclave 5 in a lookup's
+address cycle clears superpage entry k after the lookup's match vector was
+registered. The compare cycle no longer picks k, because its valid bit is
+down, and the lookup is stale anyway. A stale lookup is answered
+``L2_STALE`` in its answer cycle. It gives no hit, joins no walk, takes no
+entry, does not go on the refused list, passes on an entry kept for its
+slot, and the L1 writes nothing and offers the request again. A context CSR
+write changes nothing in flight, because the slot and the L2 hold the
+context captured with the request.
+
+The answer cycle's decisions (stale, join, take, refuse) follow that cycle's
+bump or invalidation through logic, and they end at registers: the miss
+queue, the refused list and the kept entries in the L2, and the slot state,
+response register and array write in the L1. None of them reaches a port of
+the block in that cycle. A request still waiting in its channel is not a
+lookup yet, so no event makes it stale, and its lookup follows the rules
+above from its address cycle.
 
 .. list-table::
    :header-rows: 1
@@ -494,8 +834,8 @@ are clear. So no lookup hits a covered entry while the command runs, and the
 fence's done, which waits for the sweep, finds no lookup in flight that can
 still return one.
 
-A reset clears the channel registers, the lanes, the miss queue, the refused
-list and every L1 slot, so nothing accepted before it is answered. A stale
+A reset clears both requests of every channel, the lanes, the fills in
+flight, the miss queue, the refused list and every L1 slot, so nothing accepted before it is answered. A stale
 request is answered from a lookup whose address cycle comes after the event,
 at the earliest four cycles after the stale answer. Bumps are at least two
 cycles apart and follow a wait of their own, so they cannot keep every
@@ -516,7 +856,7 @@ other and is offered from the cycle after its wake-up at the latest. A slot
 whose lookup was refused is not offered again until it is woken, so refused
 misses cannot hold the SRAM ports that the fills need. A new miss is offered
 in the cycle it misses when no slot of its TLB waits to be offered and a
-channel register can take it, and otherwise waits in its slot like any
+channel can take it, and otherwise waits in its slot like any
 other.
 
 A hit that fails the permission check takes a slot with the force-walk flag,
@@ -647,35 +987,52 @@ Epoch counting
 --------------
 
 ``pgo_epoch`` keeps an 8-bit epoch and two 8-bit counters for each of the 64
-enclaves in flops. Three capture channels (fetch, load, store) carry the
-enclave of each response in the response cycle, from whatever gives the
-response (the L1's response register for a hit, the L2's answer or walk
-result for a missed request, a slot for a held answer), and ``pgo_epoch``
-returns the epoch for the response and increments the counter that the tag
-names in that cycle. Three token channels decrement.
+enclaves in flops. Each L1 keeps its own copy of the 64 epochs
+(``epoch_copy_q``), reset to zero and incremented for the enclave of the
+bump broadcast (``epoch_bump_valid``) at the end of the broadcast cycle,
+which is when ``pgo_epoch`` writes its own. The copies therefore always
+equal the epoch unit's epochs, and the top checker asserts it. The tag of a
+response is read from the copy in the cycle the response register is loaded,
+so no lookup or answer path reaches ``pgo_epoch``.
 
-Capturing in the response cycle keeps the epoch read off the long path from
-the L2's SRAM through the compare into the L1. For an L1 hit the tag must
-still describe the epoch at the time the entry was read, one cycle
-earlier. ``pgo_epoch``
-remembers the enclave it bumped in the previous cycle and returns that
-enclave's epoch minus one, which then names the previous counter. The
-prev-zero vector tells ``pgo_sdn`` which enclaves have drained, and it reads
-as not drained for an enclave that has a capture of an old epoch in the same
-cycle, so an access is never missed between its bump and its count. A missed
-request's answer needs no such correction, because no bump can have taken
-effect in the cycle before it. A bump in its lookup's three cycles makes the
-lookup stale, a bump drops the held L2-hit answers that have not gone out,
-and a bump waits while a walk result is on its way.
+Three count channels (fetch, load, store) take the valid bit and the tag of
+each response register, which is the core's response itself. In the cycle
+after the load, when the core sees the response, ``pgo_epoch`` adds one to
+the counter that the tag names then. That is the current counter when the
+tag's epoch equals the enclave's epoch and the enclave is not bumped in this
+cycle, and the previous counter otherwise. Within a bump cycle the counter
+move comes first, then the tokens, then the counts. Three token channels
+decrement, and tokens are registered on entry, which costs one cycle of the
+shootdown budget after the last token but keeps the counter update inside
+the clock period.
+
+Take a bump of enclave 5 broadcast in cycle c. A hit of an enclave-5 entry
+accepted in c-1 is counted in c, the bump cycle, in the previous counter
+after the move. A hit accepted in c reads epoch e from the copy, whose new
+value e+1 is written at the end of c, so it is counted in c+1 with tag e,
+which names the previous counter. A hit accepted in c+1 reads e+1 and is
+counted in the current counter. So a previous counter rises only in its
+enclave's bump cycle or, in the cycle after it, by the count of a
+translation loaded in the bump cycle, and the epoch checker asserts exactly
+that. Every other answer of a missed request that could be loaded in the
+bump cycle is dropped or cannot exist there (see `Ready and answers in the
+L1`_).
+
+The prev-zero vector tells ``pgo_sdn`` which enclaves have drained. For
+enclave E it is high when E's previous counter is zero, no bump of E waits
+or is parked, E is not bumped in this cycle, and E was not bumped in the
+previous cycle. The last term stands for a translation loaded in the bump
+cycle and not yet counted, which the drain check must treat as outstanding.
+It is taken from the registered bump select rather than from the count
+channels, so the vector follows registers of ``pgo_epoch`` alone, at the
+cost of one cycle after a bump with nothing to count. The outstanding total
+that the ports' limit follows adds the counts of the response registers and
+subtracts the tokens applied.
 
 A bump is taken in cycle c and broadcast from a register in c+1, when the
-epoch, the counters and every array change together. Bump ready is low during
-a broadcast, so bumps are at least two cycles apart, and captures of the
-enclave bumped in this cycle or the last one go to the previous counter
-without an epoch compare. Within a bump cycle the counter move comes first,
-then the tokens, then the captures. Tokens are registered on entry, which
-costs one cycle of the shootdown budget after the last token but keeps the
-counter update inside the clock period.
+epoch, the counters, the L1 copies and every array change together. Bump
+ready is low during a broadcast, so bumps are at least two cycles apart, and
+a count never meets two bumps of its enclave.
 
 Ring node and fences
 --------------------
