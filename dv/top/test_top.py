@@ -3421,19 +3421,25 @@ async def napot_entry_written_during_lookup(dut):
                                    pages.new(PageSize.SIZE_64K))
 
     # A load walks a 64 KiB page into a set that held no 64 KiB entry. A fetch of the
-    # page misses in the instruction TLB near the walk's fill, beside a store whose L2
-    # hit needs both probes, so that the fetch's lookup can wait in its channel while
-    # the fill writes the entry. Its 64 KiB flag may miss the entry, and it then walks
-    # again. Either way the page translates as the tables say, and it hits in both
-    # first-level TLBs afterwards.
+    # page misses in the instruction TLB near the walk's fill, one cycle after fetch,
+    # load and store misses on other 64 KiB pages that hit in the L2 and need both probes
+    # each. The fetch is second in its channel behind that fetch, so its lookup can wait
+    # there while the fill writes the entry. Its 64 KiB flag may then miss the entry, and
+    # it walks again. Either way the page translates as the tables say, and it hits in
+    # both first-level TLBs afterwards. The miss's lookup is not seen at the ports, so the
+    # placements are swept across the fill.
     problems = []
     walked_again = []
     napot = []
-    busy = [pages.new(PageSize.SIZE_64K) for _ in range(17)]
-    for va in busy:
-        await pages.in_l2(STORE, va)
+    offsets = range(-12, 5)
+    busy = []
+    for _ in offsets:
+        group = [(port, pages.new(PageSize.SIZE_64K)) for port in (FETCH, LOAD, STORE)]
+        for port, va in group:
+            await pages.in_l2(port, va)
+        busy.append(group)
     await bench.drain()
-    for index, offset in enumerate(range(-12, 5)):
+    for group, offset in zip(busy, offsets):
         va = pages.new(PageSize.SIZE_64K)
         napot.append(va)
         # A fetch address whose 4 KiB probe reads another set than the 64 KiB probe
@@ -3441,17 +3447,18 @@ async def napot_entry_written_during_lookup(dut):
         mark = len(bench.reads[node].log)
         start = bench.cycle + 3
         load = core.load(va + 0x10, at_cycle=start)
-        fetch = core.fetch(fetch_va + 0x20, at_cycle=start + walk + offset)
-        store = core.store(busy[index] + 0x30, at_cycle=start + walk + offset)
-        await answered_all(env, [load, fetch, store])
+        ahead = [core.request(port, page + 0x30, at_cycle=start + walk + offset)
+                 for port, page in group]
+        fetch = core.fetch(fetch_va + 0x20, at_cycle=start + walk + offset + 1)
+        await answered_all(env, [load, fetch] + ahead)
         reads = sum(len(leaf_reads_since(env, node, space, va + slot * KB4, mark))
                     for slot in range(16))
         if reads > 1:
             walked_again.append(offset)
-        name = f"fetch {offset:+d} cycles from the walk's answer"
-        dut._log.info("%s: load %d-%d, fetch %d-%d, store %d-%d, %d leaf reads", name,
+        name = f"fetch {offset + 1:+d} cycles from the walk's answer"
+        dut._log.info("%s: load %d-%d, fetch %d-%d, misses ahead %s, %d leaf reads", name,
                       load.accept_cycle, load.resp_cycle, fetch.accept_cycle, fetch.resp_cycle,
-                      store.accept_cycle, store.resp_cycle, reads)
+                      [(request.accept_cycle, request.resp_cycle) for request in ahead], reads)
         for port, address in ((FETCH, fetch_va + 0x40), (LOAD, va + 0x48)):
             again = await translated(env, node, port, address)
             if again.latency != 1:
