@@ -3480,3 +3480,99 @@ async def napot_entry_written_during_lookup(dut):
     dut._log.info("fetches that walked again, by offset: %s", walked_again)
     require(env, not problems, "; ".join(problems))
     await env.finish()
+
+
+@cocotb.test()
+async def fill_pending_across_shootdown(dut):
+    env = await begin(dut, 154, watchdog=160000)
+    node = 1
+    owner = 5
+    bench = env.bench
+    core = bench.cores[node]
+    read = bench.reads[node]
+    host = env.space(0, S1Mode.SV39, GMode.BARE, asid=35)
+    await env.select(node, host)
+    next_va = iter(range(0xF200_0000, 0xF240_0000, KB4))
+
+    def shared(state):
+        # One page a page-entry word, so that every walk reads its own word
+        pa = env.data()
+        for _ in range(3):
+            env.data()
+        va = next(next_va)
+        env.own_page(pa, KB4, owner, key=owner, state=state, uniform=False)
+        host.map(va, pa, PageSize.SIZE_4K, "rw")
+        return va, pa
+
+    await env.flush_ownership()
+    await translated(env, node, LOAD, shared(OwnState.SHARED_READ)[0])
+    await bench.drain()
+
+    # A host load walks a page of enclave 5 that the host may read. The monitor then
+    # makes the page private to enclave 5 and shoots enclave 5 down, with the write placed
+    # from a few cycles before the walk's answer to several after it. A bump waits until
+    # a checked walk result has been loaded, so the bumps fall from the cycle after the
+    # answer on, while the walk's fill into the L2 may still wait. A fill not written when
+    # the bump takes effect is dropped, so after DONE a host load of the page walks again
+    # and faults. Store hits on another shared page of enclave 5 show the bump cycle. In
+    # the second sweep a host walk of another page, accepted a cycle earlier, puts its
+    # own fill ahead of this one, so that this fill waits longer.
+    problems = []
+    seen = []
+    walk = 100
+    delay = 0
+    plan = [(None, False)] + [(offset, ahead) for ahead in (False, True)
+                              for offset in range(-4, 9)]
+    for offset, ahead in plan:
+        page, pa = shared(OwnState.SHARED_READ)
+        watch, _ = shared(OwnState.SHARED_WRITE)
+        other = next(next_va)
+        other_pa = env.data()
+        for _ in range(3):
+            env.data()
+        env.own_page(other_pa, KB4, 0, key=1, uniform=False)
+        host.map(other, other_pa, PageSize.SIZE_4K, "rw")
+        await env.flush_ownership()
+        await translated(env, node, STORE, watch)
+        await bench.drain()
+        old_epoch = env.model.epoch(node, owner)
+        word = env.own.page_entry_address(pa) & ~7
+        mark = len(read.log)
+        start = bench.cycle + 4
+        if ahead:
+            core.load(other + 0x10, at_cycle=start - 1)
+        load = core.load(page + 0x10, at_cycle=start)
+        issue = start + 250 if offset is None else start + walk + offset - delay
+        stream = [core.store(watch + 8 * step, at_cycle=issue - 4 + step) for step in range(30)]
+        # The walk checks the page before the entry changes
+        await bench.wait_for(lambda: any(item["addr"] & ~7 == word for item in read.log[mark:]),
+                             walk + 40, "the ownership read of the page")
+        env.set_own_entry(pa, owned_by(owner, key=owner, state=OwnState.PRIVATE))
+        await local_shootdown_at(env, node, owner, issue)
+        await answered_all(env, [load] + stream)
+        bump = bump_cycle_of_stream(stream, old_epoch)
+        if bump is None:
+            problems.append(f"placement {offset}: the store stream did not show the bump cycle")
+            await env.wait_done(node)
+            continue
+        if offset is None:
+            # Calibration: the walk's latency and the bump's delay after the write
+            walk = load.latency
+            delay = bump - issue
+            await env.wait_done(node)
+            continue
+        where = bump - load.resp_cycle
+        seen.append(where)
+        record = await env.wait_done(node)
+        after = await env.access(node, LOAD, page + 0x18)
+        dut._log.info("bump %+d cycles from the walk's answer%s, DONE in %d: first load "
+                      "%s; after DONE %s", where, ", another fill ahead" if ahead else "",
+                      record["done_cycle"], load.describe(), after.describe())
+        if load.fault or not after.fault:
+            problems.append(f"bump {where:+d} cycles from the walk's answer: expected a "
+                            f"translation before and a fault after DONE, got "
+                            f"{load.describe()} and {after.describe()}")
+    require(env, seen and min(seen) <= 1 and max(seen) >= 6,
+            f"the bumps fell only {sorted(seen)} cycles from the walk's answer")
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
