@@ -374,10 +374,13 @@ async def reset_mid_random_traffic(dut):
         fence = env.fence(node, FenceKind.SFENCE_VMA)
         status = env.ports[node].issue(False, regs.SD_STATUS, at_cycle=release)
         await answered(env, first, 600)
+        # Translation ready leaves a register that is low in reset, so a request presented
+        # in the first cycle after it is taken in the second
         for request in first:
-            if request.accept_cycle != release:
-                problems.append(f"node {node}: {request.describe()}, but the first cycle after "
-                                f"reset is {release}")
+            if request.present_cycle != release or request.accept_cycle != release + 1:
+                problems.append(f"node {node}: {request.describe()}, presented in "
+                                f"{request.present_cycle}, but the first cycle after reset is "
+                                f"{release} and the request is taken in the second")
             env.require(not request.fault and request.resp["paddr"] == request.vaddr
                         and request.resp["key"] == 0,
                         f"node {node}: bare access after reset answered {request.describe()}")
