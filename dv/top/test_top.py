@@ -573,9 +573,10 @@ async def l2_hit_target(dut):
         await run(f"three_ports_{size_name(size)}", three_ports(size))
 
     # Three misses of one cycle that need five or six probes: the fetch and load pages
-    # (and the store page for six) lie in sets that hold other 64 KiB entries. The
-    # specification expects the last to refill in t+5, a missed target on the
-    # known-issues list, so these figures are reported and not required.
+    # (and the store page for six) lie in sets that hold other 64 KiB entries. The two
+    # SRAM ports cannot start the third lookup by t+2, so the last refills in t+5. That
+    # missed target is on the known-issues list, so these figures are reported and not
+    # required.
     def many_probes(flagged_ports, napot=False):
         async def prepare():
             misses = []
@@ -605,9 +606,9 @@ async def l2_hit_target(dut):
     # Misses of consecutive cycles that need more probes and lookups than the two SRAM
     # ports give over their window: the three ports missing in t and t+1 with seven
     # probes (the fetch page of t in a set that holds a 64 KiB entry), and in t, t+1 and
-    # t+2 with one probe each, nine lookups. The specification expects one miss of the
-    # last cycle to refill a cycle late, a missed target on the known-issues list, so
-    # these figures are reported and not required.
+    # t+2 with one probe each, nine lookups. One miss of the last cycle refills a cycle
+    # late, a missed target on the known-issues list, so these figures are reported and
+    # not required.
     def consecutive_three_ports(cycles, flagged_fetch):
         async def prepare():
             misses = []
