@@ -10,7 +10,10 @@ in the architecture's review) were reviewed once more against the
 specification by working cases by hand, which added L2R-1 to L2R-9. The
 change that lets a bump wait only for results already checked (L2-5 of the
 architecture's review) was reviewed against the specification and the epoch
-pipeline model, which added OWR-1 to OWR-7. Each row gives the failing case,
+pipeline model, which added OWR-1 to OWR-7. The change that gives every
+core response a register and drives the L2's SRAM pins from registers (RT-1
+to RT-5 in the architecture's review) was reviewed against its specification
+before any RTL was written, which added RS-1 to RS-8. Each row gives the failing case,
 its severity, the fix now in the design and the test or run that covers it.
 
 A test named as bench: test runs in ``make test``, and alone with ``make bench
@@ -469,4 +472,124 @@ bench whose file list binds them.
      - The specification says that either bump can discard the check, counts
        cycles with ARREADY low in the latency, and tightens the bound for
        five to eight checks.
+     - reading
+   * - RT-1
+     - With ready taken from registers alone, a channel register granted in
+       a cycle cannot take that cycle's miss. A port missing on three pages
+       in consecutive cycles refills the third in t+7.
+     - target missed
+     - Each channel holds two requests and is ready while it holds fewer
+       than two, so a port missing in consecutive cycles loses no cycle.
+     - l2tlb: two_request_channels, consecutive_misses_queue_full;
+       top: l2_hit_target (consecutive misses of one port)
+   * - RT-2
+     - Three misses of one cycle whose lookups need five or six probes
+       cannot all start by t+2, and the plan's exception named the wrong
+       condition (the size of the entry hit, not the 64 KiB flag of the
+       set).
+     - target missed
+     - The target holds for every other case. The five-or-six-probe case is
+       measured and stands on the known-issues list with its figure.
+     - l2tlb: three_lanes_probe_counts; top: l2_hit_target
+       (five_probes, six_probes TARGET lines)
+   * - RT-3
+     - An L2 hit of enclave 5 waits two cycles for the load port's response
+       register while a local shootdown of enclave 5 takes effect and
+       finds the previous counter at zero, and the answer then reaches the
+       core with the old epoch after DONE.
+     - critical
+     - The tag is the epoch current when the response register is loaded,
+       and an answer waiting for the register is made stale by a bump and
+       looked up again. A previous counter rises only in its bump cycle or
+       by the count of a translation loaded then, which an assertion checks.
+     - top: rt3_waiting_answer_across_shootdown; the epoch checker's
+       previous-counter assertion in every bench of the whole block
+   * - RT-4
+     - With the tag read from the epoch unit and the count sent back in the
+       same cycle, the bump chain ran from the L2 through an L1 into the
+       epoch unit and back, across more than two units.
+     - timing
+     - Each L1 keeps a copy of the 64 epochs, written from the registered
+       bump broadcast, and the epoch unit counts each translation from the
+       response register a cycle later, treating a loaded but uncounted
+       translation as outstanding.
+     - top: rt4_shootdown_waits_for_loaded_translation; the top checker's
+       assertion that each L1's epoch copy equals the epoch unit's;
+       ``make synth``
+   * - RT-5
+     - A bump in a lookup's address cycle clears superpage entry k after its
+       match was registered, and the compare cycle would pick k.
+     - minor
+     - A bump or covering invalidation in any of the three cycles makes the
+       lookup stale, with the mark registered along the lane.
+     - l2tlb: stale_marks_every_cycle; top: l2_lookup_across_bump,
+       l2_lookup_across_fence (SRAM and superpage hits)
+   * - RS-1
+     - A host walk's SRAM fill of a page whose owner is enclave 5 waits in
+       the miss queue behind another fill. A shootdown of enclave 5 only
+       stops the pick in its bump cycle, DONE comes, and the fill is written
+       later with owner 5, so a host load hits it after DONE.
+     - critical
+     - Every bump and every taken invalidation drops every SRAM and
+       superpage fill not yet written, queued or picked.
+     - l2tlb: waiting_fill_dropped, superpage_fill_events
+   * - RS-2
+     - A superpage fill of P that replaces Q is dropped by an invalidation
+       in its write cycle, but the write marker still stands, so a lookup of
+       P compared in the next cycle picks the entry, which still holds Q.
+     - critical
+     - The marker is registered only for a write that takes place.
+     - l2tlb: superpage_fill_events; the L2 checker's assertion that every
+       superpage pick equals a search of the array
+   * - RS-3
+     - The signal table still said that the L1 drops ready in the compare
+       cycle, so a hit accepted in the answer cycle would meet the L2 hit's
+       answer in the response register.
+     - minor
+     - The table says that the L1 loads its ready register low in the
+       compare and announcement cycles, so ready is low in the answer and
+       delivery cycles.
+     - reading; the L1 checker's one-response-per-cycle assertion
+   * - RS-4
+     - Misses of consecutive cycles that need more probes than the two
+       ports give in their window (four probes in t and three in t+1), and
+       a fill hold in the window, refill one or two cycles late.
+     - target missed
+     - A hold cycle keeps only one port for the fill or sweep and leaves
+       the other to lookups. The cases beyond the ports' capacity are
+       stated with their figures and stand on the known-issues list.
+     - l2tlb: three_ports_consecutive_cycles, three_ports_beside_fill_hold;
+       top: l2_hit_target (seven_probes_two_cycles and
+       nine_lookups_three_cycles TARGET lines)
+   * - RS-5
+     - A fill and a sweep step that have both waited four cycles give two
+       hold cycles in a row, so a channel's oldest request waits past the
+       stated grant bound and a woken slot past its wake bound.
+     - major
+     - One hold counter for the fill and the sweep, which restarts after
+       each hold and counts only cycles in which background work could have
+       used a port, so holds are at least five cycles apart.
+     - l2tlb: grant_bounds_during_sweep; the L2 bench's grant-bound check
+       and the L2 checker's wake bound in every bench
+   * - RS-6
+     - The answer cycle's status ran from the lane register in the rest of
+       the L2 through the miss queue's merge compare and back, with logic on
+       both sides of a layout cut.
+     - timing
+     - The answer stage (lane copies, stale check, status and the miss
+       queue) is one module and one layout part, so the status is decided
+       from that part's own registers.
+     - ``make pnr-pgo_l2tlb``
+   * - RS-7
+     - The two documents gave opposite orders for two L2 hits of one port
+       with the same answer cycle.
+     - minor
+     - The older goes first and the younger in the next cycle, ahead of held
+       answers and walk results.
+     - reading
+   * - RS-8
+     - Wording left from the old pipeline (a load accepted in the answer
+       cycle, "channel register").
+     - minor
+     - Reworded.
      - reading
