@@ -287,8 +287,7 @@ class Harness:
         if not done:
             busy = [(s.key, s.state) for s in self.itlb + self.dtlb if s.state != "idle"]
             walks = [(walk.vpn, walk.state, walk.index, sorted(walk.slots)) for walk in self.mq.walks]
-            for name in ("tlb_l2_req_valid_i", "l2_tlb_req_ready_o", "fill_sram", "fill_super", "lane_valid",
-                         "sram_hit", "super_hit"):
+            for name in ("tlb_l2_req_valid_i", "l2_tlb_req_ready_o"):
                 self.dut._log.info("%s = %s", name, getattr(self.dut, name).value)
             raise AssertionError(f"traffic did not drain: slots {busy} walks {walks} "
                                  f"pending {len(self.walk_pending)} errors {self.errors[:3]}")

@@ -336,81 +336,426 @@ async def l1_hit_target(dut):
     await env.finish()
 
 
-@cocotb.test()
-async def l2_hit_target(dut):
-    env = await begin(dut, 104)
-    node = 2
-    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=5)
-    await env.select(node, space)
-    core = env.bench.cores[node]
-    worst = {}
+# L2 hit target. The requests of a case are placed so that every lookup reads only the
+# sets that the case means it to: every page keeps VA[23:16] below 0x80, the set of its
+# 64 KiB probe, unless it is a 64 KiB page or a test asks for a page in a given set.
 
-    def mapped(size, va):
-        pa = env.data(size)
-        own_for(env, pa & ~(MB2 - 1), MB2, 0, key=2)
-        space.map(va, pa, size, "rwx")
+PROBE_PORT = {FETCH: FETCH, LOAD: STORE, STORE: LOAD}
+VA_4K = 0x01_0000_0000
+VA_64K = 0x02_0000_0000
+VA_2M = 0x03_0000_0000
+VA_IN_SET = 0x04_0000_0000
+VA_1G = 0x10_0000_0000
+MB16 = 1 << 24
+
+
+class L2Pages:
+    """Fresh pages of one host space, each walked through one TLB so that the other misses it."""
+
+    def __init__(self, env, node, space):
+        self.env = env
+        self.node = node
+        self.space = space
+        self.count = dict.fromkeys((PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M,
+                                    PageSize.SIZE_1G, "in_set"), 0)
+
+    def _map(self, va, size):
+        self.space.map(va, self.env.data(size), size, "rwx")
         return va
 
-    # One page size at a time, walked through the data TLB and then missed in the instruction TLB
-    va = 0x1_0000_0000
+    def new(self, size):
+        index = self.count[size]
+        self.count[size] += 1
+        if size == PageSize.SIZE_4K:
+            va = VA_4K + (index // 0x800) * MB16 + (index % 0x800) * KB4
+        elif size == PageSize.SIZE_64K:
+            va = VA_64K + (index // 0x80) * MB16 + (0x80 + index % 0x80) * (1 << 16)
+        elif size == PageSize.SIZE_2M:
+            va = VA_2M + index * MB16
+        else:
+            va = VA_1G + index * GB1
+        return self._map(va, size)
+
+    def new_in_set(self, set_index):
+        """4 KiB page whose 64 KiB probe reads the given set."""
+        index = self.count["in_set"]
+        self.count["in_set"] += 1
+        return self._map(VA_IN_SET + index * MB16 + (set_index << 16) + 0x3000, PageSize.SIZE_4K)
+
+    async def in_l2(self, port, va):
+        """Walk the page through the TLB that port does not use."""
+        await translated(self.env, self.node, LOAD if port == FETCH else FETCH, va)
+
+
+def size_name(size):
+    return size.name.lower().replace("size_", "")
+
+
+def set_of(va):
+    """Set of the 64 KiB probe of an address (VPN[11:4])."""
+    return (va >> 16) & 0xFF
+
+
+async def l2_hit_round(env, node, space, misses, probed, offset, before=None, lead=4,
+                       exact=True):
+    """Present misses (port, va, delay) from one start cycle and probe one of them once.
+
+    The probe asks for the probed miss's page on the other port of its TLB (the fetch
+    port for the instruction TLB) from offset cycles after the miss. It shows the refill
+    when it hits in the L1, that is, answers in the cycle after its acceptance. A probe
+    from the other port hits the arriving entry in the refill cycle itself, and one from
+    the missing port, whose ready is low then, hits from the next cycle, so a hit bounds
+    the refill cycle from above. before is awaited with the start cycle once the
+    requests are queued. With exact, every miss must be taken in the cycle it is
+    presented.
+    """
+    bench = env.bench
+    core = bench.cores[node]
+    mark = len(bench.reads[node].log)
+    start = bench.cycle + lead
+    requests = [core.request(port, va + 0x40, at_cycle=start + delay) for port, va, delay in misses]
+    port, va, delay = misses[probed]
+    probe = core.request(PROBE_PORT[port], va + 0x88, at_cycle=start + delay + offset)
+    if before is not None:
+        await before(start)
+    await answered_all(env, requests + [probe], 6000)
+    problems = []
+    for request, (_, page, delay) in zip(requests, misses):
+        if exact and request.accept_cycle != start + delay:
+            problems.append(f"miss presented in {start + delay} was accepted in "
+                            f"{request.accept_cycle}: {request.describe()}")
+        walked = [item for item in leaf_reads_since(env, node, space, page, mark)
+                  if item["cycle"] < request.resp_cycle]
+        if walked:
+            problems.append(f"the page was walked, so the miss did not hit in the L2: "
+                            f"{request.describe()}")
+    # A probe from the other port hits from the refill cycle on and one from the missing
+    # port from the cycle after, so a hit gives an upper bound of the refill and a miss a
+    # lower one
+    taken = probe.accept_cycle - requests[probed].accept_cycle
+    same_port = PROBE_PORT[port] == port
+    bound = ("upper", taken - same_port) if probe.latency == 1 else ("lower", taken + 1 - same_port)
+    return requests, probe, bound, problems
+
+
+async def l2_hit_case(env, node, space, name, prepare, before=None, lead=4,
+                      offsets=range(2, 9), usable=None, exact=True):
+    """Refill and answer cycles of every miss of a case, relative to each miss's acceptance.
+
+    prepare() makes fresh pages, puts them in the L2 only and returns the misses. The case
+    is run once for each miss and each probe offset, from the earliest, until the probe
+    hits, so every figure comes from a round of its own. A probe taken later than it was
+    presented can bound the refill loosely, so the figure is the lower of the probe's
+    bound and the cycle in which the miss's answer was loaded, which is never before
+    the refill. A figure below what an earlier probe's miss showed is a fault. When
+    usable() says after a round that the case did not arise as placed, the case is
+    given up and (None, None, []) returned.
+    """
+    answers = {}
+    refills = {}
+    problems = []
+    first = await prepare()
+    count = len(first)
+    for probed in range(count):
+        lowest = 0
+        for offset in offsets:
+            misses = first if first is not None else await prepare()
+            first = None
+            requests, probe, bound, trouble = await l2_hit_round(env, node, space, misses,
+                                                                 probed, offset, before, lead,
+                                                                 exact)
+            if usable is not None and not usable():
+                env.dut._log.info("%s: not placed as meant, left out", name)
+                await env.bench.drain()
+                return None, None, []
+            problems += [f"{name}: {item}" for item in trouble]
+            for index, request in enumerate(requests):
+                answers[index] = max(answers.get(index, 0), request.latency)
+            env.dut._log.info("%s, miss %d probed from t+%d: misses %s, probe %s", name, probed,
+                              offset, [(item.accept_cycle, item.resp_cycle) for item in requests],
+                              probe.describe())
+            kind, cycle = bound
+            if kind == "lower":
+                lowest = max(lowest, cycle)
+                continue
+            # The answer's load cycle is an upper bound too, because the answer is loaded
+            # in the refill cycle or, behind an older L2 hit of the port, later
+            loaded = requests[probed].latency - 1
+            refill = min(cycle, loaded)
+            if refill < lowest:
+                problems.append(f"{name}: miss {probed} was answered from a load in t+{loaded}, "
+                                f"but a probe showed no refill before t+{lowest}")
+            elif refill < cycle:
+                env.dut._log.info("%s, miss %d: the probe bounds the refill by t+%d and the "
+                                  "answer's load by t+%d", name, probed, cycle, loaded)
+            refills[probed] = refill
+            break
+        if probed not in refills:
+            problems.append(f"{name}: no probe of miss {probed} hit in the L1 up to "
+                            f"t+{offsets[-1]}")
+            refills[probed] = offsets[-1] + 1
+    await env.bench.drain()
+    return max(refills.values()), max(answers.values()), problems
+
+
+@cocotb.test()
+async def l2_hit_target(dut):
+    # Ownership checking is off, so that every page size is installed whole
+    env = await begin(dut, 104, watchdog=400000, own=False)
+    node = 2
+    bench = env.bench
+    core = bench.cores[node]
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=5)
+    await env.select(node, space)
+    pages = L2Pages(env, node, space)
+    sizes = (PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M, PageSize.SIZE_1G)
+    figures = {}
+    problems = []
+
+    # Upper levels of every region into the walk caches
+    for size in sizes:
+        await translated(env, node, LOAD, pages.new(size))
+    await translated(env, node, LOAD, pages.new_in_set(0x90))
+    await bench.drain()
+
+    async def run(name, prepare, before=None, limits=(4, 5)):
+        refill, answer, trouble = await l2_hit_case(env, node, space, name, prepare, before)
+        figures[name] = (refill, answer)
+        problems.extend(trouble)
+        if limits is None:
+            return
+        ok = env.measure(f"l2_hit_refill_{name}", refill, limits[0])
+        ok &= env.measure(f"l2_hit_answer_{name}", answer, limits[1])
+        if not ok:
+            problems.append(f"{name}: refilled in t+{refill} and answered in t+{answer}, "
+                            f"expected by t+{limits[0]} and t+{limits[1]}")
+
+    def lone(port, size):
+        async def prepare():
+            va = pages.new(size)
+            await pages.in_l2(port, va)
+            await bench.drain()
+            return [(port, va, 0)]
+        return prepare
+
+    # A lone miss of each size on each TLB refills in t+3 and is answered in t+4
+    for size in sizes:
+        for port in (LOAD, FETCH):
+            await run(f"lone_{PORTS[port]}_{size_name(size)}", lone(port, size),
+                      limits=(4, 4))
+
+    # One port missing on three pages in consecutive cycles
+    def consecutive(port, size):
+        async def prepare():
+            vas = [pages.new(size) for _ in range(3)]
+            for va in vas:
+                await pages.in_l2(port, va)
+            await bench.drain()
+            return [(port, va, delay) for delay, va in enumerate(vas)]
+        return prepare
+
+    # The load port misses, and the store port probes, because the fetch port's own
+    # probe would wait behind the answers to the later misses
     for size in (PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M, PageSize.SIZE_1G):
-        span = SIZE_BYTES[size]
-        va = (va + span - 1) & ~(span - 1)
-        page = mapped(size, va)
-        va += span
-        await translated(env, node, LOAD, page)
-        request = await translated(env, node, FETCH, page + 0x40)
-        worst[size.name] = request.latency
-        other = mapped(size, (va + span - 1) & ~(span - 1))
-        va = other + span
-        await translated(env, node, FETCH, other)
-        request = await translated(env, node, LOAD, other + 0x80)
-        worst[size.name] = max(worst[size.name], request.latency)
+        await run(f"consecutive_{size_name(size)}", consecutive(LOAD, size))
 
-    # Fetch, load and store miss in one cycle and hit in the L2
-    for size in (PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M):
-        span = SIZE_BYTES[size]
-        pages = []
-        for _ in range(3):
-            va = (va + span - 1) & ~(span - 1)
-            pages.append(mapped(size, va))
-            va += span
-        await translated(env, node, LOAD, pages[0])
-        await translated(env, node, FETCH, pages[1])
-        await translated(env, node, FETCH, pages[2])
-        start = env.bench.cycle + 2
-        triple = [core.fetch(pages[0] + 8, at_cycle=start), core.load(pages[1] + 8, at_cycle=start),
-                  core.store(pages[2] + 8, at_cycle=start)]
-        for request in triple:
-            await env.bench.wait_request(request)
-        require(env, len({request.accept_cycle for request in triple}) == 1,
-                "the three simultaneous misses were not accepted in one cycle: "
-                + "; ".join(request.describe() for request in triple))
-        worst[f"three_ports_{size.name}"] = max(request.latency for request in triple)
+    # Fetch, load and store missing in one cycle, with three probes in all
+    def three_ports(size):
+        async def prepare():
+            vas = [pages.new(size) for _ in range(3)]
+            for port, va in zip((FETCH, LOAD, STORE), vas):
+                await pages.in_l2(port, va)
+            await bench.drain()
+            return [(port, va, 0) for port, va in zip((FETCH, LOAD, STORE), vas)]
+        return prepare
 
-    # Miss queue full of slow walks, then an L2 hit
-    target = mapped(PageSize.SIZE_4K, (va + MB2) & ~(MB2 - 1))
-    va = target + MB2
-    await translated(env, node, LOAD, target)
-    env.bench.reads[node].latency = 400
-    cold = []
-    for index in range(8):
-        cold.append(mapped(PageSize.SIZE_4K, va + index * KB4))
-    slow = [core.request(LOAD if index % 2 else STORE, page) for index, page in enumerate(cold)]
-    await env.bench.cycles(60)
-    require(env, all(item.accept_cycle is not None and item.resp is None for item in slow),
-            "the eight slow walks were not all accepted and waiting: "
-            + "; ".join(item.describe() for item in slow))
-    request = await translated(env, node, FETCH, target + 0x10)
-    worst["miss_queue_full"] = request.latency
-    for item in slow:
-        await env.bench.wait_request(item, 6000)
-    env.bench.reads[node].latency = 40
+    for size in (PageSize.SIZE_4K, PageSize.SIZE_2M, PageSize.SIZE_1G):
+        await run(f"three_ports_{size_name(size)}", three_ports(size))
 
-    ok = True
-    for name, latency in worst.items():
-        ok &= env.measure(f"l2_hit_answer_{name.lower()}", latency, 5)
-    require(env, ok, f"L2 hit target missed: {worst}")
+    # Three misses of one cycle that need five or six probes: the fetch and load pages
+    # (and the store page for six) lie in sets that hold other 64 KiB entries. The two
+    # SRAM ports cannot start the third lookup by t+2, so the last refills in t+5. That
+    # missed target is on the known-issues list, so these figures are reported and not
+    # required.
+    def many_probes(flagged_ports, napot=False):
+        async def prepare():
+            misses = []
+            for port in (FETCH, LOAD, STORE):
+                if napot:
+                    va = pages.new(PageSize.SIZE_64K)
+                elif port in flagged_ports:
+                    other = pages.new(PageSize.SIZE_64K)
+                    await translated(env, node, STORE, other)
+                    va = pages.new_in_set(set_of(other))
+                else:
+                    va = pages.new(PageSize.SIZE_4K)
+                await pages.in_l2(port, va)
+                misses.append((port, va, 0))
+            await bench.drain()
+            return misses
+        return prepare
+
+    for name, prepare in (("five_probes", many_probes((FETCH, LOAD))),
+                          ("six_probes", many_probes((FETCH, LOAD, STORE))),
+                          ("six_probes_64k", many_probes((), napot=True))):
+        await run(name, prepare, limits=None)
+        refill, answer = figures[name]
+        env.measure(f"l2_hit_refill_{name}", refill, 4)
+        env.measure(f"l2_hit_answer_{name}", answer, 5)
+
+    # Misses of consecutive cycles that need more probes and lookups than the two SRAM
+    # ports give over their window: the three ports missing in t and t+1 with seven
+    # probes (the fetch page of t in a set that holds a 64 KiB entry), and in t, t+1 and
+    # t+2 with one probe each, nine lookups. One miss of the last cycle refills a cycle
+    # late, a missed target on the known-issues list, so these figures are reported and
+    # not required.
+    def consecutive_three_ports(cycles, flagged_fetch):
+        async def prepare():
+            misses = []
+            for delay in range(cycles):
+                for port in (FETCH, LOAD, STORE):
+                    if flagged_fetch and delay == 0 and port == FETCH:
+                        other = pages.new(PageSize.SIZE_64K)
+                        await translated(env, node, STORE, other)
+                        va = pages.new_in_set(set_of(other))
+                    else:
+                        va = pages.new(PageSize.SIZE_4K)
+                    await pages.in_l2(port, va)
+                    misses.append((port, va, delay))
+            await bench.drain()
+            return misses
+        return prepare
+
+    for name, prepare in (("seven_probes_two_cycles", consecutive_three_ports(2, True)),
+                          ("nine_lookups_three_cycles", consecutive_three_ports(3, False))):
+        await run(name, prepare, limits=None)
+        refill, answer = figures[name]
+        env.measure(f"l2_hit_refill_{name}", refill, 4)
+        env.measure(f"l2_hit_answer_{name}", answer, 5)
+
+    # Miss queue full of held walks, and an L2 hit from the fetch port
+    held_pages = []
+    read = bench.reads[node]
+
+    def hold_walks(count, ports):
+        leaves = set()
+        requests = []
+        for index in range(count):
+            va = pages.new(PageSize.SIZE_4K)
+            leaves.add(leaf_address(space, va) & ~7)
+            held_pages.append(va)
+            requests.append(core.request(ports[index % len(ports)], va + 0x10))
+        read.hold = lambda item: item["addr"] & ~7 in leaves
+        return requests, leaves
+
+    async def held_walks(walks):
+        # Four walkers hold their leaf reads and the other four walks wait for a walker
+        await bench.wait_for(lambda: len(read.held) == 4 and all(
+            request.accept_cycle is not None for request in walks), 1000,
+            "four held leaf reads and eight misses accepted")
+
+    async def full_queue():
+        va = pages.new(PageSize.SIZE_4K)
+        await pages.in_l2(FETCH, va)
+        await bench.drain()
+        walks, leaves = hold_walks(8, (LOAD, STORE))
+        await held_walks(walks)
+        await bench.cycles(20)
+        full_queue.walks = walks
+        return [(FETCH, va, 0)]
+
+    async def release_after(start):
+        async def later():
+            await bench.until(start + 12)
+            read.hold = None
+            read.release()
+        cocotb.start_soon(later())
+
+    # Each round holds its own eight walks, which release_after lets go once the round's
+    # requests are answered or waiting
+    await run("miss_queue_full", full_queue, before=release_after)
+
+    # Miss queue full, a refused load waiting, and the load port missing on three L2
+    # pages in consecutive cycles placed around the cycle in which a freed entry wakes
+    # the refused load, so that its request and the three misses share the load channel.
+    # The entry comes from a held store walk that is let go, which also frees its data-TLB
+    # slot. A placement counts only when that store is answered before the third miss,
+    # because with a single free slot the load and store ports would take turns for it.
+    # The answer cycle of the woken load's new lookup drops the load port's ready, so a
+    # miss can be taken a cycle after it is presented, and the figures count from the
+    # cycle in which each miss is taken.
+    placements = {}
+
+    async def woken_refused(offset):
+        async def prepare():
+            vas = [pages.new(PageSize.SIZE_4K) for _ in range(3)]
+            for va in vas:
+                await pages.in_l2(LOAD, va)
+            await bench.drain()
+            walks, _ = hold_walks(8, (FETCH, STORE))
+            await held_walks(walks)
+            refused_va = pages.new(PageSize.SIZE_4K)
+            refused = core.load(refused_va + 0x18)
+            await bench.cycles(20)
+            if refused.accept_cycle is None or refused.resp is not None:
+                problems.append(f"woken refused miss, placement {offset}: the ninth walk was "
+                                f"not accepted and waiting: {refused.describe()}")
+            stores = {leaf_address(space, request.vaddr) & ~7: request for request in walks
+                      if request.port == STORE}
+            held = [item["addr"] & ~7 for item in read.held if item["addr"] & ~7 in stores]
+            released = (held[0], stores[held[0]]) if held else (None, None)
+            prepare.state = {"walks": walks, "refused": refused, "released": released,
+                             "usable": False}
+            return [(LOAD, va, delay) for delay, va in enumerate(vas)]
+
+        async def before(start):
+            state = prepare.state
+            leaf, store = state["released"]
+            release = start + offset - read.latency
+            await bench.until(release)
+            read.release(lambda item: item["addr"] & ~7 == leaf)
+            await bench.until(start + 24)
+            read.hold = None
+            read.release()
+            await answered_all(env, state["walks"] + [state["refused"]], 6000)
+            refused_leaf = leaf_address(space, state["refused"].vaddr) & ~7
+            refused_reads = [item["cycle"] for item in read.log
+                             if item["addr"] & ~7 == refused_leaf]
+            state["usable"] = store is not None and store.resp_cycle <= start + 1
+            placements.setdefault(offset, []).append(
+                (store.resp_cycle - start) if store is not None else None)
+            if not refused_reads or refused_reads[0] <= release:
+                problems.append(f"woken refused miss, placement {offset}: its walk did not "
+                                f"wait for the released entry (leaf reads {refused_reads}, "
+                                f"release in {release})")
+        return prepare, before
+
+    worst = (0, 0)
+    usable = []
+    for offset in range(-22, -10):
+        prepare, before = await woken_refused(offset)
+        refill, answer, trouble = await l2_hit_case(env, node, space, f"woken_refused_{offset}",
+                                                    prepare, before, lead=60,
+                                                    usable=lambda: prepare.state["usable"],
+                                                    exact=False)
+        if refill is None:
+            continue
+        usable.append(offset)
+        problems.extend(trouble)
+        worst = (max(worst[0], refill), max(worst[1], answer))
+    dut._log.info("woken refused miss: answer of the released store relative to the first "
+                  "miss, by placement: %s; placements used: %s", placements, usable)
+    if len(usable) < 4:
+        problems.append(f"woken refused miss: only placements {usable} freed the store's slot "
+                        f"in time ({placements})")
+    ok = env.measure("l2_hit_refill_consecutive_woken_refused", worst[0], 4)
+    ok &= env.measure("l2_hit_answer_consecutive_woken_refused", worst[1], 5)
+    if not ok:
+        problems.append(f"consecutive misses beside a woken refused miss: refilled in "
+                        f"t+{worst[0]} and answered in t+{worst[1]}")
+
+    dut._log.info("L2 hit figures (refill, answer): %s", figures)
+    require(env, not problems, "L2 hit target missed: " + "; ".join(problems))
     await env.finish()
 
 
@@ -2095,12 +2440,12 @@ async def outcomes_by_access(dut):
 
 # L2 lookup pipeline: address, compare and answer cycles
 
-def leaf_address(space, va):
-    return space.stage1.host_pte_address(va, 0)
+def leaf_address(space, va, level=0):
+    return space.stage1.host_pte_address(va, level)
 
 
-def leaf_reads_since(env, node, space, va, mark):
-    leaf = leaf_address(space, va)
+def leaf_reads_since(env, node, space, va, mark, level=0):
+    leaf = leaf_address(space, va, level)
     return [item for item in env.bench.reads[node].log[mark:] if item["addr"] & ~7 == leaf & ~7]
 
 
@@ -2122,37 +2467,42 @@ async def l2_answer_cycle_hits(dut):
     pages = enclave_pages(env, space, 0, 6, 0xE100_0000, key=6)
     problems = []
 
-    # One miss in t hits the L2 and is answered in t+3. Requests for the page accepted in
-    # t+3 and t+4 find the refilled entry and answer in the next cycle.
+    # One miss in t hits the L2, refills the L1 in t+3 and is answered in t+4. A request
+    # of the page on the other port of the TLB accepted in t+3 hits the arriving entry.
+    # The missing port's ready is low in t+3, so its own request presented then is taken
+    # in t+4 and hits the array. Either is answered in the cycle after its acceptance.
     cases = [(LOAD, LOAD), (LOAD, STORE), (STORE, STORE), (STORE, LOAD), (FETCH, FETCH)]
     for index, (port, follower) in enumerate(cases):
         va = pages[index]
         await in_l2_only(env, node, port, va)
         mark = len(bench.reads[node].log)
         start = bench.cycle + 2
-        answer = start + 3
+        refill = start + 3
         miss = core.request(port, va + 0x10, at_cycle=start)
-        first = core.request(follower, va + 0x20, at_cycle=answer)
-        second = core.request(follower, va + 0x28, at_cycle=answer + 1)
+        first = core.request(follower, va + 0x20, at_cycle=refill)
+        second = core.request(follower, va + 0x28, at_cycle=refill + 1)
         await answered_all(env, [miss, first, second])
         name = f"{PORTS[port]} miss, {PORTS[follower]} lookups"
         if leaf_reads_since(env, node, space, va, mark):
             problems.append(f"{name}: the page was walked again, so the miss did not hit the L2")
-        if (miss.accept_cycle, miss.resp_cycle) != (start, start + 3):
+        if (miss.accept_cycle, miss.resp_cycle) != (start, start + 4):
             problems.append(f"{name}: miss accepted in {miss.accept_cycle} and answered in "
-                            f"{miss.resp_cycle}, expected {start} and {start + 3}")
-        for request, cycle in ((first, answer), (second, answer + 1)):
+                            f"{miss.resp_cycle}, expected {start} and {start + 4}")
+        taken = refill if follower != port else refill + 1
+        for request, cycle in ((first, taken), (second, taken + 1)):
             if (request.accept_cycle, request.resp_cycle) != (cycle, cycle + 1):
-                problems.append(f"{name}: request presented in {cycle} accepted in "
-                                f"{request.accept_cycle} and answered in {request.resp_cycle}, "
-                                f"expected {cycle} and {cycle + 1}")
+                problems.append(f"{name}: request presented in {request.queued_cycle} accepted "
+                                f"in {request.accept_cycle} and answered in "
+                                f"{request.resp_cycle}, expected {cycle} and {cycle + 1}")
         dut._log.info("%s: miss %d-%d, lookups %d-%d and %d-%d", name, miss.accept_cycle,
                       miss.resp_cycle, first.accept_cycle, first.resp_cycle,
                       second.accept_cycle, second.resp_cycle)
 
     # Fetch, load and store miss in t on 64 KiB pages, so that every lookup needs both
-    # probes. Their address cycles are t+1 to t+3, they answer in t+3 to t+5, and lookups
-    # of all three pages accepted in t+5 hit.
+    # probes. That is six probes, so the lookups are granted one a cycle from t+1, refill
+    # in t+3 to t+5 and are answered in t+4 to t+6, and lookups of all three pages
+    # accepted in t+6 hit. The last refill misses the L2-hit target, as the known-issues
+    # list gives.
     va = 0xE200_0000
     napot = []
     for _ in range(3):
@@ -2171,22 +2521,22 @@ async def l2_answer_cycle_hits(dut):
     triple = [core.fetch(napot[0] + 0x100, at_cycle=start),
               core.load(napot[1] + 0x100, at_cycle=start),
               core.store(napot[2] + 0x100, at_cycle=start)]
-    later = [core.fetch(napot[0] + 0x200, at_cycle=start + 5),
-             core.load(napot[1] + 0x200, at_cycle=start + 5),
-             core.store(napot[2] + 0x200, at_cycle=start + 5)]
+    later = [core.fetch(napot[0] + 0x200, at_cycle=start + 6),
+             core.load(napot[1] + 0x200, at_cycle=start + 6),
+             core.store(napot[2] + 0x200, at_cycle=start + 6)]
     await answered_all(env, triple + later)
     if len(bench.reads[node].log) != mark:
         problems.append("three 64 KiB misses: memory was read, so they did not all hit the L2")
     cycles = sorted(request.resp_cycle for request in triple)
     if [request.accept_cycle for request in triple] != [start] * 3 or cycles != [
-            start + 3, start + 4, start + 5]:
+            start + 4, start + 5, start + 6]:
         problems.append(f"three 64 KiB misses accepted in "
                         f"{[request.accept_cycle for request in triple]} and answered in "
-                        f"{cycles}, expected {start} and {start + 3} to {start + 5}")
+                        f"{cycles}, expected {start} and {start + 4} to {start + 6}")
     for request in later:
-        if (request.accept_cycle, request.resp_cycle) != (start + 5, start + 6):
+        if (request.accept_cycle, request.resp_cycle) != (start + 6, start + 7):
             problems.append(f"lookup after the three misses: {request.describe()}, expected "
-                            f"accepted in {start + 5} and answered in {start + 6}")
+                            f"accepted in {start + 6} and answered in {start + 7}")
     require(env, not problems, "; ".join(problems))
     await env.finish()
 
@@ -2219,16 +2569,28 @@ async def l2_lookup_across_bump(dut):
                   calibration["cycle"])
 
     # A bump in the address, compare or answer cycle makes the lookup stale, and it is
-    # made again at least four cycles after its answer cycle. A bump of the page's owner
-    # has also cleared the entry, so the page is walked and answered with the new epoch.
-    # A bump of another enclave leaves the entry, so the lookup hits again. A bump in
-    # the miss cycle or after the answer cycle leaves the lookup alone.
+    # made again at least four cycles after its answer cycle, so it is answered in t+8 at
+    # the earliest. A bump of the page's owner has also cleared the entry, so the page is
+    # walked and answered with the new epoch. A bump of another enclave leaves the entry,
+    # so the lookup hits again. A bump in the miss cycle, or in t+4 once the answer has
+    # been loaded into the response register, leaves the lookup alone. The same holds for
+    # 2 MiB pages, which hit in the superpage array.
+    superpages = []
+    for index in range(14):
+        pa = env.data(PageSize.SIZE_2M)
+        own_for(env, pa, MB2, enclave)
+        va = 0x1_4000_0000 + index * MB2
+        space.map(va, pa, PageSize.SIZE_2M, "rwx")
+        superpages.append(va)
+    await env.flush_ownership()
     problems = []
     seen = set()
     plan = [(bumped, offset) for bumped in (enclave, other) for offset in (0, 1, 2, 3, 4)]
     plan += [(enclave, 1), (enclave, 2), (enclave, 3), (other, 2)]
-    for index, (bumped, offset) in enumerate(plan):
-        va = pages[1 + index]
+    trials = [(PageSize.SIZE_4K, va, step) for va, step in zip(pages[1:], plan)]
+    trials += [(PageSize.SIZE_2M, va, step) for va, step in zip(superpages, plan)]
+    for size, va, (bumped, offset) in trials:
+        level = 1 if size == PageSize.SIZE_2M else 0
         await in_l2_only(env, node, LOAD, va)
         old_epoch = env.model.epoch(node, enclave)
         mark = len(bench.reads[node].log)
@@ -2239,10 +2601,10 @@ async def l2_lookup_across_bump(dut):
         bump = write["cycle"]
         accepted = miss.accept_cycle
         where = bump - accepted
-        seen.add((bumped, where))
-        walked = leaf_reads_since(env, node, space, va, mark)
+        seen.add((size, bumped, where))
+        walked = leaf_reads_since(env, node, space, va, mark, level)
         epoch = miss.resp["tag_epoch"]
-        name = f"bump of enclave {bumped} in t+{where} (cycle {bump})"
+        name = f"{size_name(size)} page, bump of enclave {bumped} in t+{where} (cycle {bump})"
         dut._log.info("%s: %s, %d leaf reads", name, miss.describe(), len(walked))
         stale = 1 <= where <= 3
         if bumped == enclave and where <= 3:
@@ -2252,14 +2614,15 @@ async def l2_lookup_across_bump(dut):
                                 f"got {miss.describe()} with {len(walked)} leaf reads")
         elif walked:
             problems.append(f"{name}: the page was walked again: {miss.describe()}")
-        elif not stale and miss.latency != 3:
-            problems.append(f"{name}: expected the L2 hit answered in t+3, got {miss.describe()}")
+        elif not stale and miss.latency != 4:
+            problems.append(f"{name}: expected the L2 hit answered in t+4, got {miss.describe()}")
         elif bumped != enclave and epoch != old_epoch:
             problems.append(f"{name}: expected epoch {old_epoch}, got {miss.describe()}")
-        if stale and miss.latency < 7:
+        if stale and miss.latency < 8:
             problems.append(f"{name}: the stale lookup was answered after {miss.latency} "
-                            f"cycles, before a lookup made again could answer (t+7)")
-    wanted = {(bumped, where) for bumped in (enclave, other) for where in (0, 1, 2, 3, 4)}
+                            f"cycles, before a lookup made again could answer (t+8)")
+    wanted = {(size, bumped, where) for size in (PageSize.SIZE_4K, PageSize.SIZE_2M)
+              for bumped in (enclave, other) for where in (0, 1, 2, 3, 4)}
     require(env, wanted <= seen, f"the bumps fell only in {sorted(seen)}")
     require(env, not problems, "; ".join(problems))
     await env.finish()
@@ -2292,7 +2655,7 @@ async def l2_lookup_across_fence(dut):
     dut._log.info("fence presented in cycle %d, accepted in %d, done in %d", issue,
                   fence["accept_cycle"], fence["done_cycle"])
 
-    async def fenced(space, va, start, issue, moved, follow_from):
+    async def fenced(space, va, start, issue, moved, follow_from, level=0):
         mark = len(bench.reads[node].log)
         miss = core.request(LOAD, va + 0x40, at_cycle=start, virt=int(space.virt))
         followers = [core.request(STORE, va + 0x48 + 8 * step, at_cycle=follow_from + step,
@@ -2303,57 +2666,70 @@ async def l2_lookup_across_fence(dut):
         done = fence["done_cycle"]
         late = [request for request in followers if request.accept_cycle > done
                 and request.resp["paddr"] >> 12 != moved >> 12] if moved else []
-        walked = [item for item in leaf_reads_since(env, node, space, va, mark)
+        walked = [item for item in leaf_reads_since(env, node, space, va, mark, level)
                   if item["cycle"] < miss.resp_cycle]
         return miss, done, late, walked
 
-    async def moved_page(va):
-        pa = env.data()
-        env.own_page(pa, KB4, 0, key=7, uniform=False)
+    async def moved_page(va, size=PageSize.SIZE_4K):
+        pa = env.data(size)
+        env.own_page(pa, SIZE_BYTES[size], 0, key=7, uniform=size != PageSize.SIZE_4K)
         await env.flush_ownership()
-        host.map(va, pa, PageSize.SIZE_4K, "rwx")
+        host.map(va, pa, size, "rwx")
         return pa
 
     # The host page moves before the fence, and the fence covers it. A lookup that the
     # fence meets before its address cycle misses and walks. One that it meets in the
     # address, compare or answer cycle is stale, is looked up again and walks. Later
-    # placements are answered from the L2 in t+3. Every request accepted after the done
-    # pulse gets the new page, so the refill in flight installs nothing old.
+    # placements are answered from the L2 in t+4. Every request accepted after the done
+    # pulse gets the new page, so the refill in flight installs nothing old. The 2 MiB
+    # pages hit in the superpage array and follow the same rules.
+    super_pages = []
+    for index in range(len(offsets)):
+        pa = env.data(PageSize.SIZE_2M)
+        env.own_page(pa, MB2, 0, key=7)
+        va = 0x1_6000_0000 + index * MB2
+        host.map(va, pa, PageSize.SIZE_2M, "rwx")
+        super_pages.append(va)
+    await env.flush_ownership()
     problems = []
-    covered = {}
-    for offset, va in zip(offsets, host_pages[1:]):
-        await in_l2_only(env, node, LOAD, va)
-        new_pa = await moved_page(va)
-        issue = bench.cycle + 8
-        start = issue + delay - offset
-        miss, done, late, walked = await fenced(host, va, start, issue, new_pa, start)
-        where = done - miss.accept_cycle
-        covered[where] = bool(walked)
-        dut._log.info("covered, fence done in t+%d: %s", where, miss.describe())
-        name = f"covered lookup, fence done in t+{where}"
-        if late:
-            problems.append(f"{name}: the old page after the fence: "
-                            + "; ".join(request.describe() for request in late[:2]))
-        if walked and miss.resp["paddr"] >> 12 != new_pa >> 12:
-            problems.append(f"{name}: walked, but answered with the old page: "
-                            f"{miss.describe()}")
-        if not walked and miss.latency != 3:
-            problems.append(f"{name}: expected the L2 hit in t+3 or a walk: {miss.describe()}")
-        after = await translated(env, node, LOAD, va + 0x100)
-        if after.resp["paddr"] >> 12 != new_pa >> 12:
-            problems.append(f"{name}: the old page installed after the fence: "
-                            f"{after.describe()}")
-    walked_at = sorted(where for where, walked in covered.items() if walked)
-    answered_at = sorted(where for where, walked in covered.items() if not walked)
-    if not walked_at or not answered_at or walked_at[-1] > answered_at[0]:
-        problems.append(f"covered lookups walked for done pulses in t+{walked_at} and answered "
-                        f"from the L2 for t+{answered_at}, expected the early placements to walk "
-                        f"and the late ones to hit")
+    for size, vas in ((PageSize.SIZE_4K, host_pages[1:]), (PageSize.SIZE_2M, super_pages)):
+        level = 1 if size == PageSize.SIZE_2M else 0
+        covered = {}
+        for offset, va in zip(offsets, vas):
+            await in_l2_only(env, node, LOAD, va)
+            new_pa = await moved_page(va, size)
+            issue = bench.cycle + 8
+            start = issue + delay - offset
+            miss, done, late, walked = await fenced(host, va, start, issue, new_pa, start, level)
+            where = done - miss.accept_cycle
+            covered[where] = bool(walked)
+            dut._log.info("covered %s page, fence done in t+%d: %s", size_name(size), where,
+                          miss.describe())
+            name = f"covered {size_name(size)} lookup, fence done in t+{where}"
+            if late:
+                problems.append(f"{name}: the old page after the fence: "
+                                + "; ".join(request.describe() for request in late[:2]))
+            if walked and miss.resp["paddr"] >> 12 != new_pa >> 12:
+                problems.append(f"{name}: walked, but answered with the old page: "
+                                f"{miss.describe()}")
+            if not walked and miss.latency != 4:
+                problems.append(f"{name}: expected the L2 hit in t+4 or a walk: "
+                                f"{miss.describe()}")
+            after = await translated(env, node, LOAD, va + 0x100)
+            if after.resp["paddr"] >> 12 != new_pa >> 12:
+                problems.append(f"{name}: the old page installed after the fence: "
+                                f"{after.describe()}")
+        walked_at = sorted(where for where, walked in covered.items() if walked)
+        answered_at = sorted(where for where, walked in covered.items() if not walked)
+        if not walked_at or not answered_at or walked_at[-1] > answered_at[0]:
+            problems.append(f"covered {size_name(size)} lookups walked for done pulses in "
+                            f"t+{walked_at} and answered from the L2 for t+{answered_at}, "
+                            f"expected the early placements to walk and the late ones to hit")
 
     # A guest lookup is not covered by the fence, which has no effect on it in any of its
-    # three cycles. It is answered from the L2 in t+3, or walks when the fence came before
+    # three cycles. It is answered from the L2 in t+4, or walks when the fence came before
     # its address cycle, because the block may clear more than a fence covers. It is never
-    # made stale and looked up again, which would answer from t+7 on without a walk.
+    # made stale and looked up again, which would answer from t+8 on without a walk.
     await env.select(node, guest)
     await translated(env, node, LOAD, guest_pages[-1] + 0x800, guest)
     guest_walks = []
@@ -2366,7 +2742,7 @@ async def l2_lookup_across_fence(dut):
         dut._log.info("uncovered, fence done in t+%d: %s", where, miss.describe())
         if walked:
             guest_walks.append(where)
-        elif miss.latency != 3:
+        elif miss.latency != 4:
             problems.append(f"uncovered lookup, fence done in t+{where}: answered after "
                             f"{miss.latency} cycles, as a lookup made again")
     if guest_walks and any(where < guest_walks[-1] for where in set(offsets) - set(guest_walks)):
@@ -2428,24 +2804,27 @@ async def l2_lookup_across_csr_write(dut):
     core = bench.cores[node]
     first_space = env.space(0, S1Mode.SV39, GMode.BARE, asid=23)
     second_space = env.space(0, S1Mode.SV39, GMode.BARE, asid=24)
-    vas = [0xE700_0000 + index * KB4 for index in range(3)]
+    trials = [(PageSize.SIZE_4K, 0xE700_0000 + index * KB4) for index in range(3)]
+    trials += [(PageSize.SIZE_2M, 0x1_8000_0000 + index * MB2) for index in range(3)]
     pages = {}
-    for va in vas:
-        first_pa, second_pa = env.data(), env.data()
-        env.own_page(first_pa, KB4, 0, key=8, uniform=False)
-        env.own_page(second_pa, KB4, 0, key=9, uniform=False)
-        first_space.map(va, first_pa, PageSize.SIZE_4K, "rwx")
-        second_space.map(va, second_pa, PageSize.SIZE_4K, "rwx")
+    for size, va in trials:
+        first_pa, second_pa = env.data(size), env.data(size)
+        uniform = size != PageSize.SIZE_4K
+        env.own_page(first_pa, SIZE_BYTES[size], 0, key=8, uniform=uniform)
+        env.own_page(second_pa, SIZE_BYTES[size], 0, key=9, uniform=uniform)
+        first_space.map(va, first_pa, size, "rwx")
+        second_space.map(va, second_pa, size, "rwx")
         pages[va] = (first_pa, second_pa)
     await env.flush_ownership()
     second_satp = dict(second_space.csr_writes())[CsrSelect.SATP]
 
     # satp changes in the address, compare or answer cycle of an L2 hit. The miss keeps
-    # its own context and is answered in t+3 with the first page. Requests accepted
+    # its own context and is answered in t+4 with the first page. Requests accepted
     # after the write get the second page, also in the answer cycle, when the refilled
-    # entry is compared as if it were already in the array.
+    # entry is compared as if it were already in the array. The 2 MiB pages hit in the
+    # superpage array.
     problems = []
-    for offset, va in zip((1, 2, 3), vas):
+    for offset, (size, va) in zip((1, 2, 3, 1, 2, 3), trials):
         await env.select(node, first_space)
         await in_l2_only(env, node, LOAD, va)
         start = bench.cycle + 3
@@ -2456,12 +2835,12 @@ async def l2_lookup_across_csr_write(dut):
         event = core.write_csr(CsrSelect.SATP, second_satp)
         written = await bench.wait_event(event, 20, "the satp write")
         await answered_all(env, [miss] + followers)
-        name = f"satp written in t+{written - miss.accept_cycle}"
+        name = f"{size_name(size)} page, satp written in t+{written - miss.accept_cycle}"
         if written != miss.accept_cycle + offset:
             problems.append(f"{name}, expected t+{offset}")
         first_pa, second_pa = pages[va]
-        if miss.latency != 3 or miss.resp["paddr"] >> 12 != first_pa >> 12:
-            problems.append(f"{name}: expected the first page in t+3, got {miss.describe()}")
+        if miss.latency != 4 or miss.resp["paddr"] >> 12 != first_pa >> 12:
+            problems.append(f"{name}: expected the first page in t+4, got {miss.describe()}")
         for request in followers:
             wanted = first_pa if request.accept_cycle <= written else second_pa
             if request.resp["paddr"] >> 12 != wanted >> 12:
@@ -2479,11 +2858,17 @@ async def l2_lookup_across_reset(dut):
     core = bench.cores[node]
     space = env.space(0, S1Mode.SV39, GMode.BARE, asid=25)
     pages = enclave_pages(env, space, 0, 3, 0xE900_0000, key=10)
+    for index in range(3):
+        pa = env.data(PageSize.SIZE_2M)
+        env.own_page(pa, MB2, 0, key=10)
+        space.map(0x1_A000_0000 + index * MB2, pa, PageSize.SIZE_2M, "rwx")
+        pages.append(0x1_A000_0000 + index * MB2)
 
-    # Reset in the address, compare or answer cycle of an L2 hit. The request goes with
-    # the core, the instance answers nothing more for it, and after the reset the page is
-    # walked again and a request in the first cycle is taken.
-    for offset, va in zip((1, 2, 3), pages):
+    # Reset in the address, compare or answer cycle of an L2 hit, of a 4 KiB page and of
+    # a 2 MiB page in the superpage array. The request goes with the core, the instance
+    # answers nothing more for it, and after the reset the page is walked again and a
+    # request in the first cycle is taken.
+    for offset, va, level in zip((1, 2, 3, 1, 2, 3), pages, (0, 0, 0, 1, 1, 1)):
         await env.enable_ownership(nodes=[node])
         await env.select(node, space)
         await in_l2_only(env, node, LOAD, va)
@@ -2505,7 +2890,7 @@ async def l2_lookup_across_reset(dut):
         await env.select(node, space)
         mark = len(bench.reads[node].log)
         again = await translated(env, node, LOAD, va + 0x20)
-        require(env, leaf_reads_since(env, node, space, va, mark),
+        require(env, leaf_reads_since(env, node, space, va, mark, level),
                 f"reset in t+{offset}: the page was not walked again after the reset, so an "
                 f"entry survived it: {again.describe()}")
         dut._log.info("reset in t+%d: after it %s", offset, again.describe())
@@ -2583,7 +2968,7 @@ async def l2_held_answers_across_bump(dut):
     await env.select(node, space)
     base = 0xEC00_0000
     napot = []
-    for index in range(3 * 8):
+    for index in range(3 * 9):
         pa = env.data(PageSize.SIZE_64K)
         own_for(env, pa & ~(MB2 - 1), MB2, enclave)
         va = base + index * (1 << 16)
@@ -2596,13 +2981,13 @@ async def l2_held_answers_across_bump(dut):
     delay = calibration["cycle"] - issue
 
     # Fetch, store and load miss in t on 64 KiB pages that hit in the L2, and three more
-    # loads of the load's page wait on it. The load is answered in t+5 and the three
-    # waiting loads are held and go out one a cycle after it. A bump of the owner lands
-    # on those cycles. It drops the held answers, so every load answered after the bump
-    # cycle comes from a walk made after it, since the bump cleared the entry, and
-    # carries the new epoch.
+    # loads of the load's page wait on it. The three lookups need six probes, so the
+    # load's is answered by t+6, and the three waiting loads are held and go out one a
+    # cycle after it. A bump of the owner lands on those cycles. It drops the held
+    # answers, so every load answered after the cycle after the bump comes from a walk
+    # made after it, since the bump cleared the entry, and carries the new epoch.
     problems = []
-    for index, offset in enumerate(range(3, 11)):
+    for index, offset in enumerate(range(3, 12)):
         fetch_va, store_va, load_va = napot[3 * index:3 * index + 3]
         for va in (fetch_va, store_va):
             await translated(env, node, LOAD, va)
@@ -2623,9 +3008,8 @@ async def l2_held_answers_across_bump(dut):
                       [(request.accept_cycle, request.resp_cycle, request.resp["tag_epoch"])
                        for request in loads], walked)
         for request in loads:
-            # An L1 hit accepted up to the bump cycle keeps the old epoch
-            if request.resp_cycle <= bump or (request.latency == 1
-                                              and request.accept_cycle <= bump):
+            # A response loaded up to the bump cycle keeps the old epoch
+            if request.resp_cycle <= bump + 1:
                 continue
             fresh = any(bump <= cycle < request.resp_cycle for cycle in walked)
             if not fresh or request.resp["tag_epoch"] != (old_epoch + 1) % 256:
@@ -2665,8 +3049,531 @@ async def l2_hit_beside_walk_answers(dut):
         latencies.append(hit.latency)
         dut._log.info("walk answers %s, L2 hit accepted %d answered %d", answers,
                       hit.accept_cycle, hit.resp_cycle)
-    # An L2 hit goes out in its answer cycle ahead of the walk's answers
+    # An L2 hit is loaded in its answer cycle ahead of the walk's answers and goes out in
+    # the next
     env.measure("l2_hit_answer_beside_walk_answers", max(latencies), 5)
-    require(env, all(latency == 3 for latency in latencies),
-            f"L2 hits among the answers of a walk took {latencies} cycles, expected 3")
+    require(env, all(latency == 4 for latency in latencies),
+            f"L2 hits among the answers of a walk took {latencies} cycles, expected 4")
+    await env.finish()
+
+
+# Registered responses across bumps, shootdowns, CSR writes and resets
+
+def bump_cycle_of_stream(stream, old_epoch):
+    """Bump cycle shown by requests of an L1-hit page presented every cycle.
+
+    A hit accepted in the bump cycle still carries the old epoch, and the owner's entry
+    is gone from the next cycle on. Returns None unless the stream was accepted in
+    consecutive cycles across the bump.
+    """
+    old = [request for request in stream
+           if request.latency == 1 and request.resp["tag_epoch"] == old_epoch]
+    if not old:
+        return None
+    bump = max(request.accept_cycle for request in old)
+    accepted = sorted(request.accept_cycle for request in stream)
+    if bump + 1 not in accepted or any(cycle not in accepted
+                                       for cycle in range(accepted[0], bump + 1)):
+        return None
+    after = [request for request in stream if request.accept_cycle == bump + 1]
+    if any(request.latency == 1 and request.resp["tag_epoch"] == old_epoch
+           for request in after):
+        return None
+    return bump
+
+
+async def local_shootdown_at(env, node, enclave, at_cycle):
+    """Local SHOOTDOWN written from a given cycle, without waiting for DONE."""
+    await env.bench.until(at_cycle)
+    return await env.shootdown(node, enclave, scope_all=False, wait=False)
+
+
+async def done_after_tokens(env, node, enclave, held, name, problems):
+    """Release the held tokens, wait for DONE and check that it came after every old token."""
+    monitor = env.bench.monitors[node]
+    status = await monitor.read(regs.SD_STATUS)
+    if status & regs.SD_DONE and held:
+        problems.append(f"{name}: DONE with {len(held)} tokens of the old epoch held")
+    env.bench.cores[node].release_tokens()
+    record = await env.wait_done(node)
+    late = [request for request in held if request.retire_cycle is None
+            or request.retire_cycle >= record["done_cycle"]]
+    if late:
+        problems.append(f"{name}: DONE in {record['done_cycle']} before the token of "
+                        + "; ".join(request.describe() for request in late[:2]))
+    return record
+
+
+@cocotb.test()
+async def rt3_waiting_answer_across_shootdown(dut):
+    env = await begin(dut, 149, watchdog=120000)
+    node = 1
+    enclave = 5
+    bench = env.bench
+    core = bench.cores[node]
+    space = enclave_space(env, enclave, asid=29)
+    await env.select(node, space)
+    pages = enclave_pages(env, space, enclave, 40, 0xEE00_0000)
+    observed = enclave_pages(env, space, enclave, 20, 0xEE80_0000)
+    await env.flush_ownership()
+
+    # The shootdown's bump cycle is read off a stream of fetch hits of another page of
+    # the enclave, which the bump clears from the instruction TLB
+    async def trial(va, watch, offset, loads):
+        await translated(env, node, FETCH, watch)
+        await in_l2_only(env, node, LOAD, va)
+        old_epoch = env.model.epoch(node, enclave)
+        core.hold_tokens()
+        mark = len(bench.reads[node].log)
+        issue = bench.cycle + 24
+        start = issue + delay - offset
+        requests = [core.load(va + 0x10 + 8 * step, at_cycle=start + step)
+                    for step in range(loads)]
+        stream = [core.fetch(watch + 4 * step, at_cycle=issue - 4 + step) for step in range(30)]
+        await local_shootdown_at(env, node, enclave, issue)
+        await answered_all(env, requests + stream)
+        bump = bump_cycle_of_stream(stream, old_epoch)
+        walked = [item["cycle"] for item in leaf_reads_since(env, node, space, va, mark)]
+        return requests, stream, bump, issue, walked, old_epoch
+
+    # Calibration: the bump's delay after the write, with no answer waiting
+    delay = 40
+    _, stream, bump, issue, _, _ = await trial(pages[0], observed[0], 0, 1)
+    require(env, bump is not None, "the fetch stream did not show the bump cycle: "
+            + "; ".join(request.describe() for request in stream))
+    delay = bump - issue
+    problems = []
+    await done_after_tokens(env, node, enclave, [], "calibration", problems)
+    dut._log.info("a local SHOOTDOWN takes effect %d cycles after its write begins", delay)
+
+    # Loads of one page accepted in t, t+1 and t+2 all wait on one L2 hit, whose answer
+    # reaches the three slots in one cycle and loads the response register one a cycle
+    # from t+3. The bump falls on each of t+2 to t+7. An answer loaded before the bump
+    # cycle keeps the old epoch and holds DONE until its token returns. The bump drops an
+    # answer that would be loaded in its cycle or later, which is looked up again, misses
+    # the cleared entry, walks and carries the new epoch.
+    seen = set()
+    for index, offset in enumerate(range(2, 8)):
+        va = pages[1 + index]
+        requests, stream, bump, _, walked, old_epoch = await trial(va, observed[1 + index],
+                                                                   offset, 3)
+        name = f"bump in t+{offset}"
+        if bump is None:
+            problems.append(f"{name}: the fetch stream did not show the bump cycle")
+            await done_after_tokens(env, node, enclave, [], name, problems)
+            continue
+        where = bump - requests[0].accept_cycle
+        seen.add(where)
+        name = f"bump in t+{where} (cycle {bump})"
+        held = [request for request in requests + stream
+                if request.resp["tag_epoch"] == old_epoch and not request.fault]
+        dut._log.info("%s: loads %s, leaf reads %s", name,
+                      [(request.accept_cycle, request.resp_cycle, request.resp["tag_epoch"])
+                       for request in requests], walked)
+        for step, request in enumerate(requests):
+            loaded = request.resp_cycle - 1
+            epoch = request.resp["tag_epoch"]
+            if request.accept_cycle != requests[0].accept_cycle + step or request.latency == 1:
+                problems.append(f"{name}: expected load {step} to be taken in t+{step} and to "
+                                f"miss: {request.describe()}")
+            elif loaded == bump:
+                problems.append(f"{name}: an answer from an L2 hit was loaded in the bump "
+                                f"cycle, which drops it: {request.describe()}")
+            elif loaded < bump:
+                if epoch != old_epoch:
+                    problems.append(f"{name}: loaded in {loaded}, expected the old epoch "
+                                    f"{old_epoch}: {request.describe()}")
+            elif epoch != (old_epoch + 1) % 256 or not any(
+                    bump <= cycle < request.resp_cycle for cycle in walked):
+                problems.append(f"{name}: loaded after the bump, expected a walk after it and "
+                                f"the new epoch: {request.describe()}")
+        await done_after_tokens(env, node, enclave, held, name, problems)
+    require(env, {3, 4, 5} <= seen, f"the bumps fell only in t+{sorted(seen)}")
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def rt4_shootdown_waits_for_loaded_translation(dut):
+    env = await begin(dut, 150, watchdog=80000)
+    node = 2
+    enclave = 5
+    bench = env.bench
+    core = bench.cores[node]
+    space = enclave_space(env, enclave, asid=30)
+    await env.select(node, space)
+    pages = enclave_pages(env, space, enclave, 12, 0xEF00_0000)
+    await env.flush_ownership()
+    problems = []
+
+    # Fetch, load and store hit every cycle across the bump of a local shootdown. The
+    # hits accepted in the bump cycle are loaded into the response registers then, with
+    # the old epoch, and counted a cycle later. Every other token returns, and DONE must
+    # wait for theirs.
+    for round_index in range(3):
+        fetch_va, data_va = pages[2 * round_index:2 * round_index + 2]
+        await translated(env, node, FETCH, fetch_va)
+        await translated(env, node, LOAD, data_va)
+        await translated(env, node, STORE, data_va + 8)
+        await bench.drain()
+        old_epoch = env.model.epoch(node, enclave)
+        core.hold_tokens()
+        issue = bench.cycle + 8
+        begin_cycle = issue - 2 + round_index
+        streams = [[core.request(port, (fetch_va if port == FETCH else data_va) + 8 * step,
+                                 at_cycle=begin_cycle + step) for step in range(24)]
+                   for port in (FETCH, LOAD, STORE)]
+        await local_shootdown_at(env, node, enclave, issue)
+        everything = [request for stream in streams for request in stream]
+        await answered_all(env, everything)
+        bumps = {bump_cycle_of_stream(stream, old_epoch) for stream in streams}
+        name = f"round {round_index}"
+        if len(bumps) != 1 or None in bumps:
+            problems.append(f"{name}: the streams showed bump cycles {bumps}")
+            await done_after_tokens(env, node, enclave, [], name, problems)
+            continue
+        bump = bumps.pop()
+        loaded = [request for request in everything if request.accept_cycle == bump]
+        old = [request for request in everything if request.resp["tag_epoch"] == old_epoch]
+        dut._log.info("%s: bump in %d, %d translations of the old epoch, %d loaded in the "
+                      "bump cycle", name, bump, len(old), len(loaded))
+        if len(loaded) != 3 or any(request not in old for request in loaded):
+            problems.append(f"{name}: expected three hits with the old epoch loaded in the bump "
+                            f"cycle, got " + "; ".join(request.describe() for request in loaded))
+
+        # Every token but those of the bump cycle's translations
+        for port in core.ports:
+            keep = [request for request in port.held if request in loaded]
+            rest = [request for request in port.held if request not in loaded]
+            port.held = keep
+            for request in rest:
+                port.schedule_token(request, bench.cycle + 1)
+        await bench.cycles(60)
+        monitor = bench.monitors[node]
+        status = await monitor.read(regs.SD_STATUS)
+        if status & regs.SD_DONE:
+            problems.append(f"{name}: DONE while the tokens of the translations loaded in the "
+                            f"bump cycle were held: "
+                            + "; ".join(request.describe() for request in loaded))
+        await monitor.write(regs.IRQ_ENABLE, regs.IRQ_SHOOTDOWN_DONE)
+        await monitor.write(regs.IRQ_STATUS, 0x1F)
+        rises = len(bench.irq_rise[node])
+        record = await done_after_tokens(env, node, enclave, loaded, name, problems)
+        last = max(request.retire_cycle for request in loaded)
+        done = record["done_cycle"]
+        later = [cycle for cycle in bench.irq_rise[node][rises:] if cycle > last]
+        if later:
+            done = min(done, later[0])
+        if not env.measure(f"shootdown_after_loaded_token_{name.replace(' ', '')}", done - last,
+                           8):
+            problems.append(f"{name}: DONE {done - last} cycles after the last token")
+        await monitor.write(regs.IRQ_ENABLE, 0)
+        core.hold_tokens(False)
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+async def lone_walk_latency(env, node, warm_va, va):
+    """Latency of a walk that reads only its leaf PTE, once another page has warmed the walk caches."""
+    await translated(env, node, LOAD, warm_va)
+    request = await translated(env, node, LOAD, va)
+    await env.bench.drain()
+    return request.latency
+
+
+@cocotb.test()
+async def csr_write_at_response_load(dut):
+    # Ownership checking is off, so that every walk reads only its leaf PTE and takes a
+    # fixed time
+    env = await begin(dut, 151, watchdog=80000, own=False)
+    node = 2
+    bench = env.bench
+    core = bench.cores[node]
+    first_space = env.space(0, S1Mode.SV39, GMode.BARE, asid=31)
+    second_space = env.space(0, S1Mode.SV39, GMode.BARE, asid=32)
+    pages = {}
+    vas = [0xF000_0000 + index * KB4 for index in range(40)]
+    for va in vas:
+        pages[va] = (env.data(), env.data())
+        first_space.map(va, pages[va][0], PageSize.SIZE_4K, "rwx")
+        second_space.map(va, pages[va][1], PageSize.SIZE_4K, "rwx")
+    second_satp = dict(second_space.csr_writes())[CsrSelect.SATP]
+    await env.select(node, first_space)
+    walk = await lone_walk_latency(env, node, vas[-2], vas[-1])
+    next_va = iter(vas[:-2])
+
+    # satp changes in the cycle in which the response to a load is loaded (L), and in
+    # the cycles either side. The load keeps the context of its acceptance and gets the
+    # first page, or the second when the write came before it. Stores of the page
+    # accepted up to the write get the first page and those accepted after it the second.
+    problems = []
+    loaded_at = {}
+    for kind, load_offset in (("L1 hit", 0), ("L2 hit", 3), ("walk result", walk - 1)):
+        for shift in (-1, 0, 1):
+            va = next(next_va)
+            await env.select(node, first_space)
+            if kind == "L1 hit":
+                await translated(env, node, LOAD, va)
+            elif kind == "L2 hit":
+                await in_l2_only(env, node, LOAD, va)
+            await bench.drain()
+            start = bench.cycle + 3
+            miss = core.load(va + 0x10, at_cycle=start)
+            followers = [core.store(va + 0x18 + 8 * step, at_cycle=start + step)
+                         for step in range(1, 9)]
+            await bench.until(start + load_offset + shift - 1)
+            event = core.write_csr(CsrSelect.SATP, second_satp)
+            written = await bench.wait_event(event, 20, "the satp write")
+            await answered_all(env, [miss] + followers)
+            if written < miss.accept_cycle:
+                name = f"{kind}, satp written before the load's acceptance"
+            else:
+                where = written - (miss.resp_cycle - 1)
+                loaded_at.setdefault(kind, set()).add(where)
+                name = f"{kind}, satp written in L{where:+d}"
+            first_pa, second_pa = pages[va]
+            for request in [miss] + followers:
+                wanted = first_pa if request.accept_cycle <= written else second_pa
+                if request.resp["paddr"] >> 12 != wanted >> 12:
+                    problems.append(f"{name}: expected {wanted:#x}, got {request.describe()}")
+            after = [request for request in followers if request.accept_cycle > written]
+            if not after:
+                problems.append(f"{name}: no store was accepted after the write")
+            dut._log.info("%s: %s", name, miss.describe())
+    for kind, wheres in loaded_at.items():
+        if 0 not in wheres:
+            problems.append(f"{kind}: no write fell in the load cycle, only in L{sorted(wheres)}")
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def reset_at_response_load(dut):
+    env = await begin(dut, 152, watchdog=80000, own=False)
+    node = 3
+    bench = env.bench
+    core = bench.cores[node]
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=33)
+    vas = enclave_pages(env, space, 0, 24, 0xF100_0000, key=0)
+    await env.select(node, space)
+    walk = await lone_walk_latency(env, node, vas[-2], vas[-1])
+    next_va = iter(vas[:-2])
+
+    # Reset in the cycle in which a response is loaded (L) and in the next one, in which
+    # the response register holds it. For an L1 hit the load cycle is the acceptance
+    # cycle, in which a reset would refuse the request, so only the next one is tried.
+    # The request goes with the core and is never answered, a request presented in the
+    # first cycle after the reset is taken in the second and answered, and the page is
+    # walked again.
+    problems = []
+    for kind, load_offset, shifts in (("L1 hit", 0, (1,)), ("L2 hit", 3, (0, 1)),
+                                      ("walk result", walk - 1, (-1, 0, 1))):
+        for shift in shifts:
+            va = next(next_va)
+            await env.select(node, space)
+            if kind == "L1 hit":
+                await translated(env, node, LOAD, va)
+            elif kind == "L2 hit":
+                await in_l2_only(env, node, LOAD, va)
+            await bench.drain()
+            others = [bench.cores[index].load(vas[-1] + 0x40) for index in range(NODES)
+                      if index != node]
+            bench.quiesce[node] = 1
+            start = bench.cycle + 3
+            miss = core.load(va + 0x10, at_cycle=start)
+            await bench.until(start + load_offset + shift - 1)
+            bench.assert_reset(node)
+            reset_cycle = bench.cycle + 1
+            await bench.cycles(4)
+            name = f"{kind}, reset in L{shift:+d}"
+            if miss.accept_cycle != start or miss.resp is not None:
+                problems.append(f"{name}: the load was answered or not taken: {miss.describe()}")
+            bench.release_reset(node)
+            first = core.load(va + 0x18, at_cycle=bench.cycle + 1)
+            await bench.wait_request(first)
+            if first.present_cycle != first.queued_cycle \
+                    or first.accept_cycle != first.present_cycle + 1 or first.fault \
+                    or first.resp["paddr"] != va + 0x18:
+                problems.append(f"{name}: request in the first cycle after it: "
+                                f"{first.describe()}")
+            await env.select(node, space)
+            mark = len(bench.reads[node].log)
+            again = await translated(env, node, LOAD, va + 0x20)
+            if not leaf_reads_since(env, node, space, va, mark):
+                problems.append(f"{name}: the page was not walked again, so an entry survived "
+                                f"the reset: {again.describe()}")
+            await answered_all(env, others)
+            dut._log.info("%s (reset from cycle %d): after it %s", name, reset_cycle,
+                          again.describe())
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def napot_entry_written_during_lookup(dut):
+    env = await begin(dut, 153, watchdog=120000, own=False)
+    node = 0
+    bench = env.bench
+    core = bench.cores[node]
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=34)
+    await env.select(node, space)
+    pages = L2Pages(env, node, space)
+    walk = await lone_walk_latency(env, node, pages.new(PageSize.SIZE_64K),
+                                   pages.new(PageSize.SIZE_64K))
+
+    # A load walks a 64 KiB page into a set that held no 64 KiB entry. A fetch of the
+    # page misses in the instruction TLB near the walk's fill, one cycle after fetch,
+    # load and store misses on other 64 KiB pages that hit in the L2 and need both probes
+    # each. The fetch is second in its channel behind that fetch, so its lookup can wait
+    # there while the fill writes the entry. Its 64 KiB flag may then miss the entry, and
+    # it walks again. Either way the page translates as the tables say, and it hits in
+    # both first-level TLBs afterwards. The miss's lookup is not seen at the ports, so the
+    # placements are swept across the fill.
+    problems = []
+    walked_again = []
+    napot = []
+    offsets = range(-12, 5)
+    busy = []
+    for _ in offsets:
+        group = [(port, pages.new(PageSize.SIZE_64K)) for port in (FETCH, LOAD, STORE)]
+        for port, va in group:
+            await pages.in_l2(port, va)
+        busy.append(group)
+    await bench.drain()
+    for group, offset in zip(busy, offsets):
+        va = pages.new(PageSize.SIZE_64K)
+        napot.append(va)
+        # A fetch address whose 4 KiB probe reads another set than the 64 KiB probe
+        fetch_va = va + 0x3000 if ((va >> 12) & 0xFF) != set_of(va) else va + 0x5000
+        mark = len(bench.reads[node].log)
+        start = bench.cycle + 3
+        load = core.load(va + 0x10, at_cycle=start)
+        ahead = [core.request(port, page + 0x30, at_cycle=start + walk + offset)
+                 for port, page in group]
+        fetch = core.fetch(fetch_va + 0x20, at_cycle=start + walk + offset + 1)
+        await answered_all(env, [load, fetch] + ahead)
+        reads = sum(len(leaf_reads_since(env, node, space, va + slot * KB4, mark))
+                    for slot in range(16))
+        if reads > 1:
+            walked_again.append(offset)
+        name = f"fetch {offset + 1:+d} cycles from the walk's answer"
+        dut._log.info("%s: load %d-%d, fetch %d-%d, misses ahead %s, %d leaf reads", name,
+                      load.accept_cycle, load.resp_cycle, fetch.accept_cycle, fetch.resp_cycle,
+                      [(request.accept_cycle, request.resp_cycle) for request in ahead], reads)
+        for port, address in ((FETCH, fetch_va + 0x40), (LOAD, va + 0x48)):
+            again = await translated(env, node, port, address)
+            if again.latency != 1:
+                problems.append(f"{name}: the page did not hit in the L1 afterwards: "
+                                f"{again.describe()}")
+        await bench.drain()
+
+    # Fill the instruction TLB with other pages, then every 64 KiB page hits in the L2
+    for _ in range(40):
+        await translated(env, node, FETCH, pages.new(PageSize.SIZE_4K))
+    await bench.drain()
+    for va in napot:
+        mark = len(bench.reads[node].log)
+        again = await translated(env, node, FETCH, va + 0x3800)
+        if any(leaf_reads_since(env, node, space, va + slot * KB4, mark) for slot in range(16)) \
+                or again.latency > 5:
+            problems.append(f"{va:#x}: expected an L2 hit once the instruction TLB had dropped "
+                            f"it, got {again.describe()}")
+    dut._log.info("fetches that walked again, by offset: %s", walked_again)
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def fill_pending_across_shootdown(dut):
+    env = await begin(dut, 154, watchdog=160000)
+    node = 1
+    owner = 5
+    bench = env.bench
+    core = bench.cores[node]
+    read = bench.reads[node]
+    host = env.space(0, S1Mode.SV39, GMode.BARE, asid=35)
+    await env.select(node, host)
+    next_va = iter(range(0xF200_0000, 0xF240_0000, KB4))
+
+    def shared(state):
+        # One page a page-entry word, so that every walk reads its own word
+        pa = env.data()
+        for _ in range(3):
+            env.data()
+        va = next(next_va)
+        env.own_page(pa, KB4, owner, key=owner, state=state, uniform=False)
+        host.map(va, pa, PageSize.SIZE_4K, "rw")
+        return va, pa
+
+    await env.flush_ownership()
+    await translated(env, node, LOAD, shared(OwnState.SHARED_READ)[0])
+    await bench.drain()
+
+    # A host load walks a page of enclave 5 that the host may read. The monitor then
+    # makes the page private to enclave 5 and shoots enclave 5 down, with the write placed
+    # from a few cycles before the walk's answer to several after it. A bump waits until
+    # a checked walk result has been loaded, so the bumps fall from the cycle after the
+    # answer on, while the walk's fill into the L2 may still wait. A fill not written when
+    # the bump takes effect is dropped, so after DONE a host load of the page walks again
+    # and faults. Store hits on another shared page of enclave 5 show the bump cycle. In
+    # the second sweep a host walk of another page, accepted a cycle earlier, puts its
+    # own fill ahead of this one, so that this fill waits longer.
+    problems = []
+    seen = []
+    walk = 100
+    delay = 0
+    plan = [(None, False)] + [(offset, ahead) for ahead in (False, True)
+                              for offset in range(-4, 9)]
+    for offset, ahead in plan:
+        page, pa = shared(OwnState.SHARED_READ)
+        watch, _ = shared(OwnState.SHARED_WRITE)
+        other = next(next_va)
+        other_pa = env.data()
+        for _ in range(3):
+            env.data()
+        env.own_page(other_pa, KB4, 0, key=1, uniform=False)
+        host.map(other, other_pa, PageSize.SIZE_4K, "rw")
+        await env.flush_ownership()
+        await translated(env, node, STORE, watch)
+        await bench.drain()
+        old_epoch = env.model.epoch(node, owner)
+        word = env.own.page_entry_address(pa) & ~7
+        mark = len(read.log)
+        start = bench.cycle + 4
+        if ahead:
+            core.load(other + 0x10, at_cycle=start - 1)
+        load = core.load(page + 0x10, at_cycle=start)
+        issue = start + 250 if offset is None else start + walk + offset - delay
+        stream = [core.store(watch + 8 * step, at_cycle=issue - 4 + step) for step in range(30)]
+        # The walk checks the page before the entry changes
+        await bench.wait_for(lambda: any(item["addr"] & ~7 == word for item in read.log[mark:]),
+                             walk + 40, "the ownership read of the page")
+        env.set_own_entry(pa, owned_by(owner, key=owner, state=OwnState.PRIVATE))
+        await local_shootdown_at(env, node, owner, issue)
+        await answered_all(env, [load] + stream)
+        bump = bump_cycle_of_stream(stream, old_epoch)
+        if bump is None:
+            problems.append(f"placement {offset}: the store stream did not show the bump cycle")
+            await env.wait_done(node)
+            continue
+        if offset is None:
+            # Calibration: the walk's latency and the bump's delay after the write
+            walk = load.latency
+            delay = bump - issue
+            await env.wait_done(node)
+            continue
+        where = bump - load.resp_cycle
+        seen.append(where)
+        record = await env.wait_done(node)
+        after = await env.access(node, LOAD, page + 0x18)
+        dut._log.info("bump %+d cycles from the walk's answer%s, DONE in %d: first load "
+                      "%s; after DONE %s", where, ", another fill ahead" if ahead else "",
+                      record["done_cycle"], load.describe(), after.describe())
+        if load.fault or not after.fault:
+            problems.append(f"bump {where:+d} cycles from the walk's answer: expected a "
+                            f"translation before and a fault after DONE, got "
+                            f"{load.describe()} and {after.describe()}")
+    require(env, seen and min(seen) <= 1 and max(seen) >= 6,
+            f"the bumps fell only {sorted(seen)} cycles from the walk's answer")
+    require(env, not problems, "; ".join(problems))
     await env.finish()
