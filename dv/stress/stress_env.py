@@ -2,7 +2,7 @@
 
 import re
 import sys
-from collections import Counter
+from collections import Counter, deque
 from pathlib import Path
 
 DV = Path(__file__).resolve().parent.parent
@@ -482,11 +482,12 @@ class SuperTraffic(Traffic):
     """
 
     def __init__(self, env, layout="churn", enclaves=(0, 5, 6), spaces_per_node=3,
-                 gap=(1800, 2600), rate=0.6, aligned=0.3):
+                 gap=(1800, 2600), rate=0.6, aligned=0.3, sweep=0.0):
         super().__init__(env, enclaves=enclaves, spaces_per_node=spaces_per_node, gap=gap,
                          rate=rate)
         self.layout = layout
         self.aligned = aligned
+        self.sweep = sweep
         self.focus = [[] for _ in range(NODES)]
         self.census = Counter()
         self.superpages_seen = [set() for _ in range(NODES)]
@@ -494,6 +495,8 @@ class SuperTraffic(Traffic):
         self.l2_hits = {}
         self.confirmed = 0
         self.events_done = Counter()
+        self.cursor = {}
+        self.beyond_l1 = [deque(maxlen=400) for _ in range(NODES)]
 
     # Set-up
     def build(self):
@@ -777,18 +780,60 @@ class SuperTraffic(Traffic):
                 continue
             if shared is not None:
                 page, (offset, _) = shared
-                target = self.address(page, offset)
             else:
                 kind = None if small_port is None else port == small_port
-                page = self.pick(node, plan, kind)
-                target = self.address(page)
+                page, offset = (self.aim(node, plan, port, kind, together)
+                                or self.pick_fragment(node, plan, kind))
+            target = self.address(page, offset)
             access = Access.STORE if port == STORE else None
             if port == STORE and rng.random() < 0.1:
                 access = Access.AMO
-            core.request(port, target, virt=int(space.virt),
-                         priv=Priv.U if rng.random() < 0.05 else Priv.S, access=access,
-                         hlvx=int(port == LOAD and space.virt and rng.random() < 0.05),
-                         at_cycle=at_cycle)
+            request = core.request(port, target, virt=int(space.virt),
+                                   priv=Priv.U if rng.random() < 0.05 else Priv.S, access=access,
+                                   hlvx=int(port == LOAD and space.virt and rng.random() < 0.05),
+                                   at_cycle=at_cycle)
+            request.aim = (plan, page, offset, port)
+
+    def pick_fragment(self, node, plan, kind):
+        page = self.pick(node, plan, kind)
+        offset, _ = self.random.choice(page["fragments"])
+        return page, offset
+
+    def aim(self, node, plan, port, kind, together):
+        """Steer some requests to the scenario. In the mixed layout, requests issued together go to
+        pages that the other L1 missed on not long ago: the walk or L2 hit that answered it left
+        the page in the L2 and in that L1 only, so this port's L1 misses and the L2 hits.
+        Otherwise a share of the requests (sweep) goes through every superpage fragment of the
+        space in turn, so that each instance uses more fragments than the superpage array holds."""
+        rng = self.random
+        if self.focus[node]:
+            return None
+        if self.layout == "mixed":
+            if not together:
+                return None
+            now = self.bench.cycle
+            fetch = port == FETCH
+            history = self.beyond_l1[node]
+            candidates = [index for index, (cycle, owner, page, _, other) in enumerate(history)
+                          if owner is plan and not page["busy"] and (other == FETCH) != fetch
+                          and 20 <= now - cycle <= 3000
+                          and (kind is None or (page["shape"] in ("small", "split")) == kind)]
+            if not candidates:
+                return None
+            # Each miss is aimed at once, since the aimed request puts the page into this L1 too
+            index = rng.choice(candidates)
+            _, _, page, offset, _ = history[index]
+            del history[index]
+            return page, offset
+        if not self.sweep or rng.random() >= self.sweep:
+            return None
+        fragments = [(page, offset) for page in plan["pages"] if page["s1_size"] >= PageSize.SIZE_2M
+                     and not page["busy"] for offset, _ in page["fragments"]]
+        if not fragments:
+            return None
+        turn = self.cursor.get(id(plan), 0)
+        self.cursor[id(plan)] = turn + 1
+        return fragments[turn % len(fragments)]
 
     def remap(self, plan):
         # Remaps here are events of their own, each fenced and confirmed
@@ -807,6 +852,8 @@ class SuperTraffic(Traffic):
         latency = request.latency
         level = "l1" if latency <= 1 else "l2" if latency <= L2_LATENCY else "walk"
         self.census[(size.name, level)] += 1
+        if level != "l1" and hasattr(request, "aim"):
+            self.beyond_l1[request.node].append((self.bench.cycle, *request.aim))
         if level == "l2":
             kinds = self.l2_hits.setdefault((request.node, request.accept_cycle), set())
             kinds.add(size >= PageSize.SIZE_2M)

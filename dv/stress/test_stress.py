@@ -597,7 +597,7 @@ REMAP_EVENTS = {"swap": 0.4, "move": 0.3, "hand_off": 0.3}
 
 async def superpage_remap(dut, seed, settings):
     env, traffic = await superpage_traffic(dut, seed, "superpage_remap", settings, "churn", 9000,
-                                           events=REMAP_EVENTS, gap=(2500, 3500))
+                                           events=REMAP_EVENTS, gap=(2500, 3500), sweep=0.25)
     for kind in REMAP_EVENTS:
         env.require(traffic.events_done[kind] >= 3,
                     f"scenario: only {traffic.events_done[kind]} {kind} events finished")
@@ -646,6 +646,7 @@ async def superpage_mixed_sizes_seed_a(dut):
 async def superpage_mixed_sizes_seed_b(dut):
     await superpage_mixed_sizes(dut, 416, [{"latency": 30, "jitter": 20}, {"latency": 6},
                                            {"latency": 18, "stall": 0.3}, {"latency": 40}])
+
 
 
 # Three-cycle L2 lookups against ports, walk results and a full miss queue
