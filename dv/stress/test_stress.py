@@ -620,10 +620,10 @@ async def superpage_remap_seed_b(dut):
 MIXED_EVENTS = {"swap": 0.4, "move": 0.2, "hand_off": 0.4}
 
 
-async def superpage_mixed_sizes(dut, seed, settings):
+async def superpage_mixed_sizes(dut, seed, settings, aligned=0.7):
     env, traffic = await superpage_traffic(dut, seed, "superpage_mixed_sizes", settings, "mixed",
                                            9000, events=MIXED_EVENTS, unchecked=(),
-                                           spaces_per_node=2, rate=0.4, aligned=0.7,
+                                           spaces_per_node=2, rate=0.4, aligned=aligned,
                                            gap=(2500, 3500))
     small = traffic.answers(PageSize.SIZE_4K, "l2") + traffic.answers(PageSize.SIZE_64K, "l2")
     env.require(small >= 100 and traffic.answers(PageSize.SIZE_64K),
@@ -647,6 +647,11 @@ async def superpage_mixed_sizes_seed_b(dut):
     await superpage_mixed_sizes(dut, 416, [{"latency": 30, "jitter": 20}, {"latency": 6},
                                            {"latency": 18, "stall": 0.3}, {"latency": 40}])
 
+
+@cocotb.test()
+async def superpage_mixed_sizes_dense_seed_a(dut):
+    """The first seed with more of the requests issued on all three ports at once."""
+    await superpage_mixed_sizes(dut, 415, [{"latency": 12, "jitter": 16}] * NODES, aligned=0.85)
 
 
 # Three-cycle L2 lookups against ports, walk results and a full miss queue
