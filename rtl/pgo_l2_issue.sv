@@ -104,27 +104,39 @@ module pgo_l2_issue
   endfunction
 
   // Queues. The oldest request sits in entry 0, and a taken request goes behind the ones
-  // that stay.
+  // that stay. Each request's clash with the fill's next set is worked out before the grant
+  // moves it, so that only a select follows the grant.
   l2_req_t [L2_CHANNELS-1:0][DEPTH-1:0] entry_next;
   needs_e  [L2_CHANNELS-1:0][DEPTH-1:0] needs_next;
+  logic    [L2_CHANNELS-1:0][DEPTH-1:0] clash_next;
 
   always_comb begin
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
       logic   [QUEUE_W-1:0] stay;
       needs_e               needs_in;
+      logic   [  DEPTH-1:0] clash_held;
+      logic                 clash_in;
       stay = count_q[channel] - QUEUE_W'(grant[channel]);
       needs_in = offer_needs(tlb_l2_req_i[channel].force_walk,
                              tlb_l2_req_i[channel].vpn[L2_SET_W+3:0], flag_i[channel]);
+      for (int position = 0; position < DEPTH; position++) begin
+        clash_held[position] = probes_set(entry_q[channel][position].vpn[L2_SET_W+3:0],
+                                          needs_q[channel][position], fill_set_next_i);
+      end
+      clash_in = probes_set(tlb_l2_req_i[channel].vpn[L2_SET_W+3:0], needs_in, fill_set_next_i);
       entry_next[channel] = entry_q[channel];
       needs_next[channel] = needs_q[channel];
+      clash_next[channel] = clash_held;
       if (grant[channel]) begin
         entry_next[channel][0] = entry_q[channel][1];
         needs_next[channel][0] = needs_q[channel][1];
+        clash_next[channel][0] = clash_held[1];
       end
       for (int position = 0; position < DEPTH; position++) begin
         if (take[channel] && (stay == QUEUE_W'(position))) begin
           entry_next[channel][position] = tlb_l2_req_i[channel];
           needs_next[channel][position] = needs_in;
+          clash_next[channel][position] = clash_in;
         end
       end
     end
@@ -146,15 +158,7 @@ module pgo_l2_issue
   always_ff @(posedge clk_i) begin
     entry_q <= entry_next;
     needs_q <= needs_next;
-    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-      for (int position = 0; position < DEPTH; position++) begin
-        clash_q[channel][position] <= probes_set(
-            entry_next[channel][position].vpn[L2_SET_W+3:0],
-            needs_next[channel][position],
-            fill_set_next_i
-        );
-      end
-    end
+    clash_q <= clash_next;
   end
 
   // Hold. Background work that could have used a port and got none is counted, and after

@@ -87,33 +87,35 @@ module pgo_l2_sweep
     count_next = count_q + used;
   end
 
-  // Steps of the next cycle, from the command taken now or the count after this cycle's reads
+  // Steps of the next cycle, from the command taken now or the count after this cycle's
+  // reads. The four steps that can follow are worked out from the count alone, and the ports
+  // used in this cycle only pick among them, which keeps the adders off the grant's path.
+  localparam int unsigned AHEAD = 2 * L2_PORTS;
+  localparam int unsigned AHEAD_W = $clog2(AHEAD);
+
+  logic [   AHEAD-1:0]               ahead_valid;
+  logic [   AHEAD-1:0][L2_SET_W-1:0] ahead_set;
   logic [L2_PORTS-1:0]               step_valid_q;
   logic [L2_PORTS-1:0][L2_SET_W-1:0] step_set_q;
   logic [L2_PORTS-1:0]               step_valid_next;
   logic [L2_PORTS-1:0][L2_SET_W-1:0] step_set_next;
 
   always_comb begin
-    logic                next_sweep;
-    logic [  STEP_W-1:0] next_total;
-    logic [  STEP_W-1:0] next_count;
-    logic [L2_SET_W+3:0] next_vpn;
-    logic                next_active;
-    if (taken && !flush_kind) begin
-      next_active = 1'b1;
-      next_sweep  = !probe_kind;
-      next_count  = '0;
-      next_vpn    = sdn_inval_i.vpn[L2_SET_W+3:0];
-    end else begin
-      next_active = active_q;
-      next_sweep  = sweep_q;
-      next_count  = count_next;
-      next_vpn    = inval_q.vpn[L2_SET_W+3:0];
+    for (int offset = 0; offset < AHEAD; offset++) begin
+      ahead_valid[offset] = active_q && ((count_q + STEP_W'(offset)) < total);
+      ahead_set[offset]   = step_set(sweep_q, count_q + STEP_W'(offset), inval_q.vpn[L2_SET_W+3:0]);
     end
-    next_total = next_sweep ? SWEEP_SETS : PROBE_SETS;
+  end
+
+  always_comb begin
     for (int step = 0; step < L2_PORTS; step++) begin
-      step_valid_next[step] = next_active && ((next_count + STEP_W'(step)) < next_total);
-      step_set_next[step]   = step_set(next_sweep, next_count + STEP_W'(step), next_vpn);
+      if (taken && !flush_kind) begin
+        step_valid_next[step] = STEP_W'(step) < (probe_kind ? PROBE_SETS : SWEEP_SETS);
+        step_set_next[step]   = step_set(!probe_kind, STEP_W'(step), sdn_inval_i.vpn[L2_SET_W+3:0]);
+      end else begin
+        step_valid_next[step] = ahead_valid[AHEAD_W'(used)+AHEAD_W'(step)];
+        step_set_next[step]   = ahead_set[AHEAD_W'(used)+AHEAD_W'(step)];
+      end
     end
   end
 
