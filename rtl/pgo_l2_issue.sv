@@ -63,14 +63,12 @@ module pgo_l2_issue
   l2_req_t [L2_CHANNELS-1:0][  DEPTH-1:0] entry_q;
   needs_e  [L2_CHANNELS-1:0][  DEPTH-1:0] needs_q;
   logic    [L2_CHANNELS-1:0][  DEPTH-1:0] clash_q;
-  logic    [  CHANNEL_W-1:0]              pointer_q;
   logic    [     WAIT_W-1:0]              wait_q;
 
   logic    [L2_CHANNELS-1:0]              take;
   logic    [L2_CHANNELS-1:0]              grant;
   logic    [   L2_LANES-1:0]              lane_use;
   logic    [L2_CHANNELS-1:0]              head_valid;
-  logic    [  CHANNEL_W-1:0]              pointer_next;
 
   // Offers
   always_comb begin
@@ -199,99 +197,116 @@ module pgo_l2_issue
 
   assign hold_write = hold && write_allowed;
 
-  // Round-robin order from the pointer
-  logic [L2_CHANNELS-1:0][CHANNEL_W-1:0] order_channel;
-
-  always_comb begin
-    for (int offset = 0; offset < L2_CHANNELS; offset++) begin
-      order_channel[offset] = CHANNEL_W'(offset);
-      for (int start = 1; start < L2_CHANNELS; start++) begin
-        if (pointer_q == CHANNEL_W'(start)) begin
-          order_channel[offset] = CHANNEL_W'((start + offset) % L2_CHANNELS);
-        end
-      end
-    end
-  end
-
   // Lookup grant. A request that does not fit is passed over, and the pointer goes to the
-  // first one passed over, so that it comes first in the next cycle.
-  logic [L2_LANES-1:0][CHANNEL_W-1:0] lane_channel;
-  logic [L2_LANES-1:0]                lane_large;
-  logic [L2_LANES-1:0][L2_PORT_W-1:0] lane_port_small;
-  logic [L2_PORTS-1:0]                port_lane;
+  // first one passed over, so that it comes first in the next cycle. The grant is worked out
+  // for each place the pointer can hold, and the pointer only selects one of them, which keeps
+  // the pointer's decode off the way to the macro pins.
+  typedef struct packed {
+    logic [L2_CHANNELS-1:0]             grant;
+    logic [L2_LANES-1:0]                lane_use;
+    logic [L2_LANES-1:0][CHANNEL_W-1:0] lane_channel;
+    logic [L2_LANES-1:0]                lane_large;
+    logic [L2_LANES-1:0][L2_PORT_W-1:0] lane_port_small;
+    logic [L2_PORTS-1:0]                port_lookup;
+    logic [L2_PORTS-1:0][CHANNEL_W-1:0] port_channel;
+    logic [L2_PORTS-1:0]                port_large;
+    logic [L2_PORTS-1:0]                port_lane;
+    logic [L2_CHANNELS-1:0]             pointer_next;
+  } grant_t;
 
-  always_comb begin
-    logic   [          1:0] ports_used;
-    logic   [          1:0] ports_free;
-    logic   [          1:0] lanes_used;
-    logic                   passed;
-    logic   [CHANNEL_W-1:0] channel;
-    logic                   valid;
-    logic                   clash;
-    needs_e                 needs;
-    ports_used      = '0;
-    ports_free      = hold ? 2'd1 : 2'(L2_PORTS);
-    lanes_used      = '0;
-    passed          = 1'b0;
-    grant           = '0;
-    lane_use        = '0;
-    lane_channel    = '0;
-    lane_large      = '0;
-    lane_port_small = '0;
-    port_lookup_o   = '0;
-    port_channel_o  = '0;
-    port_large_o    = '0;
-    port_lane       = '0;
-    pointer_next    = pointer_q;
-    for (int offset = 0; offset < L2_CHANNELS; offset++) begin
-      channel = order_channel[offset];
-      valid   = 1'b0;
-      clash   = 1'b0;
-      needs   = NEEDS_NONE;
-      for (int candidate = 0; candidate < L2_CHANNELS; candidate++) begin
-        if (channel == CHANNEL_W'(candidate)) begin
-          valid = head_valid[candidate];
-          clash = clash_q[candidate][0];
-          needs = needs_q[candidate][0];
-        end
-      end
-      if (valid) begin
-        if ((lanes_used < 2'(L2_LANES)) && ((3'(ports_used) + 3'(needs)) <= 3'(ports_free))
-            && !(hold_write && clash)) begin
-          grant[channel]                 = 1'b1;
-          lane_use[lanes_used[0]]        = 1'b1;
-          lane_channel[lanes_used[0]]    = channel;
-          lane_large[lanes_used[0]]      = needs == NEEDS_TWO;
-          lane_port_small[lanes_used[0]] = ports_used[0];
-          if (needs != NEEDS_NONE) begin
-            port_lookup_o[ports_used[0]]  = 1'b1;
-            port_channel_o[ports_used[0]] = channel;
-            port_lane[ports_used[0]]      = lanes_used[0];
+  function automatic grant_t grant_from(int unsigned start, logic [L2_CHANNELS-1:0] valid,
+                                        needs_e [L2_CHANNELS-1:0] needs,
+                                        logic [L2_CHANNELS-1:0] eligible, logic [1:0] ports_free);
+    grant_t            result;
+    logic        [1:0] ports_used;
+    logic        [1:0] lanes_used;
+    logic              passed;
+    int unsigned       channel;
+    result                     = '0;
+    ports_used                 = '0;
+    lanes_used                 = '0;
+    passed                     = 1'b0;
+    result.pointer_next[start] = 1'b1;
+    for (int unsigned offset = 0; offset < L2_CHANNELS; offset++) begin
+      channel = (start + offset) % L2_CHANNELS;
+      if (valid[channel]) begin
+        if ((lanes_used < 2'(L2_LANES)) && ((3'(ports_used) + 3'(needs[channel])) <= 3'(ports_free))
+            && eligible[channel]) begin
+          result.grant[channel]                 = 1'b1;
+          result.lane_use[lanes_used[0]]        = 1'b1;
+          result.lane_channel[lanes_used[0]]    = CHANNEL_W'(channel);
+          result.lane_large[lanes_used[0]]      = needs[channel] == NEEDS_TWO;
+          result.lane_port_small[lanes_used[0]] = ports_used[0];
+          if (needs[channel] != NEEDS_NONE) begin
+            result.port_lookup[ports_used[0]]  = 1'b1;
+            result.port_channel[ports_used[0]] = CHANNEL_W'(channel);
+            result.port_lane[ports_used[0]]    = lanes_used[0];
           end
-          if (needs == NEEDS_TWO) begin
-            port_lookup_o[1]  = 1'b1;
-            port_channel_o[1] = channel;
-            port_large_o[1]   = 1'b1;
-            port_lane[1]      = lanes_used[0];
+          if (needs[channel] == NEEDS_TWO) begin
+            result.port_lookup[1]  = 1'b1;
+            result.port_channel[1] = CHANNEL_W'(channel);
+            result.port_large[1]   = 1'b1;
+            result.port_lane[1]    = lanes_used[0];
           end
-          ports_used = ports_used + 2'(needs);
+          ports_used = ports_used + 2'(needs[channel]);
           lanes_used = lanes_used + 2'd1;
           if (!passed) begin
-            pointer_next = (channel == CHANNEL_W'(L2_CHANNELS - 1)) ? '0 : channel + CHANNEL_W'(1);
+            result.pointer_next = '0;
+            result.pointer_next[(channel+1)%L2_CHANNELS] = 1'b1;
           end
         end else if (!passed) begin
-          passed       = 1'b1;
-          pointer_next = channel;
+          passed                       = 1'b1;
+          result.pointer_next          = '0;
+          result.pointer_next[channel] = 1'b1;
         end
+      end
+    end
+    return result;
+  endfunction
+
+  logic   [L2_CHANNELS-1:0]                pointer_q;
+  needs_e [L2_CHANNELS-1:0]                head_needs;
+  logic   [L2_CHANNELS-1:0]                head_eligible;
+  grant_t [L2_CHANNELS-1:0]                by_start;
+  grant_t                                  chosen;
+  logic   [   L2_LANES-1:0][CHANNEL_W-1:0] lane_channel;
+  logic   [   L2_LANES-1:0]                lane_large;
+  logic   [   L2_LANES-1:0][L2_PORT_W-1:0] lane_port_small;
+  logic   [   L2_PORTS-1:0]                port_lane;
+
+  always_comb begin
+    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+      head_needs[channel]    = needs_q[channel][0];
+      head_eligible[channel] = !(hold_write && clash_q[channel][0]);
+    end
+    for (int start = 0; start < L2_CHANNELS; start++) begin
+      by_start[start] =
+          grant_from(start, head_valid, head_needs, head_eligible, hold ? 2'd1 : 2'(L2_PORTS));
+    end
+    chosen = '0;
+    for (int start = 0; start < L2_CHANNELS; start++) begin
+      if (pointer_q[start]) begin
+        chosen = chosen | by_start[start];
       end
     end
   end
 
+  assign grant           = chosen.grant;
+  assign lane_use        = chosen.lane_use;
+  assign lane_channel    = chosen.lane_channel;
+  assign lane_large      = chosen.lane_large;
+  assign lane_port_small = chosen.lane_port_small;
+  assign port_lookup_o   = chosen.port_lookup;
+  assign port_channel_o  = chosen.port_channel;
+  assign port_large_o    = chosen.port_large;
+  assign port_lane       = chosen.port_lane;
+
+  // The pointer is one-hot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pointer_q <= '0;
+      pointer_q <= L2_CHANNELS'(1);
     end else begin
-      pointer_q <= pointer_next;
+      pointer_q <= chosen.pointer_next;
     end
   end
 
