@@ -25,9 +25,7 @@ module pgo_l2_issue
     input  logic                                        fill_write_i,
     input  logic    [   L2_SET_W-1:0]                   fill_set_next_i,
     // Port grant
-    output logic    [   L2_PORTS-1:0]                   port_lookup_o,
-    output logic    [   L2_PORTS-1:0][L2_CHANNEL_W-1:0] port_channel_o,
-    output logic    [   L2_PORTS-1:0]                   port_large_o,
+    output logic    [   L2_PORTS-1:0][  L2_SOURCES-1:0] port_source_o,
     output logic    [   L2_PORTS-1:0]                   port_step_o,
     output logic                                        fill_grant_o,
     output logic    [  L2_PORT_W-1:0]                   fill_port_o,
@@ -196,32 +194,40 @@ module pgo_l2_issue
   end
 
   assign hold_write = hold && write_allowed;
+  assign fill_ready = fill_read_i || (write_allowed && (hold || !clash_any));
 
   // Lookup grant. A request that does not fit is passed over, and the pointer goes to the
   // first one passed over, so that it comes first in the next cycle. The grant is worked out
   // for each place the pointer can hold, and the pointer only selects one of them, which keeps
   // the pointer's decode off the way to the macro pins.
   typedef struct packed {
-    logic [L2_CHANNELS-1:0]             grant;
-    logic [L2_LANES-1:0]                lane_use;
-    logic [L2_LANES-1:0][CHANNEL_W-1:0] lane_channel;
-    logic [L2_LANES-1:0]                lane_large;
-    logic [L2_LANES-1:0][L2_PORT_W-1:0] lane_port_small;
-    logic [L2_PORTS-1:0]                port_lookup;
-    logic [L2_PORTS-1:0][CHANNEL_W-1:0] port_channel;
-    logic [L2_PORTS-1:0]                port_large;
-    logic [L2_PORTS-1:0]                port_lane;
-    logic [L2_CHANNELS-1:0]             pointer_next;
+    logic [L2_CHANNELS-1:0]              grant;
+    logic [L2_LANES-1:0]                 lane_use;
+    logic [L2_LANES-1:0][CHANNEL_W-1:0]  lane_channel;
+    logic [L2_LANES-1:0]                 lane_large;
+    logic [L2_LANES-1:0][L2_PORT_W-1:0]  lane_port_small;
+    logic [L2_PORTS-1:0]                 port_lookup;
+    logic [L2_PORTS-1:0][CHANNEL_W-1:0]  port_channel;
+    logic [L2_PORTS-1:0]                 port_large;
+    logic [L2_PORTS-1:0]                 port_lane;
+    logic [L2_PORTS-1:0]                 port_step;
+    logic                                fill_grant;
+    logic [L2_PORT_W-1:0]                fill_port;
+    logic [L2_PORTS-1:0][L2_SOURCES-1:0] port_source;
+    logic [L2_CHANNELS-1:0]              pointer_next;
   } grant_t;
 
   function automatic grant_t grant_from(int unsigned start, logic [L2_CHANNELS-1:0] valid,
                                         needs_e [L2_CHANNELS-1:0] needs,
-                                        logic [L2_CHANNELS-1:0] eligible, logic [1:0] ports_free);
-    grant_t            result;
-    logic        [1:0] ports_used;
-    logic        [1:0] lanes_used;
-    logic              passed;
-    int unsigned       channel;
+                                        logic [L2_CHANNELS-1:0] eligible, logic [1:0] ports_free,
+                                        logic [L2_PORTS-1:0] steps, logic fill_ready);
+    grant_t                     result;
+    logic        [L2_PORTS-1:0] free;
+    logic                       step;
+    logic        [         1:0] ports_used;
+    logic        [         1:0] lanes_used;
+    logic                       passed;
+    int unsigned                channel;
     result                     = '0;
     ports_used                 = '0;
     lanes_used                 = '0;
@@ -261,6 +267,35 @@ module pgo_l2_issue
         end
       end
     end
+
+    // The sweep takes its steps in order on the ports that the lookups leave, and the fill
+    // takes the lowest port left
+    free = ~result.port_lookup;
+    step = 1'b0;
+    for (int port = 0; port < L2_PORTS; port++) begin
+      if (free[port] && steps[step]) begin
+        result.port_step[port] = 1'b1;
+        free[port] = 1'b0;
+        step = 1'b1;
+      end
+    end
+    for (int port = L2_PORTS - 1; port >= 0; port--) begin
+      if (free[port] && fill_ready) begin
+        result.fill_grant = 1'b1;
+        result.fill_port  = L2_PORT_W'(port);
+      end
+    end
+
+    // One-hot source of each port's pins
+    for (int port = 0; port < L2_PORTS; port++) begin
+      if (result.port_lookup[port]) begin
+        result.port_source[port][2*result.port_channel[port]+32'(result.port_large[port])] = 1'b1;
+      end else if (result.port_step[port]) begin
+        result.port_source[port][SOURCE_STEP+32'((port!=0)&&result.port_step[0])] = 1'b1;
+      end else if (result.fill_grant && (result.fill_port == L2_PORT_W'(port))) begin
+        result.port_source[port][SOURCE_FILL] = 1'b1;
+      end
+    end
     return result;
   endfunction
 
@@ -273,6 +308,8 @@ module pgo_l2_issue
   logic   [   L2_LANES-1:0]                lane_large;
   logic   [   L2_LANES-1:0][L2_PORT_W-1:0] lane_port_small;
   logic   [   L2_PORTS-1:0]                port_lane;
+  logic   [   L2_PORTS-1:0]                port_lookup;
+  logic                                    fill_ready;
 
   always_comb begin
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
@@ -280,8 +317,15 @@ module pgo_l2_issue
       head_eligible[channel] = !(hold_write && clash_q[channel][0]);
     end
     for (int start = 0; start < L2_CHANNELS; start++) begin
-      by_start[start] =
-          grant_from(start, head_valid, head_needs, head_eligible, hold ? 2'd1 : 2'(L2_PORTS));
+      by_start[start] = grant_from(
+        start,
+        head_valid,
+        head_needs,
+        head_eligible,
+        hold ? 2'd1 : 2'(L2_PORTS),
+        step_valid_i,
+        fill_ready
+      );
     end
     chosen = '0;
     for (int start = 0; start < L2_CHANNELS; start++) begin
@@ -296,9 +340,11 @@ module pgo_l2_issue
   assign lane_channel    = chosen.lane_channel;
   assign lane_large      = chosen.lane_large;
   assign lane_port_small = chosen.lane_port_small;
-  assign port_lookup_o   = chosen.port_lookup;
-  assign port_channel_o  = chosen.port_channel;
-  assign port_large_o    = chosen.port_large;
+  assign port_lookup     = chosen.port_lookup;
+  assign port_step_o     = chosen.port_step;
+  assign fill_grant_o    = chosen.fill_grant;
+  assign fill_port_o     = chosen.fill_port;
+  assign port_source_o   = chosen.port_source;
   assign port_lane       = chosen.port_lane;
 
   // The pointer is one-hot
@@ -307,31 +353,6 @@ module pgo_l2_issue
       pointer_q <= L2_CHANNELS'(1);
     end else begin
       pointer_q <= chosen.pointer_next;
-    end
-  end
-
-  // Background ports. The sweep takes its steps in order on the ports that the lookups leave,
-  // and the fill takes the lowest port left.
-  always_comb begin
-    logic [L2_PORTS-1:0] free;
-    logic                step;
-    free         = ~port_lookup_o;
-    step         = 1'b0;
-    port_step_o  = '0;
-    fill_grant_o = 1'b0;
-    fill_port_o  = '0;
-    for (int port = 0; port < L2_PORTS; port++) begin
-      if (free[port] && step_valid_i[step]) begin
-        port_step_o[port] = 1'b1;
-        free[port]        = 1'b0;
-        step              = 1'b1;
-      end
-    end
-    for (int port = L2_PORTS - 1; port >= 0; port--) begin
-      if (free[port] && (fill_read_i || (write_allowed && (hold || !clash_any)))) begin
-        fill_grant_o = 1'b1;
-        fill_port_o  = L2_PORT_W'(port);
-      end
     end
   end
 
@@ -369,7 +390,7 @@ module pgo_l2_issue
       port_lookup_q <= '0;
     end else begin
       lane_valid_q  <= lane_use;
-      port_lookup_q <= port_lookup_o;
+      port_lookup_q <= port_lookup;
       for (int lane = 0; lane < L2_LANES; lane++) begin
         lane_stale_q[lane] <= lookup_stale(lane_req[lane].ctx);
       end

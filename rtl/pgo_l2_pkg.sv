@@ -15,6 +15,12 @@ package pgo_l2_pkg;
   localparam int unsigned L2_PORT_W = $clog2(L2_PORTS);
   localparam int unsigned SUPER_INDEX_W = $clog2(L2_SUPER_ENTRIES);
 
+  // Sources of an SRAM port's pins: the 4 KiB and 64 KiB probe of each channel's oldest
+  // request, the sweep's two next steps and the fill
+  localparam int unsigned SOURCE_STEP = 2 * L2_CHANNELS;
+  localparam int unsigned SOURCE_FILL = SOURCE_STEP + L2_PORTS;
+  localparam int unsigned L2_SOURCES = SOURCE_FILL + 1;
+
   // Miss queue entries
   // A kept entry is free but held for one woken refused slot
   typedef enum logic [2:0] {

@@ -54,52 +54,50 @@ module pgo_l2_sram
   assign stale       = epoch_bump_valid_i || inval_taken;
 
   // Submodule connections
-  logic        [   L2_PORTS-1:0]                   array_enable;
-  logic        [   L2_PORTS-1:0]                   array_write;
-  logic        [   L2_PORTS-1:0][    L2_SET_W-1:0] array_set;
-  logic        [   L2_PORTS-1:0][     L2_WAYS-1:0] array_ways;
-  tlb_entry_t  [   L2_PORTS-1:0]                   array_entry;
-  logic        [   L2_PORTS-1:0][    L2_SET_W-1:0] read_set;
-  logic        [   L2_PORTS-1:0][     L2_WAYS-1:0] read_valid;
-  tlb_entry_t  [   L2_PORTS-1:0][     L2_WAYS-1:0] read_entry;
-  logic        [L2_CHANNELS-1:0][    L2_SET_W-1:0] flag_set;
-  logic        [L2_CHANNELS-1:0]                   flag;
-  logic        [    L2_WAYS-1:0]                   query_valid;
-  logic        [   L2_WAY_W-1:0]                   query_victim;
-  logic        [   L2_LANES-1:0]                   touch_valid;
-  logic        [   L2_LANES-1:0][    L2_SET_W-1:0] touch_set;
-  logic        [   L2_LANES-1:0][    L2_WAY_W-1:0] touch_way;
-  logic                                            flush;
-  logic        [   L2_PORTS-1:0][     L2_WAYS-1:0] sweep_clear;
-  logic                                            block_valid;
-  inval_t                                          block_inval;
-  logic        [   L2_PORTS-1:0]                   step_valid;
-  logic        [   L2_PORTS-1:0][    L2_SET_W-1:0] step_set;
-  logic                                            fragment_fill;
+  logic        [   L2_PORTS-1:0]                 array_enable;
+  logic        [   L2_PORTS-1:0]                 array_write;
+  logic        [   L2_PORTS-1:0][  L2_SET_W-1:0] array_set;
+  logic        [   L2_PORTS-1:0][   L2_WAYS-1:0] array_ways;
+  tlb_entry_t  [   L2_PORTS-1:0]                 array_entry;
+  logic        [   L2_PORTS-1:0][  L2_SET_W-1:0] read_set;
+  logic        [   L2_PORTS-1:0][   L2_WAYS-1:0] read_valid;
+  tlb_entry_t  [   L2_PORTS-1:0][   L2_WAYS-1:0] read_entry;
+  logic        [L2_CHANNELS-1:0][  L2_SET_W-1:0] flag_set;
+  logic        [L2_CHANNELS-1:0]                 flag;
+  logic        [    L2_WAYS-1:0]                 query_valid;
+  logic        [   L2_WAY_W-1:0]                 query_victim;
+  logic        [   L2_LANES-1:0]                 touch_valid;
+  logic        [   L2_LANES-1:0][  L2_SET_W-1:0] touch_set;
+  logic        [   L2_LANES-1:0][  L2_WAY_W-1:0] touch_way;
+  logic                                          flush;
+  logic        [   L2_PORTS-1:0][   L2_WAYS-1:0] sweep_clear;
+  logic                                          block_valid;
+  inval_t                                        block_inval;
+  logic        [   L2_PORTS-1:0]                 step_valid;
+  logic        [   L2_PORTS-1:0][  L2_SET_W-1:0] step_set;
+  logic                                          fragment_fill;
 
-  logic        [   L2_PORTS-1:0]                   port_lookup;
-  logic        [   L2_PORTS-1:0][L2_CHANNEL_W-1:0] port_channel;
-  logic        [   L2_PORTS-1:0]                   port_large;
-  logic        [   L2_PORTS-1:0]                   port_step;
-  logic                                            fill_grant;
-  logic        [     PORT_W-1:0]                   fill_port;
-  logic        [   L2_LANES-1:0]                   lane_large;
-  logic        [   L2_LANES-1:0][      PORT_W-1:0] lane_port_small;
-  logic        [   L2_PORTS-1:0]                   port_lookup_q;
-  logic        [   L2_PORTS-1:0]                   port_lane_q;
+  logic        [   L2_PORTS-1:0][L2_SOURCES-1:0] port_source;
+  logic        [   L2_PORTS-1:0]                 port_step;
+  logic                                          fill_grant;
+  logic        [     PORT_W-1:0]                 fill_port;
+  logic        [   L2_LANES-1:0]                 lane_large;
+  logic        [   L2_LANES-1:0][    PORT_W-1:0] lane_port_small;
+  logic        [   L2_PORTS-1:0]                 port_lookup_q;
+  logic        [   L2_PORTS-1:0]                 port_lane_q;
 
   // Fill registers
-  fill_state_e                                     fill_state_q;
-  tlb_entry_t                                      fill_entry_q;
-  logic        [   L2_SET_W-1:0]                   fill_set_q;
-  logic        [     PORT_W-1:0]                   fill_port_q;
-  logic        [    L2_WAYS-1:0]                   fill_ways_q;
-  logic        [   L2_SET_W-1:0]                   fill_set_next;
-  logic                                            fill_pick;
-  logic                                            fill_direct;
-  logic                                            fill_large_pending;
-  tlb_entry_t                                      fill_new;
-  logic        [ MQ_INDEX_W-1:0]                   fill_index;
+  fill_state_e                                   fill_state_q;
+  tlb_entry_t                                    fill_entry_q;
+  logic        [   L2_SET_W-1:0]                 fill_set_q;
+  logic        [     PORT_W-1:0]                 fill_port_q;
+  logic        [    L2_WAYS-1:0]                 fill_ways_q;
+  logic        [   L2_SET_W-1:0]                 fill_set_next;
+  logic                                          fill_pick;
+  logic                                          fill_direct;
+  logic                                          fill_large_pending;
+  tlb_entry_t                                    fill_new;
+  logic        [ MQ_INDEX_W-1:0]                 fill_index;
 
   pgo_l2_issue u_issue (
       .clk_i             (clk_i),
@@ -114,9 +112,7 @@ module pgo_l2_sram
       .fill_read_i       (fill_state_q == FILL_READ),
       .fill_write_i      (fill_state_q == FILL_WRITE),
       .fill_set_next_i   (fill_set_next),
-      .port_lookup_o     (port_lookup),
-      .port_channel_o    (port_channel),
-      .port_large_o      (port_large),
+      .port_source_o     (port_source),
       .port_step_o       (port_step),
       .fill_grant_o      (fill_grant),
       .fill_port_o       (fill_port),
@@ -238,24 +234,29 @@ module pgo_l2_sram
   assign fragment_fill = fill_grant && (fill_state_q == FILL_WRITE)
       && (fill_entry_q.s1_size > fill_entry_q.size);
 
-  // Macro pins: registers through the port select of the grant
+  // Macro pins: registers through the port select of the grant, one AND-OR per pin
+  logic [L2_SOURCES-1:0][L2_SET_W-1:0] source_set;
+
+  always_comb begin
+    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+      source_set[2*channel]   = head_req_o[channel].vpn[0+:L2_SET_W];
+      source_set[2*channel+1] = head_req_o[channel].vpn[4+:L2_SET_W];
+    end
+    for (int step = 0; step < L2_PORTS; step++) begin
+      source_set[SOURCE_STEP+step] = step_set[step];
+    end
+    source_set[SOURCE_FILL] = fill_set_q;
+  end
+
   always_comb begin
     for (int port = 0; port < L2_PORTS; port++) begin
-      array_enable[port] = port_lookup[port] || port_step[port]
-          || (fill_grant && (fill_port == PORT_W'(port)));
-      array_write[port]  = fill_grant && (fill_port == PORT_W'(port)) && (fill_state_q == FILL_WRITE);
-      array_ways[port] = fill_ways_q;
-      array_entry[port] = fill_entry_q;
-      array_set[port] = fill_set_q;
-      if (port_lookup[port]) begin
-        for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-          if (port_channel[port] == L2_CHANNEL_W'(channel)) begin
-            array_set[port] = port_large[port] ? head_req_o[channel].vpn[4+:L2_SET_W]
-                                               : head_req_o[channel].vpn[0+:L2_SET_W];
-          end
-        end
-      end else if (port_step[port]) begin
-        array_set[port] = step_set[(port!=0)&&port_step[0]];
+      array_enable[port] = port_source[port] != '0;
+      array_write[port]  = port_source[port][SOURCE_FILL] && (fill_state_q == FILL_WRITE);
+      array_ways[port]   = fill_ways_q;
+      array_entry[port]  = fill_entry_q;
+      array_set[port]    = '0;
+      for (int source = 0; source < L2_SOURCES; source++) begin
+        array_set[port] = array_set[port] | (source_set[source] & {L2_SET_W{port_source[port][source]}});
       end
     end
   end
