@@ -160,6 +160,7 @@ module pgo_l2_issue
   // Hold. Background work that could have used a port and got none is counted, and after
   // four such cycles port 1 is kept for it for one cycle.
   logic hold;
+  logic fill_ready;
   logic background_ready;
   logic background_served;
   logic write_allowed;
@@ -220,7 +221,7 @@ module pgo_l2_issue
   function automatic grant_t grant_from(int unsigned start, logic [L2_CHANNELS-1:0] valid,
                                         needs_e [L2_CHANNELS-1:0] needs,
                                         logic [L2_CHANNELS-1:0] eligible, logic [1:0] ports_free,
-                                        logic [L2_PORTS-1:0] steps, logic fill_ready);
+                                        logic [L2_PORTS-1:0] steps, logic fill_wants);
     grant_t                     result;
     logic        [L2_PORTS-1:0] free;
     logic                       step;
@@ -280,7 +281,7 @@ module pgo_l2_issue
       end
     end
     for (int port = L2_PORTS - 1; port >= 0; port--) begin
-      if (free[port] && fill_ready) begin
+      if (free[port] && fill_wants) begin
         result.fill_grant = 1'b1;
         result.fill_port  = L2_PORT_W'(port);
       end
@@ -309,7 +310,6 @@ module pgo_l2_issue
   logic   [   L2_LANES-1:0][L2_PORT_W-1:0] lane_port_small;
   logic   [   L2_PORTS-1:0]                port_lane;
   logic   [   L2_PORTS-1:0]                port_lookup;
-  logic                                    fill_ready;
 
   always_comb begin
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
