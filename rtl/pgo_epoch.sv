@@ -365,11 +365,12 @@ module pgo_epoch
 
     assign counter_load[e] = bump_here || (|count_here) || (|token_here);
 
-    // Drained once no bump of the enclave waits or is parked, and not in the bump cycle or the
-    // one after it. The second stands for a response loaded in the bump cycle and counted in
-    // the next, and comes from the bump select so that no TLB path reaches the ring node.
-    assign epoch_sdn_prev_zero_o[e] = (previous_q[e] == '0) && !bump_here && !bumped_here
-                                      && !pending[e];
+    // Drained once no bump of the enclave waits or is parked, not in the bump cycle, and not
+    // while a response loaded in the bump cycle is counted in the next. Any count of the
+    // enclave in that cycle is such a response, so the enclave decode of the response
+    // registers is all that reaches the ring node, and no epoch compare.
+    assign epoch_sdn_prev_zero_o[e] = (previous_q[e] == '0) && !bump_here
+                                      && !(bumped_here && (|count_here)) && !pending[e];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
