@@ -72,6 +72,7 @@ module pgo_sdn_tb
     epoch_tag_t      [ CHANNELS-1:0]                retire_tag;
     logic            [ CHANNELS-1:0][ENCLAVE_W-1:0] capture_enclave;
     logic            [ CHANNELS-1:0][  EPOCH_W-1:0] capture_epoch;
+    epoch_tag_t      [ CHANNELS-1:0]                count_tag;
     epoch_readback_t                                readback;
     sd_status_t                                     status;
     shootdown_cmd_t                                 shootdown;
@@ -90,31 +91,61 @@ module pgo_sdn_tb
       assign capture_epoch_o[INDEX*EPOCH_W+:EPOCH_W] = capture_epoch[c];
     end
 
+    // A capture here is a response as the core sees it. A TLB loaded it in the cycle before,
+    // tagged from its copy of the epochs as they stood then, and the epoch unit counts it now.
+    logic [ ENCLAVES-1:0][EPOCH_W-1:0] epoch_copy_q;
+    logic                              bumped_valid_q;
+    logic [ENCLAVE_W-1:0]              bumped_enclave_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni[n]) begin
+      if (!rst_ni[n]) begin
+        epoch_copy_q     <= '0;
+        bumped_valid_q   <= 1'b0;
+        bumped_enclave_q <= '0;
+      end else begin
+        bumped_valid_q   <= epoch_bump_valid;
+        bumped_enclave_q <= epoch_bump.enclave;
+        if (epoch_bump_valid) begin
+          epoch_copy_q[epoch_bump.enclave] <= epoch_copy_q[epoch_bump.enclave] + EPOCH_W'(1);
+        end
+      end
+    end
+
+    always_comb begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        capture_epoch[c] = epoch_copy_q[capture_enclave[c]];
+        if (bumped_valid_q && (capture_enclave[c] == bumped_enclave_q)) begin
+          capture_epoch[c] = capture_epoch[c] - EPOCH_W'(1);
+        end
+        count_tag[c].enclave = capture_enclave[c];
+        count_tag[c].epoch   = capture_epoch[c];
+      end
+    end
+
     pgo_epoch u_epoch (
-        .clk_i                      (clk_i),
-        .rst_ni                     (rst_ni[n]),
-        .sdn_epoch_bump_valid_i     (sdn_epoch_bump_valid),
-        .sdn_epoch_bump_enclave_i   (sdn_epoch_bump_enclave),
-        .epoch_sdn_bump_ready_o     (epoch_sdn_bump_ready),
-        .epoch_sdn_prev_zero_o      (epoch_sdn_prev_zero),
-        .epoch_parked_o             (epoch_parked),
-        .epoch_bump_valid_o         (epoch_bump_valid),
-        .epoch_bump_o               (epoch_bump),
-        .tlb_epoch_capture_valid_i  (capture_valid_i[n*CHANNELS+:CHANNELS]),
-        .tlb_epoch_capture_enclave_i(capture_enclave),
-        .epoch_tlb_capture_epoch_o  (capture_epoch),
-        .epoch_tlb_accept_o         (epoch_tlb_accept),
-        .core_retire_valid_i        (retire_valid_i[n*CHANNELS+:CHANNELS]),
-        .core_retire_tag_i          (retire_tag),
-        .regs_epoch_enclave_i       (readback_enclave),
-        .epoch_regs_readback_o      (readback),
-        .epoch_regs_underflow_o     (underflow_o[n]),
-        .own_epoch_busy_i           (epoch_busy_i[n*BUSY_W]),
-        .own_epoch_resent_i         (1'b0),
-        .ptw_epoch_busy_i           (epoch_busy_i[n*BUSY_W+1]),
-        .l2_epoch_busy_i            (epoch_busy_i[n*BUSY_W+2]),
-        .tlb_epoch_busy_i           (epoch_busy_i[n*BUSY_W+3+:2]),
-        .epoch_hold_o               (own_hold_o[n])
+        .clk_i                   (clk_i),
+        .rst_ni                  (rst_ni[n]),
+        .sdn_epoch_bump_valid_i  (sdn_epoch_bump_valid),
+        .sdn_epoch_bump_enclave_i(sdn_epoch_bump_enclave),
+        .epoch_sdn_bump_ready_o  (epoch_sdn_bump_ready),
+        .epoch_sdn_prev_zero_o   (epoch_sdn_prev_zero),
+        .epoch_parked_o          (epoch_parked),
+        .epoch_bump_valid_o      (epoch_bump_valid),
+        .epoch_bump_o            (epoch_bump),
+        .tlb_epoch_count_valid_i (capture_valid_i[n*CHANNELS+:CHANNELS]),
+        .tlb_epoch_count_tag_i   (count_tag),
+        .epoch_tlb_accept_o      (epoch_tlb_accept),
+        .core_retire_valid_i     (retire_valid_i[n*CHANNELS+:CHANNELS]),
+        .core_retire_tag_i       (retire_tag),
+        .regs_epoch_enclave_i    (readback_enclave),
+        .epoch_regs_readback_o   (readback),
+        .epoch_regs_underflow_o  (underflow_o[n]),
+        .own_epoch_busy_i        (epoch_busy_i[n*BUSY_W]),
+        .own_epoch_resent_i      (1'b0),
+        .ptw_epoch_busy_i        (epoch_busy_i[n*BUSY_W+1]),
+        .l2_epoch_busy_i         (epoch_busy_i[n*BUSY_W+2]),
+        .tlb_epoch_busy_i        (epoch_busy_i[n*BUSY_W+3+:2]),
+        .epoch_hold_o            (own_hold_o[n])
     );
 
     pgo_sdn #(
