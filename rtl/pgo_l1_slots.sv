@@ -103,6 +103,11 @@ module pgo_l1_slots
     return index;
   endfunction
 
+  // Two or more bits set
+  function automatic logic several(logic [SLOTS-1:0] request);
+    return (request & (request - SLOTS'(1'b1))) != '0;
+  endfunction
+
   // Slot state
   slot_state_e  [SLOTS-1:0]             state_q;
   slot_state_e  [SLOTS-1:0]             state_d;
@@ -234,6 +239,7 @@ module pgo_l1_slots
   // Merge onto a waiting slot of the same page and context. A slot in its answer cycle leads
   // nothing, because its outcome is decided in this cycle.
   logic [PORTS-1:0][SLOTS-1:0] merge_with;
+  logic [PORTS-1:0][SLOTS-1:0] lead_match;
   logic [PORTS-1:0]            merge;
   logic [SLOTS-1:0]            can_lead;
 
@@ -250,6 +256,7 @@ module pgo_l1_slots
             vpn_of(req_q[s].vaddr) == vpn_of(alloc_req_i[p].vaddr)) && (ctx_q[s] == alloc_ctx_i[p]);
       end
     end
+    lead_match = merge_with;
 
     // A store that misses together with a load of the same page follows the load's new slot
     for (int p = 1; p < PORTS; p++) begin
@@ -569,62 +576,71 @@ module pgo_l1_slots
   end
 
   // Ready terms of the next cycle. A port's ready register is loaded low when one of its slots
-  // can load the response register in the next cycle: the slot or its leader is in the compare
-  // cycle now, a walk result for it is announced now, or it will hold a finished answer. A
-  // request that misses now counts with the leader that it follows.
-  logic [SLOTS-1:0]             free_next;
-  logic [SLOTS-1:0][PORT_W-1:0] port_next;
-  logic [SLOTS-1:0][SLOT_W-1:0] source_next;
+  // may load the response register in the next cycle: the slot or its leader is in the compare
+  // cycle now, a walk result for it is announced now, a range fault is coded now, or two or
+  // more of its slots can answer now, so that one may be left over. A request that misses now
+  // counts with the leader that it follows. The terms use no outcome of this cycle's answers,
+  // so a slot that an answer frees counts from the cycle after. They are formed for each
+  // combination of this cycle's allocations and picked by them last, because an allocation
+  // follows the core's request through the whole lookup.
+  logic [SLOTS-1:0] leader_due;
+  logic [SLOTS-1:0] answer_candidate;
+  logic [SLOTS-1:0] range_coded;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      free_next[s]   = state_d[s] == SLOT_FREE;
-      port_next[s]   = port_q[s];
-      source_next[s] = source[s];
-      for (int p = 0; p < PORTS; p++) begin
-        if (alloc_slot[p][s]) begin
-          port_next[s]   = PORT_W'(p);
-          source_next[s] = merge[p] ? index_of(merge_with[p]) : SLOT_W'(s);
-        end
-      end
+      leader_due[s]       = compare_mask[s] || announce_mask[s];
+      answer_candidate[s] = slot_done[s] || lookup_group[s] || walk_group[s];
+      range_coded[s]      = (state_q[s] == SLOT_SEND) && out_of_range_q[s];
     end
   end
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      logic [SLOTS-1:0] due;
+      logic [SLOTS-1:0] mine;
+      logic [SLOTS-1:0] led;
+      logic             follow_due;
       for (int s = 0; s < SLOTS; s++) begin
-        due[s] = (port_next[s] == PORT_W'(p)) && !free_next[s]
-              && ((state_d[s] == SLOT_DONE) || compare_mask[source_next[s]]
-                  || announce_mask[source_next[s]]);
+        mine[s] = !slot_free[s] && (port_q[s] == PORT_W'(p));
+        led[s]  = leader_due[source[s]];
       end
-      port_due_next_o[p] = |due;
+      follow_due = (|(lowest(lead_match[p]) & leader_due)) && !alloc_out_of_range_i[p];
+      port_due_next_o[p] = (|(mine & (led | range_coded))) || several(mine & answer_candidate) ||
+          (alloc_valid_i[p] && follow_due);
     end
   end
 
   if (PORTS == 1) begin : g_one_port_next
-    assign port_free_next_o[0] = |free_next;
+    logic [1:0] any_free;
+
+    assign any_free[0] = |slot_free;
+    assign any_free[1] = |(slot_free & ~free_low);
+    assign port_free_next_o[0] = any_free[alloc_valid_i[0]];
   end else begin : g_two_ports_next
-    logic [SLOTS-1:0] next_low;
-    logic [SLOTS-1:0] next_high;
-    logic             next_many;
+    logic [3:0] any_free;
+    logic [3:0] many_free;
 
     always_comb begin
-      next_low  = lowest(free_next);
-      next_high = '0;
-      for (int s = 0; s < SLOTS; s++) begin
-        if (free_next[s]) begin
-          next_high = '0;
-          next_high[s] = 1'b1;
+      for (int a = 0; a < 4; a++) begin
+        logic [SLOTS-1:0] left;
+        logic [SLOTS-1:0] left_high;
+        left = slot_free & ~(a[0] ? free_low : '0) & ~(a[1] ? free_high : '0);
+        left_high = '0;
+        for (int s = 0; s < SLOTS; s++) begin
+          if (left[s]) begin
+            left_high = '0;
+            left_high[s] = 1'b1;
+          end
         end
+        any_free[a]  = |left;
+        many_free[a] = lowest(left) != left_high;
       end
     end
 
     // With a single free slot and two ports, the ports take turns so that neither starves. The
     // turn flips every cycle, so the next cycle's turn is the inverse of this one's.
-    assign next_many = next_low != next_high;
-    assign port_free_next_o[0] = next_many || ((|free_next) && turn_q);
-    assign port_free_next_o[1] = next_many || ((|free_next) && !turn_q);
+    assign port_free_next_o[0] = many_free[alloc_valid_i] || (any_free[alloc_valid_i] && turn_q);
+    assign port_free_next_o[1] = many_free[alloc_valid_i] || (any_free[alloc_valid_i] && !turn_q);
   end
 
   // Request, context and age, loaded at allocation

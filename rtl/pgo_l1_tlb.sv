@@ -243,7 +243,8 @@ module pgo_l1_tlb
   end
 
   // Response register. A hit and a slot answer never load it together, because the port's
-  // ready is low whenever a slot can answer, and the checker asserts it.
+  // ready is low whenever a slot can answer, and the checker asserts it. Each source reads its
+  // own epoch, so the hit select comes after the read.
   logic        [PORTS-1:0] resp_valid_d;
   xlate_resp_t [PORTS-1:0] resp_d;
   logic        [PORTS-1:0] resp_valid_q;
@@ -261,11 +262,12 @@ module pgo_l1_tlb
         resp_d[p].key               = lookup_entry[p].key;
         resp_d[p].pbmt              = lookup_entry[p].pbmt;
         resp_d[p].epoch_tag.enclave = lookup_entry[p].owner;
+        resp_d[p].epoch_tag.epoch   = epoch_copy_q[lookup_entry[p].owner];
       end else begin
         resp_d[p]                   = answer[p];
         resp_d[p].epoch_tag.enclave = answer_enclave[p];
+        resp_d[p].epoch_tag.epoch   = epoch_copy_q[answer_enclave[p]];
       end
-      resp_d[p].epoch_tag.epoch = epoch_copy_q[resp_d[p].epoch_tag.enclave];
     end
   end
 
