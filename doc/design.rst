@@ -635,23 +635,31 @@ register too, and it is low in every cycle in which a slot of the port can
 load the response register, so a hit accepted in a cycle never meets a
 slot's answer. We
 compute ``ready`` for cycle c+1 at the end of c from the next slot state and
-from L2 outputs that are registered in the L2. It is low in c+1 when
+from slot state and L2 outputs that are registered, never from the outcome
+of the answers of c. It is low in c+1 when
 
 * a slot of the port, or a slot that one of them waits on, has its lookup in
   the compare cycle in c (``l2_tlb_compare``), so its answer cycle is c+1,
 * a walk result is announced in c for such a slot (``l2_tlb_announce``), so
   it is delivered in c+1,
-* a slot of the port will hold a finished answer in c+1, because an answer
-  of c lost the register or a range fault is coded,
-* no miss slot will be free for the port in c+1, counting the slots that c
-  takes and frees, or the epoch unit's registered accept flag, which
-  follows the outstanding total at the end of c-1, is low.
+* two or more slots of the port can load the register in c (finished
+  answers held, lookups in their answer cycle, walk results delivered),
+  because one of them may be left over, or a slot of the port codes a range
+  fault in c,
+* no miss slot was free for the port in c, other than the ones that c
+  takes, or the epoch unit's registered accept flag, which follows the
+  outstanding total at the end of c-1, is low.
 
 A request that misses in c and follows a slot whose lookup is in the compare
 cycle, or whose walk result is announced, counts with its leader. Answers
 that meet in one cycle load the register one a cycle, and each one left over
 holds its slot in the finished state, which keeps ``ready`` low for the next
-cycle, so a waiting answer is never passed over by new hits. An L2 hit goes
+cycle, so a waiting answer is never passed over by new hits. A slot that an
+answer frees in c counts as free from c+1, so ``ready`` follows it one cycle
+later than it could. We accept that cycle, because the exact count followed
+the answer select and then the slot allocation in one cycle, which a
+synthesis of the data TLB alone put 1.39 ns short of the period before
+repair. An L2 hit goes
 first in its answer cycle, ahead of held answers and walk results, which
 keeps the L2-hit target whatever else the port has to answer. When two L2
 hits of one port have the same answer cycle, the older slot goes first and
@@ -1020,14 +1028,17 @@ L1`_).
 
 The prev-zero vector tells ``pgo_sdn`` which enclaves have drained. For
 enclave E it is high when E's previous counter is zero, no bump of E waits
-or is parked, E is not bumped in this cycle, and E was not bumped in the
-previous cycle. The last term stands for a translation loaded in the bump
-cycle and not yet counted, which the drain check must treat as outstanding.
-It is taken from the registered bump select rather than from the count
-channels, so the vector follows registers of ``pgo_epoch`` alone, at the
-cost of one cycle after a bump with nothing to count. The outstanding total
-that the ports' limit follows adds the counts of the response registers and
-subtracts the tokens applied.
+or is parked, E is not bumped in this cycle, and no response of E is counted
+in the cycle after E's bump. The last term stands for a translation loaded
+in the bump cycle and not yet counted, which the drain check must treat as
+outstanding. Every count of E in that cycle is such a translation, so the
+term needs only the enclave of each response register and no epoch compare.
+We first took it from the registered bump select alone, which kept the
+response registers off the path to ``pgo_sdn``, but that cost a cycle after
+every bump and broke the eight cycles after the last token when the bump
+itself follows that token, as a parked bump at the wrap does. The
+outstanding total that the ports' limit follows adds the counts of the
+response registers and subtracts the tokens applied.
 
 A bump is taken in cycle c and broadcast from a register in c+1, when the
 epoch, the counters, the L1 copies and every array change together. Bump

@@ -189,15 +189,20 @@ Each port's ``ready`` leaves a register of the block. Its value for cycle c
 is decided at the end of cycle c-1, and it is high in c when all of these
 hold:
 
-* a miss slot is free for the port in c, after the requests accepted in c-1
-  and the answers loaded in c-1 (four slots for the fetch port, eight shared
-  by load and store). When exactly one of the eight is free, the load and
-  store ports take turns for it cycle by cycle, the store port in the
-  second cycle after reset, so each of them counts it only in every other
-  cycle,
+* a miss slot was free for the port in c-1 and was not taken by a request
+  accepted in c-1 (four slots for the fetch port, eight shared by load and
+  store). A slot freed by an answer loaded in c-1 counts from c+1. When
+  exactly one of the eight is free, the load and store ports take turns for
+  it cycle by cycle, the store port in the second cycle after reset, so
+  each of them counts it only in every other cycle,
 * the outstanding total, as it stood at the end of cycle c-2, is below 235,
-* none of the port's missed requests can be answered in c+1, that is, none
-  can load the port's response register in c (see `Responses`_).
+* no missed request of the port is in the answer cycle of its L2 lookup in
+  c (its compare cycle was c-1), and no walk result reaches one in c (it
+  was announced in c-1),
+* in c-1 at most one missed request of the port could be answered (held
+  finished answers, lookups in their answer cycle, walk results reaching
+  it), and none was a request whose address is out of range being coded as
+  a fault.
 
 ``ready`` is low in reset and in the first cycle after it, and a request
 presented in the first cycle after reset is taken in the second. ``ready``
@@ -212,7 +217,8 @@ total takes to reach ``ready``) but never past it.
 A port gives at most one response a cycle, so ``ready`` is low in the cycle
 before every answer to a missed request, and a hit never meets such an
 answer. ``ready`` can also be low in a cycle that no answer follows, for
-example when an L2 lookup of one of the port's misses finds no entry.
+example when an L2 lookup of one of the port's misses finds no entry, or
+when two answers that could have met were not both due.
 Answers to missed requests that could go out in one cycle go out one a
 cycle, each with ``ready`` low in the cycle before it.
 
@@ -507,8 +513,9 @@ bumped, or in the cycle after, by the count of a response loaded in the bump
 cycle.
 
 An enclave reads as drained to the shootdown only when its previous counter
-is zero, it is bumped neither in this cycle nor in the previous one, and no
-bump of it waits or is parked. So a response loaded in the bump cycle and
+is zero, it is not bumped in this cycle, no response of it loaded in the
+bump cycle is being counted in the cycle after, and no bump of it waits or
+is parked. So a response loaded in the bump cycle and
 not yet counted holds the shootdown back like a counted one, and a shootdown
 never completes while such an access is on its way to the core. For example,
 enclave 5's shootdown bump takes effect in cycle c while the load port loads
