@@ -39,9 +39,13 @@ module pgo_l1_answer
 
     output logic [SLOTS-1:0] answered_o,
 
+    // Epoch copy of the TLB
+    input logic [ENCLAVES-1:0][EPOCH_W-1:0] epoch_copy_i,
+
     output logic        [PORTS-1:0]                answer_valid_o,
     output xlate_resp_t [PORTS-1:0]                answer_o,
     output logic        [PORTS-1:0][ENCLAVE_W-1:0] answer_enclave_o,
+    output logic        [PORTS-1:0][  EPOCH_W-1:0] answer_epoch_o,
     output logic        [PORTS-1:0]                answer_log_valid_o,
     output log_record_t [PORTS-1:0]                answer_log_o
 );
@@ -167,11 +171,24 @@ module pgo_l1_answer
     end
   end
 
+  // Epochs of every enclave that an answer can name, read before the answer is chosen, so
+  // that the tag follows the choice by a select and not by a read of the copy
+  logic [        1:0][EPOCH_W-1:0] lane_epoch;
+  logic [EPOCH_W-1:0]              walk_epoch;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      lane_epoch[k] = epoch_copy_i[l2_lookup_resp_i[k].entry.owner];
+    end
+    walk_epoch = epoch_copy_i[l2_walk_result_i.entry.owner];
+  end
+
   // Capture path of the chosen slot: the permission check runs on each lane's entry and on
   // the walk result directly, with the chosen slot's registered request, and the lanes are
   // selected afterwards
   logic       [PORTS-1:0]                new_valid;
   logic       [PORTS-1:0][ENCLAVE_W-1:0] new_enclave;
+  logic       [PORTS-1:0][  EPOCH_W-1:0] new_epoch;
   answer_t    [PORTS-1:0]                new_answer;
   xlate_req_t [PORTS-1:0]                new_req;
   xlate_ctx_t [PORTS-1:0]                new_ctx;
@@ -213,6 +230,7 @@ module pgo_l1_answer
       new_ctx[p]     = chosen_ctx;
       new_valid[p]   = 1'b0;
       new_enclave[p] = chosen_ctx.enclave;
+      new_epoch[p]   = epoch_copy_i[chosen_ctx.enclave];
       for (int k = 0; k < 2; k++) begin
         lane_chosen[k] = 1'b0;
         for (int s = 0; s < SLOTS; s++) begin
@@ -250,6 +268,7 @@ module pgo_l1_answer
           end
           if (lane_chosen[k] && lane_allowed[k]) begin
             new_enclave[p] = l2_lookup_resp_i[k].entry.owner;
+            new_epoch[p]   = lane_epoch[k];
           end
         end
       end else begin
@@ -257,15 +276,18 @@ module pgo_l1_answer
         new_valid[p] = chosen_walk && !chosen_walk_stale;
         if (walk_check == WALK_LEAF) begin
           new_enclave[p] = l2_walk_result_i.entry.owner;
+          new_epoch[p]   = walk_epoch;
         end
       end
     end
   end
 
-  // Waiting answer of each port, coded from the stored result
-  answer_t    [PORTS-1:0] done_answer;
-  xlate_req_t [PORTS-1:0] done_req;
-  xlate_ctx_t [PORTS-1:0] done_ctx;
+  // Waiting answer of each port, coded from the stored result. A translation names the
+  // entry's owner and a fault the requester, and both epochs are read ahead.
+  answer_t    [PORTS-1:0]              done_answer;
+  xlate_req_t [PORTS-1:0]              done_req;
+  xlate_ctx_t [PORTS-1:0]              done_ctx;
+  logic       [PORTS-1:0][EPOCH_W-1:0] done_epoch;
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
@@ -291,6 +313,11 @@ module pgo_l1_answer
         done_ctx[p],
         chosen_out_of_range
       );
+      if (done_answer[p].fault) begin
+        done_epoch[p] = epoch_copy_i[done_ctx[p].enclave];
+      end else begin
+        done_epoch[p] = epoch_copy_i[chosen_result.entry.owner];
+      end
     end
   end
 
@@ -299,6 +326,7 @@ module pgo_l1_answer
     for (int p = 0; p < PORTS; p++) begin
       answer_from_done[p] = done_waiting[p] && !(new_valid[p] && new_lookup[p]);
       answer_enclave_o[p] = answer_from_done[p] ? done_answer[p].enclave : new_enclave[p];
+      answer_epoch_o[p]   = answer_from_done[p] ? done_epoch[p] : new_epoch[p];
       answer_select[p]    = answer_from_done[p] ? done_select[p] : new_select[p];
       answer_valid_o[p]   = done_waiting[p] || new_valid[p];
       if (answer_valid_o[p]) begin

@@ -28,6 +28,7 @@ module pgo_l1_miss
     output logic        [PORTS-1:0]                answer_valid_o,
     output xlate_resp_t [PORTS-1:0]                answer_o,
     output logic        [PORTS-1:0][ENCLAVE_W-1:0] answer_enclave_o,
+    output logic        [PORTS-1:0][  EPOCH_W-1:0] answer_epoch_o,
     output logic        [PORTS-1:0]                answer_log_valid_o,
     output log_record_t [PORTS-1:0]                answer_log_o,
 
@@ -45,6 +46,9 @@ module pgo_l1_miss
     input  l2_walk_resp_t                  l2_walk_resp_i,
     input  logic                           l2_wake_valid_i,
     input  l2_slot_t                       l2_wake_i,
+
+    // Epoch copy of the TLB
+    input logic [ENCLAVES-1:0][EPOCH_W-1:0] epoch_copy_i,
 
     // Bump and taken invalidation in this cycle
     input logic   bump_valid_i,
@@ -94,6 +98,7 @@ module pgo_l1_miss
       .answer_valid_o      (answer_valid_o),
       .answer_o            (answer_o),
       .answer_enclave_o    (answer_enclave_o),
+      .answer_epoch_o      (answer_epoch_o),
       .answer_log_valid_o  (answer_log_valid_o),
       .answer_log_o        (answer_log_o),
       .l2_req_valid_o      (l2_req_valid_o),
@@ -109,6 +114,7 @@ module pgo_l1_miss
       .l2_walk_resp_i      (l2_walk_resp_i),
       .l2_wake_valid_i     (l2_wake_valid_i),
       .l2_wake_i           (l2_wake_i),
+      .epoch_copy_i        (epoch_copy_i),
       .bump_valid_i        (bump_valid_i),
       .inval_taken_i       (inval_taken_i),
       .inval_i             (inval_i),

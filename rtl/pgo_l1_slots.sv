@@ -35,6 +35,7 @@ module pgo_l1_slots
     output logic        [PORTS-1:0]                answer_valid_o,
     output xlate_resp_t [PORTS-1:0]                answer_o,
     output logic        [PORTS-1:0][ENCLAVE_W-1:0] answer_enclave_o,
+    output logic        [PORTS-1:0][  EPOCH_W-1:0] answer_epoch_o,
     output logic        [PORTS-1:0]                answer_log_valid_o,
     output log_record_t [PORTS-1:0]                answer_log_o,
 
@@ -52,6 +53,9 @@ module pgo_l1_slots
     input  l2_walk_resp_t                  l2_walk_resp_i,
     input  logic                           l2_wake_valid_i,
     input  l2_slot_t                       l2_wake_i,
+
+    // Epoch copy of the TLB
+    input logic [ENCLAVES-1:0][EPOCH_W-1:0] epoch_copy_i,
 
     // Bump and taken invalidation in this cycle
     input logic   bump_valid_i,
@@ -383,7 +387,9 @@ module pgo_l1_slots
       .answered_o        (answered),
       .answer_valid_o    (answer_valid_o),
       .answer_o          (answer_o),
+      .epoch_copy_i      (epoch_copy_i),
       .answer_enclave_o  (answer_enclave_o),
+      .answer_epoch_o    (answer_epoch_o),
       .answer_log_valid_o(answer_log_valid_o),
       .answer_log_o      (answer_log_o)
   );

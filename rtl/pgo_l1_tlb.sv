@@ -159,12 +159,25 @@ module pgo_l1_tlb
       .bump_i         (epoch_bump_i)
   );
 
+  // Epoch copy, stepped by the registered bump broadcast in the cycle the epoch unit steps its
+  // own, so a response is tagged without a path into the epoch unit
+  logic [ENCLAVES-1:0][EPOCH_W-1:0] epoch_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_copy_q <= '0;
+    end else if (epoch_bump_valid_i) begin
+      epoch_copy_q[epoch_bump_i.enclave] <= epoch_copy_q[epoch_bump_i.enclave] + EPOCH_W'(1);
+    end
+  end
+
   // Miss slots and fill ports
   logic        [PORTS-1:0]                free_next;
   logic        [PORTS-1:0]                due_next;
   logic        [PORTS-1:0]                answer_valid;
   xlate_resp_t [PORTS-1:0]                answer;
   logic        [PORTS-1:0][ENCLAVE_W-1:0] answer_enclave;
+  logic        [PORTS-1:0][  EPOCH_W-1:0] answer_epoch;
   logic        [PORTS-1:0]                answer_log_valid;
   log_record_t [PORTS-1:0]                answer_log;
 
@@ -187,6 +200,7 @@ module pgo_l1_tlb
       .answer_valid_o      (answer_valid),
       .answer_o            (answer),
       .answer_enclave_o    (answer_enclave),
+      .answer_epoch_o      (answer_epoch),
       .answer_log_valid_o  (answer_log_valid),
       .answer_log_o        (answer_log),
       .l2_req_valid_o      (tlb_l2_req_valid_o),
@@ -202,6 +216,7 @@ module pgo_l1_tlb
       .l2_walk_resp_i      (l2_tlb_walk_resp_i),
       .l2_wake_valid_i     (l2_tlb_wake_valid_i),
       .l2_wake_i           (l2_tlb_wake_i),
+      .epoch_copy_i        (epoch_copy_q),
       .bump_valid_i        (epoch_bump_valid_i),
       .inval_taken_i       (inval_taken),
       .inval_i             (sdn_inval_i),
@@ -230,18 +245,6 @@ module pgo_l1_tlb
 
   assign tlb_core_ready_o = ready_q;
 
-  // Epoch copy, stepped by the registered bump broadcast in the cycle the epoch unit steps its
-  // own, so a response is tagged without a path into the epoch unit
-  logic [ENCLAVES-1:0][EPOCH_W-1:0] epoch_copy_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_copy_q <= '0;
-    end else if (epoch_bump_valid_i) begin
-      epoch_copy_q[epoch_bump_i.enclave] <= epoch_copy_q[epoch_bump_i.enclave] + EPOCH_W'(1);
-    end
-  end
-
   // Response register. A hit and a slot answer never load it together, because the port's
   // ready is low whenever a slot can answer, and the checker asserts it. Each source reads its
   // own epoch, so the hit select comes after the read.
@@ -266,7 +269,7 @@ module pgo_l1_tlb
       end else begin
         resp_d[p]                   = answer[p];
         resp_d[p].epoch_tag.enclave = answer_enclave[p];
-        resp_d[p].epoch_tag.epoch   = epoch_copy_q[answer_enclave[p]];
+        resp_d[p].epoch_tag.epoch   = answer_epoch[p];
       end
     end
   end

@@ -17,12 +17,13 @@ module pgo_l1_checker
     input logic clk_i,
     input logic rst_ni,
 
-    input logic        [PORTS-1:0] tlb_core_ready_o,
-    input logic        [PORTS-1:0] tlb_core_resp_valid_o,
-    input xlate_resp_t [PORTS-1:0] tlb_core_resp_o,
-    input logic        [PORTS-1:0] hit_accept,
-    input xlate_req_t  [PORTS-1:0] core_tlb_req_i,
-    input logic        [PORTS-1:0] tlb_fault_log_valid_o,
+    input logic        [   PORTS-1:0]              tlb_core_ready_o,
+    input logic        [   PORTS-1:0]              tlb_core_resp_valid_o,
+    input xlate_resp_t [   PORTS-1:0]              tlb_core_resp_o,
+    input logic        [   PORTS-1:0]              hit_accept,
+    input xlate_req_t  [   PORTS-1:0]              core_tlb_req_i,
+    input logic        [   PORTS-1:0]              tlb_fault_log_valid_o,
+    input logic        [ENCLAVES-1:0][EPOCH_W-1:0] epoch_copy_q,
 
     input logic            [CHANNELS-1:0] tlb_l2_req_valid_o,
     input l2_req_t         [CHANNELS-1:0] tlb_l2_req_o,
@@ -205,6 +206,12 @@ module pgo_l1_checker
     end
   end
 
+  logic [ENCLAVES-1:0][EPOCH_W-1:0] copy_last_q;
+
+  always_ff @(posedge clk_i) begin
+    copy_last_q <= epoch_copy_q;
+  end
+
   // A response comes from exactly one source loaded in the last cycle, a hit or one slot that
   // freed, and a slot frees only with its answer, so nothing is answered twice or lost
   for (genvar p = 0; p < PORTS; p++) begin : g_port
@@ -235,6 +242,12 @@ module pgo_l1_checker
     a_new_valid :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       new_valid[p] == (|(new_select[p] & result_final & ~resend)));
+    // The tag is the epoch of its enclave in the load cycle, from the TLB's copy
+    a_tag_from_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      past_valid_q && tlb_core_resp_valid_o[p]
+      |-> (tlb_core_resp_o[p].epoch_tag.epoch == copy_last_q[tlb_core_resp_o[p].epoch_tag.enclave]));
+
     a_log_with_fault :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       tlb_fault_log_valid_o[p] |-> tlb_core_resp_valid_o[p] && tlb_core_resp_o[p].fault);
@@ -494,6 +507,7 @@ bind pgo_l1_tlb pgo_l1_checker #(
     .hit_accept             (hit_accept),
     .core_tlb_req_i         (core_tlb_req_i),
     .tlb_fault_log_valid_o  (tlb_fault_log_valid_o),
+    .epoch_copy_q           (epoch_copy_q),
     .tlb_l2_req_valid_o     (tlb_l2_req_valid_o),
     .tlb_l2_req_o           (tlb_l2_req_o),
     .l2_tlb_compare_valid_i (l2_tlb_compare_valid_i),
