@@ -628,7 +628,12 @@ in the L2 refills the array in t+3 and is answered in t+4.
 
 The tag is read inside the L1 from its own copy of the 64 epochs in the
 load cycle (see `Epoch counting`_). A translation names the entry's owner and
-a fault names the slot's requester.
+a fault names the slot's requester. For a slot's answer we read the epoch of
+every enclave that the answer can name (each lane's owner, the walk result's
+owner, the chosen slots' requesters and the held answer's owner) before the
+answer select, which then picks an epoch. A read after the select was the
+worst path of the data TLB in synthesis, 0.72 ns short of the period before
+repair.
 
 Nothing stays in the register for a second cycle. A port's ``ready`` is a
 register too, and it is low in every cycle in which a slot of the port can
