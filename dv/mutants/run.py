@@ -7,6 +7,7 @@ import os
 import shutil
 import subprocess
 import sys
+from collections import Counter
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -184,6 +185,7 @@ def main():
     # A survivor on the known-issues list is reported but does not fail the run
     known = known_survivors()
     unmet = 0
+    counts = Counter()
     for row, (status, detail) in zip(chosen, results):
         settled = row["status"].startswith(("waived", "equivalent"))
         listed = row["id"] in known
@@ -194,11 +196,29 @@ def main():
         if not settled:
             row["status"] = status
         unmet += status != "killed" and not settled and not (listed and status == "survived")
+        if status == "killed" or not settled:
+            counts[status] += 1
+            counts["known"] += listed and status == "survived"
+        else:
+            counts[row["status"].split(":")[0]] += 1
 
     body = ["\t".join(COLUMNS)] + ["\t".join(row[column] for column in COLUMNS) for row in rows]
     TABLE.write_text("\n".join(header + body) + "\n")
-    print(f"mutants: {len(chosen) - unmet} of {len(chosen)} killed, proved equivalent or waived")
+    print(f"mutants: {summary(counts, len(chosen))}")
     return 1 if unmet else 0
+
+
+def summary(counts, rows):
+    """Count of each way the rows ended, other endings only where they happened."""
+    parts = [f"{counts['killed']} killed", f"{counts['equivalent']} proved equivalent",
+             f"{counts['waived']} waived"]
+    survived = f"{counts['survived']} survived"
+    if counts["survived"]:
+        survived += f" ({counts['known']} of them known issues)"
+    parts.append(survived)
+    parts += [f"{count} {status}" for status, count in sorted(counts.items())
+              if status not in ("killed", "equivalent", "waived", "survived", "known") and count]
+    return f"{', '.join(parts)}, of {rows} mutants"
 
 
 if __name__ == "__main__":
