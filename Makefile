@@ -56,10 +56,17 @@ TEST_JOBS ?= $(shell nproc)
 # The reference model's unit tests run with every bench, not with a chosen one.
 model_unit_tests := $(if $(filter command line environment,$(origin BENCH)),,dv/model)
 
-# Every test runs in a simulation of its own, TEST_JOBS at a time across all benches.
+# The simulator compiles the design for several seconds before the first cycle of each
+# simulation, so the tests of a bench share simulations of up to TEST_GROUP tests, TEST_JOBS
+# simulations at a time across all benches. Every test resets the design first. A bench's
+# BENCH_ALONE lists the tests that need a simulation of their own, and each known issue gets
+# one too, because a failed assertion stops the simulation. When a simulation stops early, the
+# tests that had not started run again in a new one.
 # A bench that cannot be set up is reported by the summary, so its error is ignored here.
+TEST_GROUP ?= 8
+
 test: $(addprefix test-setup-,$(bench_names))
-	@$(PYTHON) dv/scripts/regress.py test --build build/test --jobs $(TEST_JOBS) \
+	@$(PYTHON) dv/scripts/regress.py test --build build/test --jobs $(TEST_JOBS) --group $(TEST_GROUP) \
 		--known dv/known_issues.txt $(if $(TESTCASE),--testcase $(TESTCASE)) \
 		$(if $(model_unit_tests),--pytest $(model_unit_tests)) $(bench_names)
 
@@ -70,7 +77,8 @@ test-setup-%:
 test-setup:
 	@mkdir -p build/test/$(BENCH_NAME)
 	@printf '%s\n' "module $(BENCH_MODULE)" "toplevel $(BENCH_TOPLEVEL)" "seed $(bench_seed)" \
-		"timeout $(or $(BENCH_TIMEOUT),600)" 'command $(sim_cocotb)' > build/test/$(BENCH_NAME)/bench.txt
+		"timeout $(or $(BENCH_TIMEOUT),600)" "alone $(BENCH_ALONE)" 'command $(sim_cocotb)' \
+		> build/test/$(BENCH_NAME)/bench.txt
 
 ifdef BENCH_NAME
 include dv/$(BENCH_NAME)/bench.mk

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run cocotb benches on the simulator, one test to a simulation and many at once, and sum up."""
+"""Run cocotb benches on the simulator, many simulations at once, and sum up."""
 
 import argparse
 import ast
@@ -56,7 +56,21 @@ def name_filter(names):
     return r"\.(" + "|".join(re.escape(name) for name in names) + r")(/|$)"
 
 
+STARTED = re.compile(r"\brunning \S+\.(\w+) \(\d+/\d+\)")
+ENDED = re.compile(r"\b\S+\.(\w+) (passed|failed)\b|\bskipping \S+\.(\w+)\b")
+COLOUR = re.compile(r"\x1b\[[0-9;]*m")
+
+
+def log_progress(text):
+    """Tests that the log shows started, in order, and those it shows ended."""
+    text = COLOUR.sub("", text)
+    started = [match.group(1) for match in STARTED.finditer(text)]
+    ended = {match.group(1) or match.group(3) for match in ENDED.finditer(text)}
+    return started, ended
+
+
 def simulate(args, run, tests, test_filter):
+    """Run the tests in one simulation, each allowed the time limit from its own start."""
     build = Path(args.build)
     results = build.resolve() / f"{run}.xml"
     log = build / f"{run}.log"
@@ -68,57 +82,100 @@ def simulate(args, run, tests, test_filter):
                COCOTB_TOPLEVEL=args.toplevel,
                COCOTB_RANDOM_SEED=str(args.seed),
                COCOTB_RESULTS_FILE=str(results),
+               PYTHONUNBUFFERED="1",
                PYTHONPATH=os.pathsep.join(part for part in python_path if part))
     env.pop("COCOTB_TESTCASE", None)
     env.pop("COCOTB_TEST_FILTER", None)
     if test_filter:
         env["COCOTB_TEST_FILTER"] = test_filter
 
+    # The limit restarts whenever the log shows the next test starting, so that a hang in one
+    # test is cut off after the limit however many tests ran before it.
     with log.open("w") as output:
         process = subprocess.Popen(args.command, shell=True, env=env, stdin=subprocess.DEVNULL,
                                    stdout=output, stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            status = process.wait(timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            status = None
+        status = None
+        seen = 0
+        deadline = time.monotonic() + args.timeout
+        while status is None:
+            try:
+                status = process.wait(timeout=2)
+            except subprocess.TimeoutExpired:
+                started, _ = log_progress(log.read_text(errors="replace"))
+                if len(started) > seen:
+                    seen = len(started)
+                    deadline = time.monotonic() + args.timeout
+                if time.monotonic() > deadline:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.wait()
+                    break
 
-    return status, results.exists(), evaluate(tests, results, status, log, args.timeout)
+    progress = log_progress(log.read_text(errors="replace"))
+    return status, results.exists(), evaluate(tests, results, status, log, args.timeout, progress)
 
 
-def evaluate(tests, results, status, log, timeout):
-    """Map each test to (state, detail); every way of not finishing is a failure."""
-    ended = f"timed out after {timeout:g} s" if status is None else f"simulator exit status {status}"
+def evaluate(tests, results, status, log, timeout, progress):
+    """Map each test to (state, detail), and name the tests that never started.
+
+    Every way of not finishing is a failure of the test that was running. The tests after it
+    did not run, and are left for a fresh simulation.
+    """
+    started, ended = progress
+    ended_here = f"timed out after {timeout:g} s" if status is None else f"simulator exit status {status}"
+    running = next((test for test in reversed(started) if test not in ended), None)
+    if status is None and running is None and started:
+        running = started[-1]
+    outcome = {}
     try:
         cases = list(ElementTree.parse(results).getroot().iter("testcase"))
     except (OSError, ElementTree.ParseError):
-        return {test: ("fail", f"no results, {ended}, see {log}") for test in tests}
+        cases = []
 
-    outcome = {}
     for case in cases:
+        name = case.get("name")
         problem = case.find("failure")
         if problem is None:
             problem = case.find("error")
         if problem is not None and problem.get("type") == "SimFailure":
-            outcome[case.get("name")] = ("fail", f"the simulation ended in or before this test, see {log}")
+            if name.split("/")[0] in started:
+                outcome[name] = ("fail", f"the simulation ended in this test, see {log}")
         elif problem is not None:
             message = (problem.get("message") or problem.get("type") or "failed").strip()
-            outcome[case.get("name")] = ("fail", message.splitlines()[0][:200] if message else "failed")
+            outcome[name] = ("fail", message.splitlines()[0][:200] if message else "failed")
         elif case.find("skipped") is not None:
-            outcome[case.get("name")] = ("skip", "")
+            outcome[name] = ("skip", "")
         else:
-            outcome[case.get("name")] = ("pass", "")
+            outcome[name] = ("pass", "")
+
+    # Without a results file the log tells which tests ended and how.
+    if not cases:
+        text = COLOUR.sub("", log.read_text(errors="replace")) if log.exists() else ""
+        for match in ENDED.finditer(text):
+            if match.group(3):
+                outcome[match.group(3)] = ("skip", "")
+            elif match.group(2) == "passed":
+                outcome[match.group(1)] = ("pass", "")
+            else:
+                outcome[match.group(1)] = ("fail", f"failed before the simulation ended, see {log}")
+    if running is not None and running not in outcome:
+        outcome[running] = ("fail", f"{ended_here} in this test, see {log}")
 
     reported = {name.split("/")[0] for name in outcome}
+    unstarted = [test for test in tests if test not in reported and test not in started]
     for test in tests:
-        if test not in reported:
-            outcome[test] = ("fail", f"absent from the results, the simulation ended early, see {log}")
+        if test not in reported and test not in unstarted:
+            outcome[test] = ("fail", f"absent from the results, {ended_here}, see {log}")
+
+    # With nothing started at all, a fresh simulation would end alike.
+    if not started:
+        for test in unstarted:
+            outcome[test] = ("fail", f"no test started, {ended_here}, see {log}")
+        unstarted = []
 
     clean = status == 0 or any(state == "fail" for state, _ in outcome.values())
     if not clean:
-        outcome[f"({log.stem} run)"] = ("fail", f"{ended} although no test failed, see {log}")
-    return outcome
+        outcome[f"({log.stem} run)"] = ("fail", f"{ended_here} although no test failed, see {log}")
+    return outcome, unstarted
 
 
 def run(args):
@@ -134,20 +191,28 @@ def run(args):
 
     # Known-issue tests run alone, so that one that stops the simulation takes no other test with it.
     if args.testcase:
-        runs = [("results", [args.testcase], name_filter([args.testcase]))]
+        chosen = args.testcase.split(",")
+        chosen = [test for test in expected if test in chosen] + [test for test in chosen if test not in expected]
     else:
-        main = [test for test in expected if test not in known]
-        runs = [("results", main, f"^(?!.*{name_filter(known)})" if known else None)] if main else []
-        runs += [(f"known-{test}", [test], name_filter([test])) for test in known]
+        chosen = expected
+    together = [test for test in chosen if test not in known]
+    runs = [("results", together)] if together else []
+    runs += [(f"known-{test}", [test]) for test in chosen if test in known]
 
     outcome = {}
     endings = {}
-    for run_name, tests, test_filter in runs:
-        status, has_results, result = simulate(args, run_name, tests, test_filter)
-        endings[run_name] = {"status": status, "results": has_results}
-        outcome.update(result)
-        failed = sum(state == "fail" for state, _ in result.values())
-        print(f"{bench}: {len(result) - failed} of {len(result)} passed, log {build / run_name}.log")
+    for run_name, tests in runs:
+        # A simulation that ended early is started again with the tests that had not begun.
+        attempt = 0
+        while tests:
+            name = run_name if attempt == 0 else f"{run_name}-again{attempt}"
+            status, has_results, (result, tests) = simulate(args, name, tests, name_filter(tests))
+            endings[name] = {"status": status, "results": has_results}
+            outcome.update(result)
+            failed = sum(state == "fail" for state, _ in result.values())
+            again = f", {len(tests)} not started and run again" if tests else ""
+            print(f"{bench}: {len(result) - failed} of {len(result)} passed{again}, log {build / name}.log")
+            attempt += 1
     if not expected:
         outcome["(module)"] = ("fail", missing)
 
@@ -166,15 +231,16 @@ def read_settings(path):
     return settings
 
 
-def run_test(build, known, bench, settings, test):
+def run_test(build, known, bench, settings, name, tests):
+    """Run a list of tests of a bench in one simulation, in a folder of that name."""
     started = time.monotonic()
-    folder = build / bench / "tests" / test
+    folder = build / bench / "tests" / name
     folder.mkdir(parents=True, exist_ok=True)
     (folder / "outcome.json").unlink(missing_ok=True)
     command = [sys.executable, str(Path(__file__).resolve()), "run",
                "--bench", f"dv/{bench}", "--module", settings["module"],
                "--toplevel", settings["toplevel"], "--seed", settings["seed"],
-               "--known", known, "--timeout", settings["timeout"], "--testcase", test,
+               "--known", known, "--timeout", settings["timeout"], "--testcase", ",".join(tests),
                "--build", str(folder), "--command", settings["command"]]
     result = subprocess.run(command, capture_output=True, text=True)
     outcome = folder / "outcome.json"
@@ -192,31 +258,49 @@ def bench_timeout(bench):
     return float(match.group(1)) if match else 600.0
 
 
-def run_benches(build, benches, jobs, known, testcase=None, setup=None):
-    """Run every test of each bench in a simulation of its own, up to jobs at once.
+def simulations(bench, tests, alone, known, group):
+    """Split the tests of a bench into simulations, as (folder name, tests).
+
+    Tests named alone and known issues get a simulation each. The others are dealt in turn
+    into simulations of at most group tests, so that neighbours in the file, which are often
+    alike in length, land in different ones.
+    """
+    single = [test for test in tests if test in alone or (bench, test) in known]
+    shared = [test for test in tests if test not in single]
+    count = -(-len(shared) // max(1, group))
+    runs = [(f"shared-{index + 1}", shared[index::count]) for index in range(count)]
+    return runs + [(test, [test]) for test in single]
+
+
+def run_benches(build, benches, jobs, known, testcase=None, setup=None, group=1):
+    """Run the tests of each bench, group to a simulation, up to jobs simulations at once.
 
     Benches are set up one after another, those that took longest in the last run here or
     have the longest time limit first, and the tests of a bench start as soon as it is set up.
-    Within a bench the tests that took longest last time start first.
+    Within a bench the simulations whose tests took longest last time start first.
     """
     durations_file = build / "durations.json"
     try:
         durations = json.loads(durations_file.read_text())
     except (OSError, ValueError):
         durations = {}
+    known_tests = read_known(known)
 
-    def previous(bench):
-        return sum(seconds for name, seconds in durations.items() if name.split()[0] == bench)
+    def previous(bench, tests=None):
+        return sum(seconds for name, seconds in durations.items()
+                   if name.split()[0] == bench and (tests is None or name.split()[1] in tests))
 
     outcomes = defaultdict(lambda: {"expected": [], "runs": {}, "tests": {}})
 
-    def run_one(bench, settings, test):
-        outcome, detail, seconds = run_test(build, known, bench, settings, test)
+    def run_one(bench, settings, name, tests):
+        outcome, detail, seconds = run_test(build, known, bench, settings, name, tests)
+        label = name if tests == [name] else f"{name} ({len(tests)} tests)"
         if outcome is None:
-            print(f"{bench} {test}: did not finish in {seconds:.0f} s", flush=True)
+            print(f"{bench} {label}: did not finish in {seconds:.0f} s", flush=True)
         else:
-            failed = any(state == "fail" for state, _ in outcome["tests"].values())
-            print(f"{bench} {test}: {'failed' if failed else 'passed'} in {seconds:.0f} s", flush=True)
+            failed = sum(state == "fail" for state, _ in outcome["tests"].values())
+            result = f"{failed} failed" if failed else "passed"
+            print(f"{bench} {label}: {result} in {seconds:.0f} s", flush=True)
         return outcome, detail, seconds
 
     futures = []
@@ -242,18 +326,26 @@ def run_benches(build, benches, jobs, known, testcase=None, setup=None):
             if not tests:
                 outcomes[bench]["tests"]["(module)"] = ["fail", f"no cocotb test in {modules}"]
                 continue
-            tests.sort(key=lambda test: durations.get(f"{bench} {test}", 0.0), reverse=True)
-            futures += [(bench, test, pool.submit(run_one, bench, settings, test)) for test in tests]
+            alone = set(settings.get("alone", "").split())
+            for test in sorted(alone - set(tests)):
+                outcomes[bench]["tests"][f"({test})"] = [
+                    "fail", f"named to run alone in dv/{bench}/bench.mk but not a test of {modules}"]
+            runs = simulations(bench, tests, alone, known_tests, group)
+            runs.sort(key=lambda run: previous(bench, run[1]), reverse=True)
+            futures += [(bench, name, tests, pool.submit(run_one, bench, settings, name, tests))
+                        for name, tests in runs]
 
-        for bench, test, future in futures:
+        for bench, name, tests, future in futures:
             outcome, detail, seconds = future.result()
             gathered = outcomes[bench]
-            gathered["expected"].append(test)
-            durations[f"{bench} {test}"] = round(seconds, 1)
+            gathered["expected"] += tests
+            for test in tests:
+                durations[f"{bench} {test}"] = round(seconds / len(tests), 1)
             if outcome is None:
-                gathered["tests"][test] = ["fail", f"the run did not finish: {detail[-200:]}"]
+                for test in tests:
+                    gathered["tests"][test] = ["fail", f"the run did not finish: {detail[-200:]}"]
                 continue
-            gathered["runs"][test] = outcome["runs"]
+            gathered["runs"][name] = outcome["runs"]
             gathered["tests"].update(outcome["tests"])
     for bench, gathered in outcomes.items():
         (build / bench / "outcome.json").write_text(json.dumps(gathered, indent=1))
@@ -304,7 +396,7 @@ def test(args):
     if args.pytest:
         run_pytest(build, args.pytest, args.pytest_name)
         names.append(args.pytest_name)
-    run_benches(build, args.benches, args.jobs, args.known, args.testcase)
+    run_benches(build, args.benches, args.jobs, args.known, args.testcase, group=args.group)
     return report(argparse.Namespace(known=args.known, benches=names))
 
 
@@ -361,7 +453,7 @@ def main():
     bench.add_argument("--seed", type=int, required=True)
     bench.add_argument("--known", required=True)
     bench.add_argument("--timeout", type=float, required=True)
-    bench.add_argument("--testcase")
+    bench.add_argument("--testcase", help="test, or comma-separated tests, to run")
     bench.add_argument("--build", required=True)
     bench.add_argument("--command", required=True)
     summary = commands.add_parser("report")
@@ -372,6 +464,7 @@ def main():
     everything.add_argument("--jobs", type=int, required=True)
     everything.add_argument("--known", required=True)
     everything.add_argument("--testcase")
+    everything.add_argument("--group", type=int, default=1, help="most tests in one simulation")
     everything.add_argument("--pytest", help="folder of Python unit tests to run first")
     everything.add_argument("--pytest-name", default="model")
     everything.add_argument("benches", nargs="*")

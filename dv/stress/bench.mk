@@ -3,3 +3,7 @@ BENCH_FILELIST := dv/stress/stress.f
 BENCH_MODULE := test_stress
 BENCH_TIMEOUT := 900
 BENCH_RANDOM_START := pgo_top
+
+# Only the first test of a simulation resets the design out of its random start state, so the
+# test of resets in traffic runs alone to get that state.
+BENCH_ALONE := reset_mid_random_traffic
