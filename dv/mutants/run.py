@@ -101,12 +101,11 @@ def newest_source():
 def passed_in_make_test(test, newest):
     """Whether make test ran this test after the last source change and it passed there."""
     bench, testcase = split_test(test)
-    outcome_file = TESTED / bench / "tests" / testcase / "outcome.json"
+    outcome_file = TESTED / bench / "outcome.json"
     if not outcome_file.exists() or outcome_file.stat().st_mtime <= newest:
         return False
-    outcome = json.loads(outcome_file.read_text())
-    states = [state for _, (state, _) in outcome["tests"].items()]
-    return testcase in outcome["tests"] and all(state == "pass" for state in states)
+    states = json.loads(outcome_file.read_text())["tests"]
+    return states.get(testcase, ["absent"])[0] == "pass"
 
 
 def run_baseline(test, timeout):
