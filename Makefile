@@ -58,10 +58,11 @@ model_unit_tests := $(if $(filter command line environment,$(origin BENCH)),,dv/
 
 # The simulator compiles the design for several seconds before the first cycle of each
 # simulation, so the tests of a bench share simulations of up to TEST_GROUP tests, TEST_JOBS
-# simulations at a time across all benches. Every test resets the design first. A bench's
-# BENCH_ALONE lists the tests that need a simulation of their own, and each known issue gets
-# one too, because a failed assertion stops the simulation. When a simulation stops early, the
-# tests that had not started run again in a new one.
+# simulations at a time across all benches. Every test resets the design first.
+# A bench's BENCH_ALONE names the tests that need a simulation of their own, and its
+# BENCH_GROUP can set fewer tests to a simulation where the tests are long. Each known issue
+# runs alone too, because a failed assertion stops the simulation. When a simulation stops
+# early, the tests that had not started run again in a new one.
 # A bench that cannot be set up is reported by the summary, so its error is ignored here.
 TEST_GROUP ?= 8
 
@@ -77,7 +78,8 @@ test-setup-%:
 test-setup:
 	@mkdir -p build/test/$(BENCH_NAME)
 	@printf '%s\n' "module $(BENCH_MODULE)" "toplevel $(BENCH_TOPLEVEL)" "seed $(bench_seed)" \
-		"timeout $(or $(BENCH_TIMEOUT),600)" "alone $(BENCH_ALONE)" 'command $(sim_cocotb)' \
+		"timeout $(or $(BENCH_TIMEOUT),600)" "alone $(BENCH_ALONE)" "group $(BENCH_GROUP)" \
+		'command $(sim_cocotb)' \
 		> build/test/$(BENCH_NAME)/bench.txt
 
 ifdef BENCH_NAME
