@@ -265,15 +265,17 @@ def simulations(bench, tests, alone, known, group):
     into simulations of at most group tests, so that neighbours in the file, which are often
     alike in length, land in different ones.
     """
-    single = [test for test in tests if test in alone or (bench, test) in known]
+    single = [test for test in tests if group <= 1 or test in alone or (bench, test) in known]
     shared = [test for test in tests if test not in single]
     count = -(-len(shared) // max(1, group))
-    runs = [(f"shared-{index + 1}", shared[index::count]) for index in range(count)]
-    return runs + [(test, [test]) for test in single]
+    runs = [shared[index::count] for index in range(count)] + [[test] for test in single]
+    return [(tests[0] if len(tests) == 1 else f"shared-{index + 1}", tests) for index, tests in enumerate(runs)]
 
 
-def run_benches(build, benches, jobs, known, testcase=None, setup=None, group=1):
+def run_benches(build, benches, jobs, known, testcase=None, setup=None, group=1, only=None):
     """Run the tests of each bench, group to a simulation, up to jobs simulations at once.
+
+    Where only maps a bench to some of its tests, just those run.
 
     Benches are set up one after another, those that took longest in the last run here or
     have the longest time limit first, and the tests of a bench start as soon as it is set up.
@@ -323,6 +325,10 @@ def run_benches(build, benches, jobs, known, testcase=None, setup=None, group=1)
                 print(f"{bench}: cannot read {modules}: {error}")
             if testcase:
                 tests = [test for test in tests if test == testcase] or [testcase]
+            if only and only.get(bench):
+                for test in sorted(set(only[bench]) - set(tests)):
+                    outcomes[bench]["tests"][f"({test})"] = ["fail", f"named but not a test of {modules}"]
+                tests = [test for test in tests if test in only[bench]]
             if not tests:
                 outcomes[bench]["tests"]["(module)"] = ["fail", f"no cocotb test in {modules}"]
                 continue
@@ -330,7 +336,8 @@ def run_benches(build, benches, jobs, known, testcase=None, setup=None, group=1)
             for test in sorted(alone - set(tests)):
                 outcomes[bench]["tests"][f"({test})"] = [
                     "fail", f"named to run alone in dv/{bench}/bench.mk but not a test of {modules}"]
-            runs = simulations(bench, tests, alone, known_tests, group)
+            size = int(settings["group"]) if group > 1 and settings.get("group") else group
+            runs = simulations(bench, tests, alone, known_tests, size)
             runs.sort(key=lambda run: previous(bench, run[1]), reverse=True)
             futures += [(bench, name, tests, pool.submit(run_one, bench, settings, name, tests))
                         for name, tests in runs]
