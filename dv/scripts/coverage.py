@@ -7,6 +7,7 @@ import re
 import subprocess
 import sys
 import time
+import xml.etree.ElementTree as ElementTree
 from collections import defaultdict
 from pathlib import Path
 
@@ -147,7 +148,111 @@ def build_key(filelist, options):
     return hashlib.sha1(text.encode()).hexdigest()[:12]
 
 
+def point_name(fields, design, covers, exclusions, bin_exclusions):
+    """Kind and name of a point that the targets count, or None."""
+    if fields.get("t") == "covergroup":
+        name = fields.get("h", "")
+        if fields.get("bin_type", "") in ("ignore", "illegal") or name in bin_exclusions:
+            return None
+        return "bin", name
+    if fields["f"] == covers and fields.get("page", "").startswith("v_user"):
+        return "cover", fields.get("o", "")
+    if fields["f"] in design and fields.get("t") in KINDS and not excluded(exclusions, fields):
+        return fields["t"], tuple(sorted(fields.items()))
+    return None
+
+
+def test_seconds(results):
+    """Wall time of the tests in a results file, and a second for the start."""
+    try:
+        cases = ElementTree.parse(results).getroot().iter("testcase")
+        return 1.0 + sum(float(case.get("time") or 0) for case in cases)
+    except (OSError, ElementTree.ParseError):
+        return 1.0
+
+
+def choose(argv):
+    """Pick tests from a coverage run of whole benches that hold the targets, shortest first.
+
+    Every cover point and covergroup bin that the whole run hits is taken first, then tests are
+    added by new line and branch points a second until both reach the target.
+    """
+    parser = argparse.ArgumentParser(description=choose.__doc__)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--design", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--covers", required=True)
+    parser.add_argument("--target", type=float, required=True)
+    parser.add_argument("benches", nargs="+")
+    args = parser.parse_args(argv)
+    build = Path(args.build)
+    design = set(read_filelist(args.design))
+    exclusions, bin_exclusions = read_exclusions(args.exclusions, design)
+
+    hits = {}
+    seconds = {}
+    points = defaultdict(set)
+    for bench in args.benches:
+        for data in sorted((build / bench / "tests").glob("*/*.dat")):
+            test = f"{bench}:{data.parent.name}"
+            hits[test] = set()
+            seconds[test] = test_seconds(data.with_suffix(".xml"))
+            for key, count in read_points(data).items():
+                name = point_name(dict(key), design, args.covers, exclusions, bin_exclusions)
+                if name is None:
+                    continue
+                points[name[0]].add(name)
+                if count:
+                    hits[test].add(name)
+    if not hits:
+        print(f"coverage: no test data under {build}")
+        return 1
+    reached = set().union(*hits.values())
+
+    def wanted(covered):
+        kinds = {name[0] for name in reached - covered if name[0] in ("cover", "bin")}
+        for kind in KINDS:
+            if 100.0 * sum(1 for name in covered if name[0] == kind) < args.target * len(points[kind]):
+                kinds.add(kind)
+        return kinds
+
+    # A cover point or bin weighs as much as a hundred lines, because each one is required.
+    def worth(test, covered, kinds):
+        new = [name for name in hits[test] - covered if name[0] in kinds]
+        return sum(100 if name[0] in ("cover", "bin") else 1 for name in new) / seconds[test]
+
+    chosen = []
+    covered = set()
+    while kinds := wanted(covered):
+        scores = {test: worth(test, covered, kinds) for test in hits if test not in chosen}
+        best = max(scores, key=scores.get, default=None)
+        if best is None or scores[best] == 0:
+            print(f"coverage: the run does not reach the target in {', '.join(sorted(kinds))}")
+            return 1
+        chosen.append(best)
+        covered |= hits[best]
+
+    # Tests that the later ones made redundant are dropped, the longest first.
+    for test in sorted(chosen, key=seconds.get, reverse=True):
+        rest = set().union(*(hits[other] for other in chosen if other != test))
+        if not wanted(rest):
+            chosen.remove(test)
+            covered = rest
+
+    for kind in KINDS + ("cover", "bin"):
+        hit = sum(1 for name in covered if name[0] == kind)
+        print(f"{kind}: {hit} of {len(points[kind])} ({percent(hit, len(points[kind])).strip()}), "
+              f"whole run {sum(1 for name in reached if name[0] == kind)}")
+    print(f"{len(chosen)} of {len(hits)} tests, {sum(seconds[test] for test in chosen):.0f} of "
+          f"{sum(seconds.values()):.0f} s")
+    for test in sorted(chosen):
+        print(f"  {test:<60} {seconds[test]:6.0f} s")
+    return 0
+
+
 def main():
+    if sys.argv[1:2] == ["choose"]:
+        return choose(sys.argv[2:])
     if sys.argv[1:2] == ["key"]:
         keys = argparse.ArgumentParser(description="print the digest of a coverage build")
         keys.add_argument("--filelist", required=True)
@@ -164,10 +269,16 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--covers", required=True)
     parser.add_argument("--target", type=float, required=True)
-    parser.add_argument("benches", nargs="+")
+    parser.add_argument("tests", nargs="+", help="bench:test, or a bench for all its tests")
     args = parser.parse_args()
     build = Path(args.build)
     status = 0
+
+    only = defaultdict(list)
+    for name in args.tests:
+        bench, _, test = name.partition(":")
+        only[bench] += [test] if test else []
+    args.benches = list(only)
 
     # Builds run one at a time with every core and below the tests' priority, so that the
     # tests of the first bench built, the longest one among them, start early.
@@ -178,7 +289,7 @@ def main():
         print(f"coverage: {bench} set up in {time.monotonic() - started:.0f} s (exit status {status})",
               flush=True)
 
-    regress.run_benches(build, args.benches, args.jobs, args.known, setup=setup)
+    regress.run_benches(build, args.benches, args.jobs, args.known, setup=setup, only=only)
 
     # Test outcome, read as make test reads it
     regress.BUILD_HOLDER[0] = build
