@@ -328,7 +328,7 @@ def run_benches(build, benches, jobs, known, testcase=None, setup=None, group=1,
             if only and only.get(bench):
                 for test in sorted(set(only[bench]) - set(tests)):
                     outcomes[bench]["tests"][f"({test})"] = ["fail", f"named but not a test of {modules}"]
-                tests = [test for test in tests if test in only[bench]]
+                tests = [test for test in only[bench] if test in tests]
             if not tests:
                 outcomes[bench]["tests"]["(module)"] = ["fail", f"no cocotb test in {modules}"]
                 continue
