@@ -323,6 +323,10 @@ def run_benches(build, benches, jobs, known, testcase=None, setup=None, group=1,
             except (OSError, SyntaxError) as error:
                 tests = []
                 print(f"{bench}: cannot read {modules}: {error}")
+            alone = set(settings.get("alone", "").split())
+            for test in sorted(alone - set(tests)):
+                outcomes[bench]["tests"][f"({test})"] = [
+                    "fail", f"named to run alone in dv/{bench}/bench.mk but not a test of {modules}"]
             if testcase:
                 tests = [test for test in tests if test == testcase] or [testcase]
             if only and only.get(bench):
@@ -332,10 +336,6 @@ def run_benches(build, benches, jobs, known, testcase=None, setup=None, group=1,
             if not tests:
                 outcomes[bench]["tests"]["(module)"] = ["fail", f"no cocotb test in {modules}"]
                 continue
-            alone = set(settings.get("alone", "").split())
-            for test in sorted(alone - set(tests)):
-                outcomes[bench]["tests"][f"({test})"] = [
-                    "fail", f"named to run alone in dv/{bench}/bench.mk but not a test of {modules}"]
             size = int(settings["group"]) if group > 1 and settings.get("group") else group
             runs = simulations(bench, tests, alone, known_tests, size)
             runs.sort(key=lambda run: previous(bench, run[1]), reverse=True)
