@@ -4,7 +4,8 @@
 // the L2 and turns the L2 outcome or walk result into the response for its own access. A
 // request whose page and context equal a waiting slot's follows that slot and takes its result.
 // The L2 shows a lookup in its compare cycle, so the slot knows a cycle ahead that its answer
-// cycle comes, and the ports drop ready in that cycle. A refused slot waits for its wake-up.
+// cycle comes, and the port's ready register is loaded low for the answer cycle. A refused
+// slot waits for its wake-up.
 
 module pgo_l1_slots
   import pgo_pkg::*;
@@ -20,19 +21,21 @@ module pgo_l1_slots
     input logic rst_ni,
 
     // Allocation from the lookup stage
-    input  logic       [PORTS-1:0] alloc_valid_i,
-    input  xlate_req_t [PORTS-1:0] alloc_req_i,
-    input  xlate_ctx_t [PORTS-1:0] alloc_ctx_i,
-    input  logic       [PORTS-1:0] alloc_force_walk_i,
-    input  logic       [PORTS-1:0] alloc_out_of_range_i,
-    output logic       [PORTS-1:0] port_slot_free_o,
-    output logic       [PORTS-1:0] port_answer_due_o,
+    input logic       [PORTS-1:0] alloc_valid_i,
+    input xlate_req_t [PORTS-1:0] alloc_req_i,
+    input xlate_ctx_t [PORTS-1:0] alloc_ctx_i,
+    input logic       [PORTS-1:0] alloc_force_walk_i,
+    input logic       [PORTS-1:0] alloc_out_of_range_i,
+
+    // Ready terms of the next cycle
+    output logic [PORTS-1:0] port_free_next_o,
+    output logic [PORTS-1:0] port_due_next_o,
 
     // Answers of missed requests, without the epoch
-    input  logic        [PORTS-1:0]                port_busy_i,
     output logic        [PORTS-1:0]                answer_valid_o,
     output xlate_resp_t [PORTS-1:0]                answer_o,
     output logic        [PORTS-1:0][ENCLAVE_W-1:0] answer_enclave_o,
+    output logic        [PORTS-1:0][  EPOCH_W-1:0] answer_epoch_o,
     output logic        [PORTS-1:0]                answer_log_valid_o,
     output log_record_t [PORTS-1:0]                answer_log_o,
 
@@ -50,6 +53,9 @@ module pgo_l1_slots
     input  l2_walk_resp_t                  l2_walk_resp_i,
     input  logic                           l2_wake_valid_i,
     input  l2_slot_t                       l2_wake_i,
+
+    // Epoch copy of the TLB
+    input logic [ENCLAVES-1:0][EPOCH_W-1:0] epoch_copy_i,
 
     // Bump and taken invalidation in this cycle
     input logic   bump_valid_i,
@@ -225,16 +231,6 @@ module pgo_l1_slots
     end
   end
 
-  // With a single free slot and two ports, the ports take turns so that neither starves
-  if (PORTS == 1) begin : g_one_port
-    assign port_slot_free_o[0] = |slot_free;
-  end else begin : g_two_ports
-    logic free_many;
-    assign free_many = free_low != free_high;
-    assign port_slot_free_o[0] = free_many || ((|slot_free) && !turn_q);
-    assign port_slot_free_o[1] = free_many || ((|slot_free) && turn_q);
-  end
-
   logic [PORTS-1:0][SLOTS-1:0] alloc_slot;
 
   always_comb begin
@@ -247,6 +243,7 @@ module pgo_l1_slots
   // Merge onto a waiting slot of the same page and context. A slot in its answer cycle leads
   // nothing, because its outcome is decided in this cycle.
   logic [PORTS-1:0][SLOTS-1:0] merge_with;
+  logic [PORTS-1:0][SLOTS-1:0] lead_match;
   logic [PORTS-1:0]            merge;
   logic [SLOTS-1:0]            can_lead;
 
@@ -263,6 +260,7 @@ module pgo_l1_slots
             vpn_of(req_q[s].vaddr) == vpn_of(alloc_req_i[p].vaddr)) && (ctx_q[s] == alloc_ctx_i[p]);
       end
     end
+    lead_match = merge_with;
 
     // A store that misses together with a load of the same page follows the load's new slot
     for (int p = 1; p < PORTS; p++) begin
@@ -370,6 +368,7 @@ module pgo_l1_slots
       .IS_DTLB(IS_DTLB)
   ) u_answer (
       .slot_done_i       (slot_done),
+      .done_stale_i      (slot_stale & ~out_of_range_q),
       .held_hit_i        (held_hit_q),
       .lookup_group_i    (lookup_group),
       .walk_group_i      (walk_group),
@@ -385,36 +384,15 @@ module pgo_l1_slots
       .l2_walk_result_i  (l2_walk_resp_i.result),
       .slot_stale_i      (slot_stale),
       .walk_stale_i      (walk_stale),
-      .port_busy_i       (port_busy_i),
       .answered_o        (answered),
       .answer_valid_o    (answer_valid_o),
       .answer_o          (answer_o),
+      .epoch_copy_i      (epoch_copy_i),
       .answer_enclave_o  (answer_enclave_o),
+      .answer_epoch_o    (answer_epoch_o),
       .answer_log_valid_o(answer_log_valid_o),
       .answer_log_o      (answer_log_o)
   );
-
-  // Ready is dropped in every cycle before one in which a slot of the port can be answered:
-  // its lookup or its leader's is in the compare cycle, a walk result for it is announced, a
-  // range fault is coded, or more than one answer can be due now so that one is left over
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      logic [SLOTS-1:0] port_compare;
-      logic [SLOTS-1:0] port_announce;
-      logic [SLOTS-1:0] port_range;
-      logic [SLOTS-1:0] port_pending;
-      for (int s = 0; s < SLOTS; s++) begin
-        logic mine;
-        mine             = port_q[s] == PORT_W'(p);
-        port_compare[s]  = mine && compare_mask[source[s]] && !slot_free[s];
-        port_announce[s] = mine && announce_mask[source[s]] && !slot_free[s];
-        port_range[s]    = mine && (state_q[s] == SLOT_SEND) && out_of_range_q[s];
-        port_pending[s]  = mine && (slot_done[s] || lookup_group[s] || walk_group[s]);
-      end
-      port_answer_due_o[p] = (|port_compare) || (|port_announce) || (|port_range) ||
-          several(port_pending);
-    end
-  end
 
   // L2 offers. A woken slot goes first, from its wake-up cycle on, then the others in
   // round-robin order from the slot after the last one taken. A new miss is offered on its port's channel in the cycle it
@@ -601,6 +579,74 @@ module pgo_l1_slots
       held_hit_q   <= held_hit_d;
       turn_q       <= !turn_q;
     end
+  end
+
+  // Ready terms of the next cycle. A port's ready register is loaded low when one of its slots
+  // may load the response register in the next cycle: the slot or its leader is in the compare
+  // cycle now, a walk result for it is announced now, a range fault is coded now, or two or
+  // more of its slots can answer now, so that one may be left over. A request that misses now
+  // counts with the leader that it follows. The terms use no outcome of this cycle's answers,
+  // so a slot that an answer frees counts from the cycle after. They are formed for each
+  // combination of this cycle's allocations and picked by them last, because an allocation
+  // follows the core's request through the whole lookup.
+  logic [SLOTS-1:0] leader_due;
+  logic [SLOTS-1:0] answer_candidate;
+  logic [SLOTS-1:0] range_coded;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      leader_due[s]       = compare_mask[s] || announce_mask[s];
+      answer_candidate[s] = slot_done[s] || lookup_group[s] || walk_group[s];
+      range_coded[s]      = (state_q[s] == SLOT_SEND) && out_of_range_q[s];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      logic [SLOTS-1:0] mine;
+      logic [SLOTS-1:0] led;
+      logic             follow_due;
+      for (int s = 0; s < SLOTS; s++) begin
+        mine[s] = !slot_free[s] && (port_q[s] == PORT_W'(p));
+        led[s]  = leader_due[source[s]];
+      end
+      follow_due = (|(lowest(lead_match[p]) & leader_due)) && !alloc_out_of_range_i[p];
+      port_due_next_o[p] = (|(mine & (led | range_coded))) || several(mine & answer_candidate) ||
+          (alloc_valid_i[p] && follow_due);
+    end
+  end
+
+  if (PORTS == 1) begin : g_one_port_next
+    logic [1:0] any_free;
+
+    assign any_free[0] = |slot_free;
+    assign any_free[1] = |(slot_free & ~free_low);
+    assign port_free_next_o[0] = any_free[alloc_valid_i[0]];
+  end else begin : g_two_ports_next
+    logic [3:0] any_free;
+    logic [3:0] many_free;
+
+    always_comb begin
+      for (int a = 0; a < 4; a++) begin
+        logic [SLOTS-1:0] left;
+        logic [SLOTS-1:0] left_high;
+        left = slot_free & ~(a[0] ? free_low : '0) & ~(a[1] ? free_high : '0);
+        left_high = '0;
+        for (int s = 0; s < SLOTS; s++) begin
+          if (left[s]) begin
+            left_high = '0;
+            left_high[s] = 1'b1;
+          end
+        end
+        any_free[a]  = |left;
+        many_free[a] = lowest(left) != left_high;
+      end
+    end
+
+    // With a single free slot and two ports, the ports take turns so that neither starves. The
+    // turn flips every cycle, so the next cycle's turn is the inverse of this one's.
+    assign port_free_next_o[0] = many_free[alloc_valid_i] || (any_free[alloc_valid_i] && turn_q);
+    assign port_free_next_o[1] = many_free[alloc_valid_i] || (any_free[alloc_valid_i] && !turn_q);
   end
 
   // Request, context and age, loaded at allocation

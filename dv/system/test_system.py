@@ -595,13 +595,15 @@ async def dr4_outstanding_limit(dut):
     outstanding = env.model.outstanding(node)
     limit = 235
 
-    # A translation is counted in its response cycle, so an acceptance in cycle a sees the
-    # responses of cycles before a; every token is held, so none of them has retired.
+    # Ready in cycle a follows the total as it stood at the end of cycle a-2, which holds
+    # the responses of cycles up to a-2, because a response is counted in the cycle the
+    # core sees it and ready leaves a register. Every token is held, so none of them has
+    # retired.
     answered = [request for request in requests if request.resp is not None]
     counted = sorted(request.resp_cycle for request in answered)
     over = []
     for request in answered:
-        seen = sum(1 for cycle in counted if cycle < request.accept_cycle)
+        seen = sum(1 for cycle in counted if cycle <= request.accept_cycle - 2)
         if seen >= limit:
             over.append((request.accept_cycle, seen))
     env.require(not over, f"requests accepted with {limit} or more responses outstanding, as "
@@ -1394,11 +1396,14 @@ async def reset_each_instance_mid_traffic(dut):
         first = [core.load(bare, priv=1), core.store(bare + 8, priv=1),
                  core.fetch(bare + 16, priv=1)]
         fence = env.fence(node, FenceKind.SFENCE_VMA)
+        # Translation ready leaves a register that is low in reset, so a request presented
+        # in the first cycle after it is taken in the second
         for request in first:
             await bench.wait_request(request, 500)
-            if request.accept_cycle != release:
-                problems.append(f"node {node}: {request.describe()}, but the first cycle after "
-                                f"reset is {release}")
+            if request.present_cycle != release or request.accept_cycle != release + 1:
+                problems.append(f"node {node}: {request.describe()}, presented in "
+                                f"{request.present_cycle}, but the first cycle after reset is "
+                                f"{release} and the request is taken in the second")
             env.require(not request.fault and request.resp["paddr"] == request.vaddr,
                         f"node {node}: bare access after reset answered {request.describe()}")
         await bench.wait_event(fence["done"], 500, f"node {node} fence after reset")
