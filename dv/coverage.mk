@@ -41,9 +41,9 @@ COVERAGE_OPT ?= -O1
 # Every bench of the four-node ring is built once, from the top-level bench's file list, which
 # holds all of their design, checker and testbench files. The build can start from a random
 # state, and only the benches that ask for one get it at run time. The system bench's assertion
-# control is left out: with it, the build's time-zero run of that control undid the hold of the
-# random start and failed the top-level tests at time zero. Its one user, dr4_underflow, so cannot
-# run here and is not in the list.
+# control is left out, because with it in the build the top-level tests failed at time zero: the
+# control's own time-zero run undid the hold of the random start. dr4_underflow, the one test
+# that drives the control, cannot run on this build and is not in the list.
 ring_filelist := dv/top/top.f
 ring_start := pgo_top
 ring_bench = $(filter pgo_tb_ring,$(BENCH_TOPLEVEL))
