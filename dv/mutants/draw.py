@@ -15,7 +15,8 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
 HEADER = """\
 # Deliberate test bugs for mutation testing, never a switch in the product. run.py
 # applies each row to a copy of rtl/ in build/mutants/<id>/ and runs the named test
-# against that copy, so the design itself never holds them. Rows are drawn once by
+# against that copy, so the design itself never holds them. A row proved equivalent is
+# applied to check its line but not run. Rows are drawn once by
 # draw.py and only ever added. The old and new columns hold the whole line without
 # indentation, test is bench:testcase, and status is new, killed, survived, no result,
 # timeout, line gone, "equivalent: proof" or "waived: reason".
@@ -135,6 +136,14 @@ def read_table():
     return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:]]
 
 
+def header_text():
+    """The table's own comment lines, or the default ones for a new table."""
+    if not TABLE.exists():
+        return HEADER
+    lines = [line for line in TABLE.read_text().splitlines() if line.startswith("#")]
+    return "\n".join(lines) + "\n" if lines else HEADER
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, required=True, help="rows to add")
@@ -165,7 +174,7 @@ def main():
                          new=(new_code + text[len(code):]).strip(), test="-", status="new"))
 
     body = ["\t".join(COLUMNS)] + ["\t".join(row[column] for column in COLUMNS) for row in rows]
-    TABLE.write_text(HEADER + "\n".join(body) + "\n")
+    TABLE.write_text(header_text() + "\n".join(body) + "\n")
     print(f"{len(drawn)} rows added to {TABLE}")
 
 
