@@ -429,6 +429,19 @@ example a 4 KiB entry and a newer 2 MiB entry over it. Every lookup then
 returns exactly one of them, chosen by a fixed priority, and never a mix of
 their fields. Either translation was valid since the last covering fence.
 
+Superpage replacement
+~~~~~~~~~~~~~~~~~~~~~
+
+The L2's 64-entry superpage array holds the 2 MiB, 1 GiB and 512 GiB entries.
+A fill into it takes the entry that already holds its page in its context,
+else the first invalid entry, else the first entry that has not been used
+since the used marks last rolled over, where "first" is the lowest index. An
+entry is marked used when a lookup hits it or a fill writes it. When the marks
+of a cycle would leave every entry marked, all marks are cleared except those
+made in that cycle. For example, after 64 fills into the empty array only the
+last entry written is marked, so if the first ten pages filled are then looked
+up, the next fill replaces the eleventh.
+
 Epochs and retire tokens
 ------------------------
 

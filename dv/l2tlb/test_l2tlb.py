@@ -2941,3 +2941,104 @@ async def grant_bounds_during_sweep(dut):
     assert h.busy_cycles >= 4 * 100, f"the sweeps ran for only {h.busy_cycles} cycles"
     assert min(h.full_cycles) > 0, f"channels full in only {h.full_cycles} cycles"
     h.summary()
+
+
+# Superpage replacement as the interface specification gives it
+SUPER_ENTRIES = 64
+
+
+class SuperpageReplacement:
+    """Entries and used marks of the superpage array, one lookup or fill at a time."""
+
+    def __init__(self):
+        self.pages = [None] * SUPER_ENTRIES
+        self.used = [False] * SUPER_ENTRIES
+
+    def mark(self, index):
+        self.used[index] = True
+        if all(self.used):
+            self.used = [False] * SUPER_ENTRIES
+            self.used[index] = True
+
+    def lookup(self, page):
+        if page not in self.pages:
+            return False
+        self.mark(self.pages.index(page))
+        return True
+
+    def fill(self, page):
+        if page in self.pages:
+            index = self.pages.index(page)
+        elif None in self.pages:
+            index = self.pages.index(None)
+        else:
+            index = self.used.index(False)
+        self.pages[index] = page
+        self.mark(index)
+        return index
+
+
+async def lookup_alone(h, vpn, ctx):
+    """Look one page up with nothing else in flight and give the kind of its last answer."""
+    mark = len(h.trace)
+    h.request(1, 0, vpn, ctx, channel=1)
+    await h.settle()
+    await h.run(6)
+    answers = [item for item in h.trace[mark:] if item.vpn == vpn and item.ctx == ctx]
+    return answers[-1].kind if answers else None
+
+
+@cocotb.test()
+async def superpage_replacement_order(dut):
+    """Fills into a full superpage array replace the first entry not used since the used marks last rolled over."""
+    h = Harness(dut, 223)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    h.walk_delay = (4, 8)
+    rng = random.Random(223)
+    contexts = (CONTEXTS[0], CONTEXTS[1], CONTEXTS[2], CONTEXTS[4])
+    taken = []
+    pages = []
+    for index in range(SUPER_ENTRIES + 4):
+        size = SUPER_SIZES[index % 3]
+        ctx = contexts[index % len(contexts)]
+        vpn = super_vpn(rng, size, taken)
+        taken.append((vpn, size))
+        h.tables.force_size(ctx, vpn, size, size)
+        pages.append((vpn, ctx))
+    model = SuperpageReplacement()
+    mismatches = []
+
+    async def fill(page):
+        h.tables.fault_all = False
+        kind = await lookup_alone(h, *page)
+        assert kind == "queued", f"page {page[0]:#x} answered {kind} before its fill"
+        model.fill(page)
+        h.tables.fault_all = True
+
+    # Every later miss ends in a fault, which installs nothing
+    async def look(page, step):
+        expected = model.lookup(page)
+        kind = await lookup_alone(h, *page)
+        if (kind == "hit") != expected:
+            mismatches.append((step, f"{page[0]:#x}", kind, "hit" if expected else "miss"))
+
+    # The 64th fill uses the last unmarked entry, so the marks roll over to that entry alone
+    for page in pages[:SUPER_ENTRIES]:
+        await fill(page)
+    for page in pages[:10]:
+        await look(page, "after the first fills")
+    await fill(pages[SUPER_ENTRIES])
+    await fill(pages[SUPER_ENTRIES + 1])
+
+    # Uses of entries 12 to 62 mark every entry, and the marks roll over to entry 62 alone
+    for page in pages[12:SUPER_ENTRIES - 1]:
+        await look(page, "before the rollover")
+    await fill(pages[SUPER_ENTRIES + 2])
+    await fill(pages[SUPER_ENTRIES + 3])
+    for page in pages:
+        await look(page, "final probe")
+    dut._log.info("superpage entries replaced: %s",
+                  [index for index, page in enumerate(pages) if page not in model.pages])
+    assert not mismatches, f"{len(mismatches)} lookups disagree with the replacement rule, first: {mismatches[:4]}"
+    h.summary()
