@@ -9,9 +9,9 @@ from model import (Access, CsrSelect, FaultKind, FenceKind, GMode, OwnState, Pag
                    S1Mode, leaf_pte, make_pte, owned_by, satp_value)
 from model.constants import PTE_N
 
-from corner_env import (GB1, KB4, MB2, batch, begin, check_latest, envcfg_word, leaf_reads,
-                        mismatch, predict, queue_csrs, require, settle, status_word, submit,
-                        write_csrs)
+from corner_env import (FETCH, GB1, KB4, LOAD, MB2, STORE, batch, begin, check_latest, envcfg_word,
+                        leaf_reads, mismatch, predict, queue_csrs, require, settle, status_word,
+                        submit, write_csrs)
 
 import tb_regs as regs  # noqa: E402
 from tb_bench import AXI_DECERR, AXI_SLVERR  # noqa: E402
@@ -1160,4 +1160,78 @@ async def miss_slots_full_queue_latency(dut):
             f"{len(over)} of {len(requests)} accesses waited longer than {bound} cycles, the "
             f"longest {worst.latency} cycles: {worst.describe()}; its port took its last request "
             f"in cycle {last_accept}; worst latency over the bound by port {slow}")
+    await env.finish()
+
+
+# Writes through the data TLB's second fill port. This bench runs in four states, where
+# a read past the end of a fill port's choices shows as unknown values.
+
+async def translated_now(env, node, port, va):
+    request = await env.access(node, port, va)
+    require(env, not request.fault, f"expected a translation: {request.describe()}")
+    return request
+
+
+@cocotb.test()
+async def dtlb_second_fill_port(dut):
+    # Ownership checking is off, so that every walk reads only its leaf PTE and takes a
+    # fixed time
+    env = await begin(dut, 163, watchdog=80000, own=False)
+    node = 3
+    bench = env.bench
+    core = bench.cores[node]
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=41)
+    vas = [0xF400_0000 + index * KB4 for index in range(64)]
+    for va in vas:
+        space.map(va, env.data(), PageSize.SIZE_4K, "rwx")
+    await env.select(node, space)
+    await translated_now(env, node, LOAD, vas[-2])
+    walk = (await translated_now(env, node, LOAD, vas[-1])).latency
+    await bench.drain()
+    next_va = iter(vas[:-2])
+    problems = []
+
+    # A page walked through the instruction TLB is in the L2 but not in the data TLB
+    async def in_l2_only(va):
+        await translated_now(env, node, FETCH, va)
+        await bench.drain()
+
+    async def hits_afterwards(name, pages):
+        for port, va in pages:
+            again = await translated_now(env, node, port, va + 0x30)
+            if again.latency != 1:
+                problems.append(f"{name}: {va:#x} did not hit in the L1 afterwards: {again.describe()}")
+
+    # Load and store miss in one cycle and both hit in the L2, so both lanes answer the
+    # data TLB in one answer cycle and each writes through its own port
+    for round_number in range(3):
+        load_va, store_va = next(next_va), next(next_va)
+        await in_l2_only(load_va)
+        await in_l2_only(store_va)
+        mark = len(bench.reads[node].log)
+        start = bench.cycle + 2
+        pair = [core.load(load_va + 0x10, at_cycle=start), core.store(store_va + 0x10, at_cycle=start)]
+        await settle(env, pair)
+        name = f"round {round_number}, load and store L2 hits in one cycle"
+        if len(bench.reads[node].log) != mark:
+            problems.append(f"{name}: memory was read, so the misses did not both hit the L2")
+        await hits_afterwards(name, [(LOAD, load_va), (STORE, store_va), (LOAD, store_va),
+                                     (STORE, load_va)])
+        await bench.drain()
+
+    # A store's L2 hit answered beside a load's walk fill, which waits a cycle in its
+    # holding register and then takes the port that the lane leaves free. The store is
+    # sent at every offset around the walk's answer, so one of them meets the fill.
+    for offset in range(walk - 4, walk + 3):
+        walk_va, hit_va = next(next_va), next(next_va)
+        await in_l2_only(hit_va)
+        start = bench.cycle + 2
+        walked = core.load(walk_va + 0x10, at_cycle=start)
+        beside = core.store(hit_va + 0x10, at_cycle=start + offset)
+        await settle(env, [walked, beside])
+        name = f"store L2 hit sent {offset} cycles after a load walk"
+        await hits_afterwards(name, [(LOAD, walk_va), (STORE, hit_va), (STORE, walk_va),
+                                     (LOAD, hit_va)])
+        await bench.drain()
+    require(env, not problems, "; ".join(problems))
     await env.finish()
