@@ -25,9 +25,7 @@ module pgo_l2_issue
     input  logic                                        fill_write_i,
     input  logic    [   L2_SET_W-1:0]                   fill_set_next_i,
     // Port grant
-    output logic    [   L2_PORTS-1:0]                   port_lookup_o,
-    output logic    [   L2_PORTS-1:0][L2_CHANNEL_W-1:0] port_channel_o,
-    output logic    [   L2_PORTS-1:0]                   port_large_o,
+    output logic    [   L2_PORTS-1:0][  L2_SOURCES-1:0] port_source_o,
     output logic    [   L2_PORTS-1:0]                   port_step_o,
     output logic                                        fill_grant_o,
     output logic    [  L2_PORT_W-1:0]                   fill_port_o,
@@ -63,14 +61,12 @@ module pgo_l2_issue
   l2_req_t [L2_CHANNELS-1:0][  DEPTH-1:0] entry_q;
   needs_e  [L2_CHANNELS-1:0][  DEPTH-1:0] needs_q;
   logic    [L2_CHANNELS-1:0][  DEPTH-1:0] clash_q;
-  logic    [  CHANNEL_W-1:0]              pointer_q;
   logic    [     WAIT_W-1:0]              wait_q;
 
   logic    [L2_CHANNELS-1:0]              take;
   logic    [L2_CHANNELS-1:0]              grant;
   logic    [   L2_LANES-1:0]              lane_use;
   logic    [L2_CHANNELS-1:0]              head_valid;
-  logic    [  CHANNEL_W-1:0]              pointer_next;
 
   // Offers
   always_comb begin
@@ -104,27 +100,39 @@ module pgo_l2_issue
   endfunction
 
   // Queues. The oldest request sits in entry 0, and a taken request goes behind the ones
-  // that stay.
+  // that stay. Each request's clash with the fill's next set is worked out before the grant
+  // moves it, so that only a select follows the grant.
   l2_req_t [L2_CHANNELS-1:0][DEPTH-1:0] entry_next;
   needs_e  [L2_CHANNELS-1:0][DEPTH-1:0] needs_next;
+  logic    [L2_CHANNELS-1:0][DEPTH-1:0] clash_next;
 
   always_comb begin
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
       logic   [QUEUE_W-1:0] stay;
       needs_e               needs_in;
+      logic   [  DEPTH-1:0] clash_held;
+      logic                 clash_in;
       stay = count_q[channel] - QUEUE_W'(grant[channel]);
       needs_in = offer_needs(tlb_l2_req_i[channel].force_walk,
                              tlb_l2_req_i[channel].vpn[L2_SET_W+3:0], flag_i[channel]);
+      for (int position = 0; position < DEPTH; position++) begin
+        clash_held[position] = probes_set(entry_q[channel][position].vpn[L2_SET_W+3:0],
+                                          needs_q[channel][position], fill_set_next_i);
+      end
+      clash_in = probes_set(tlb_l2_req_i[channel].vpn[L2_SET_W+3:0], needs_in, fill_set_next_i);
       entry_next[channel] = entry_q[channel];
       needs_next[channel] = needs_q[channel];
+      clash_next[channel] = clash_held;
       if (grant[channel]) begin
         entry_next[channel][0] = entry_q[channel][1];
         needs_next[channel][0] = needs_q[channel][1];
+        clash_next[channel][0] = clash_held[1];
       end
       for (int position = 0; position < DEPTH; position++) begin
         if (take[channel] && (stay == QUEUE_W'(position))) begin
           entry_next[channel][position] = tlb_l2_req_i[channel];
           needs_next[channel][position] = needs_in;
+          clash_next[channel][position] = clash_in;
         end
       end
     end
@@ -146,20 +154,13 @@ module pgo_l2_issue
   always_ff @(posedge clk_i) begin
     entry_q <= entry_next;
     needs_q <= needs_next;
-    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-      for (int position = 0; position < DEPTH; position++) begin
-        clash_q[channel][position] <= probes_set(
-            entry_next[channel][position].vpn[L2_SET_W+3:0],
-            needs_next[channel][position],
-            fill_set_next_i
-        );
-      end
-    end
+    clash_q <= clash_next;
   end
 
   // Hold. Background work that could have used a port and got none is counted, and after
   // four such cycles port 1 is kept for it for one cycle.
   logic hold;
+  logic fill_ready;
   logic background_ready;
   logic background_served;
   logic write_allowed;
@@ -194,125 +195,164 @@ module pgo_l2_issue
   end
 
   assign hold_write = hold && write_allowed;
-
-  // Round-robin order from the pointer
-  logic [L2_CHANNELS-1:0][CHANNEL_W-1:0] order_channel;
-
-  always_comb begin
-    for (int offset = 0; offset < L2_CHANNELS; offset++) begin
-      order_channel[offset] = CHANNEL_W'(offset);
-      for (int start = 1; start < L2_CHANNELS; start++) begin
-        if (pointer_q == CHANNEL_W'(start)) begin
-          order_channel[offset] = CHANNEL_W'((start + offset) % L2_CHANNELS);
-        end
-      end
-    end
-  end
+  assign fill_ready = fill_read_i || (write_allowed && (hold || !clash_any));
 
   // Lookup grant. A request that does not fit is passed over, and the pointer goes to the
-  // first one passed over, so that it comes first in the next cycle.
-  logic [L2_LANES-1:0][CHANNEL_W-1:0] lane_channel;
-  logic [L2_LANES-1:0]                lane_large;
-  logic [L2_LANES-1:0][L2_PORT_W-1:0] lane_port_small;
-  logic [L2_PORTS-1:0]                port_lane;
+  // first one passed over, so that it comes first in the next cycle. The grant is worked out
+  // for each place the pointer can hold, and the pointer only selects one of them, which keeps
+  // the pointer's decode off the way to the macro pins.
+  typedef struct packed {
+    logic [L2_CHANNELS-1:0]              grant;
+    logic [L2_LANES-1:0]                 lane_use;
+    logic [L2_LANES-1:0][CHANNEL_W-1:0]  lane_channel;
+    logic [L2_LANES-1:0]                 lane_large;
+    logic [L2_LANES-1:0][L2_PORT_W-1:0]  lane_port_small;
+    logic [L2_PORTS-1:0]                 port_lookup;
+    logic [L2_PORTS-1:0][CHANNEL_W-1:0]  port_channel;
+    logic [L2_PORTS-1:0]                 port_large;
+    logic [L2_PORTS-1:0]                 port_lane;
+    logic [L2_PORTS-1:0]                 port_step;
+    logic                                fill_grant;
+    logic [L2_PORT_W-1:0]                fill_port;
+    logic [L2_PORTS-1:0][L2_SOURCES-1:0] port_source;
+    logic [L2_CHANNELS-1:0]              pointer_next;
+  } grant_t;
 
-  always_comb begin
-    logic   [          1:0] ports_used;
-    logic   [          1:0] ports_free;
-    logic   [          1:0] lanes_used;
-    logic                   passed;
-    logic   [CHANNEL_W-1:0] channel;
-    logic                   valid;
-    logic                   clash;
-    needs_e                 needs;
-    ports_used      = '0;
-    ports_free      = hold ? 2'd1 : 2'(L2_PORTS);
-    lanes_used      = '0;
-    passed          = 1'b0;
-    grant           = '0;
-    lane_use        = '0;
-    lane_channel    = '0;
-    lane_large      = '0;
-    lane_port_small = '0;
-    port_lookup_o   = '0;
-    port_channel_o  = '0;
-    port_large_o    = '0;
-    port_lane       = '0;
-    pointer_next    = pointer_q;
-    for (int offset = 0; offset < L2_CHANNELS; offset++) begin
-      channel = order_channel[offset];
-      valid   = 1'b0;
-      clash   = 1'b0;
-      needs   = NEEDS_NONE;
-      for (int candidate = 0; candidate < L2_CHANNELS; candidate++) begin
-        if (channel == CHANNEL_W'(candidate)) begin
-          valid = head_valid[candidate];
-          clash = clash_q[candidate][0];
-          needs = needs_q[candidate][0];
-        end
-      end
-      if (valid) begin
-        if ((lanes_used < 2'(L2_LANES)) && ((3'(ports_used) + 3'(needs)) <= 3'(ports_free))
-            && !(hold_write && clash)) begin
-          grant[channel]                 = 1'b1;
-          lane_use[lanes_used[0]]        = 1'b1;
-          lane_channel[lanes_used[0]]    = channel;
-          lane_large[lanes_used[0]]      = needs == NEEDS_TWO;
-          lane_port_small[lanes_used[0]] = ports_used[0];
-          if (needs != NEEDS_NONE) begin
-            port_lookup_o[ports_used[0]]  = 1'b1;
-            port_channel_o[ports_used[0]] = channel;
-            port_lane[ports_used[0]]      = lanes_used[0];
+  function automatic grant_t grant_from(int unsigned start, logic [L2_CHANNELS-1:0] valid,
+                                        needs_e [L2_CHANNELS-1:0] needs,
+                                        logic [L2_CHANNELS-1:0] eligible, logic [1:0] ports_free,
+                                        logic [L2_PORTS-1:0] steps, logic fill_wants);
+    grant_t                     result;
+    logic        [L2_PORTS-1:0] free;
+    logic                       step;
+    logic        [         1:0] ports_used;
+    logic        [         1:0] lanes_used;
+    logic                       passed;
+    int unsigned                channel;
+    result                     = '0;
+    ports_used                 = '0;
+    lanes_used                 = '0;
+    passed                     = 1'b0;
+    result.pointer_next[start] = 1'b1;
+    for (int unsigned offset = 0; offset < L2_CHANNELS; offset++) begin
+      channel = (start + offset) % L2_CHANNELS;
+      if (valid[channel]) begin
+        if ((lanes_used < 2'(L2_LANES)) && ((3'(ports_used) + 3'(needs[channel])) <= 3'(ports_free))
+            && eligible[channel]) begin
+          result.grant[channel]                 = 1'b1;
+          result.lane_use[lanes_used[0]]        = 1'b1;
+          result.lane_channel[lanes_used[0]]    = CHANNEL_W'(channel);
+          result.lane_large[lanes_used[0]]      = needs[channel] == NEEDS_TWO;
+          result.lane_port_small[lanes_used[0]] = ports_used[0];
+          if (needs[channel] != NEEDS_NONE) begin
+            result.port_lookup[ports_used[0]]  = 1'b1;
+            result.port_channel[ports_used[0]] = CHANNEL_W'(channel);
+            result.port_lane[ports_used[0]]    = lanes_used[0];
           end
-          if (needs == NEEDS_TWO) begin
-            port_lookup_o[1]  = 1'b1;
-            port_channel_o[1] = channel;
-            port_large_o[1]   = 1'b1;
-            port_lane[1]      = lanes_used[0];
+          if (needs[channel] == NEEDS_TWO) begin
+            result.port_lookup[1]  = 1'b1;
+            result.port_channel[1] = CHANNEL_W'(channel);
+            result.port_large[1]   = 1'b1;
+            result.port_lane[1]    = lanes_used[0];
           end
-          ports_used = ports_used + 2'(needs);
+          ports_used = ports_used + 2'(needs[channel]);
           lanes_used = lanes_used + 2'd1;
           if (!passed) begin
-            pointer_next = (channel == CHANNEL_W'(L2_CHANNELS - 1)) ? '0 : channel + CHANNEL_W'(1);
+            result.pointer_next = '0;
+            result.pointer_next[(channel+1)%L2_CHANNELS] = 1'b1;
           end
         end else if (!passed) begin
-          passed       = 1'b1;
-          pointer_next = channel;
+          passed                       = 1'b1;
+          result.pointer_next          = '0;
+          result.pointer_next[channel] = 1'b1;
         end
       end
     end
-  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pointer_q <= '0;
-    end else begin
-      pointer_q <= pointer_next;
-    end
-  end
-
-  // Background ports. The sweep takes its steps in order on the ports that the lookups leave,
-  // and the fill takes the lowest port left.
-  always_comb begin
-    logic [L2_PORTS-1:0] free;
-    logic                step;
-    free         = ~port_lookup_o;
-    step         = 1'b0;
-    port_step_o  = '0;
-    fill_grant_o = 1'b0;
-    fill_port_o  = '0;
+    // The sweep takes its steps in order on the ports that the lookups leave, and the fill
+    // takes the lowest port left
+    free = ~result.port_lookup;
+    step = 1'b0;
     for (int port = 0; port < L2_PORTS; port++) begin
-      if (free[port] && step_valid_i[step]) begin
-        port_step_o[port] = 1'b1;
-        free[port]        = 1'b0;
-        step              = 1'b1;
+      if (free[port] && steps[step]) begin
+        result.port_step[port] = 1'b1;
+        free[port] = 1'b0;
+        step = 1'b1;
       end
     end
     for (int port = L2_PORTS - 1; port >= 0; port--) begin
-      if (free[port] && (fill_read_i || (write_allowed && (hold || !clash_any)))) begin
-        fill_grant_o = 1'b1;
-        fill_port_o  = L2_PORT_W'(port);
+      if (free[port] && fill_wants) begin
+        result.fill_grant = 1'b1;
+        result.fill_port  = L2_PORT_W'(port);
       end
+    end
+
+    // One-hot source of each port's pins
+    for (int port = 0; port < L2_PORTS; port++) begin
+      if (result.port_lookup[port]) begin
+        result.port_source[port][2*result.port_channel[port]+32'(result.port_large[port])] = 1'b1;
+      end else if (result.port_step[port]) begin
+        result.port_source[port][SOURCE_STEP+32'((port!=0)&&result.port_step[0])] = 1'b1;
+      end else if (result.fill_grant && (result.fill_port == L2_PORT_W'(port))) begin
+        result.port_source[port][SOURCE_FILL] = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  logic   [L2_CHANNELS-1:0]                pointer_q;
+  needs_e [L2_CHANNELS-1:0]                head_needs;
+  logic   [L2_CHANNELS-1:0]                head_eligible;
+  grant_t [L2_CHANNELS-1:0]                by_start;
+  grant_t                                  chosen;
+  logic   [   L2_LANES-1:0][CHANNEL_W-1:0] lane_channel;
+  logic   [   L2_LANES-1:0]                lane_large;
+  logic   [   L2_LANES-1:0][L2_PORT_W-1:0] lane_port_small;
+  logic   [   L2_PORTS-1:0]                port_lane;
+  logic   [   L2_PORTS-1:0]                port_lookup;
+
+  always_comb begin
+    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+      head_needs[channel]    = needs_q[channel][0];
+      head_eligible[channel] = !(hold_write && clash_q[channel][0]);
+    end
+    for (int start = 0; start < L2_CHANNELS; start++) begin
+      by_start[start] = grant_from(
+        start,
+        head_valid,
+        head_needs,
+        head_eligible,
+        hold ? 2'd1 : 2'(L2_PORTS),
+        step_valid_i,
+        fill_ready
+      );
+    end
+    chosen = '0;
+    for (int start = 0; start < L2_CHANNELS; start++) begin
+      if (pointer_q[start]) begin
+        chosen = chosen | by_start[start];
+      end
+    end
+  end
+
+  assign grant           = chosen.grant;
+  assign lane_use        = chosen.lane_use;
+  assign lane_channel    = chosen.lane_channel;
+  assign lane_large      = chosen.lane_large;
+  assign lane_port_small = chosen.lane_port_small;
+  assign port_lookup     = chosen.port_lookup;
+  assign port_step_o     = chosen.port_step;
+  assign fill_grant_o    = chosen.fill_grant;
+  assign fill_port_o     = chosen.fill_port;
+  assign port_source_o   = chosen.port_source;
+  assign port_lane       = chosen.port_lane;
+
+  // The pointer is one-hot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pointer_q <= L2_CHANNELS'(1);
+    end else begin
+      pointer_q <= chosen.pointer_next;
     end
   end
 
@@ -350,7 +390,7 @@ module pgo_l2_issue
       port_lookup_q <= '0;
     end else begin
       lane_valid_q  <= lane_use;
-      port_lookup_q <= port_lookup_o;
+      port_lookup_q <= port_lookup;
       for (int lane = 0; lane < L2_LANES; lane++) begin
         lane_stale_q[lane] <= lookup_stale(lane_req[lane].ctx);
       end

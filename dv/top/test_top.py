@@ -573,9 +573,10 @@ async def l2_hit_target(dut):
         await run(f"three_ports_{size_name(size)}", three_ports(size))
 
     # Three misses of one cycle that need five or six probes: the fetch and load pages
-    # (and the store page for six) lie in sets that hold other 64 KiB entries. The
-    # specification expects the last to refill in t+5, a missed target on the
-    # known-issues list, so these figures are reported and not required.
+    # (and the store page for six) lie in sets that hold other 64 KiB entries. The two
+    # SRAM ports cannot start the third lookup by t+2, so the last refills in t+5. That
+    # missed target is on the known-issues list, so these figures are reported and not
+    # required.
     def many_probes(flagged_ports, napot=False):
         async def prepare():
             misses = []
@@ -605,9 +606,9 @@ async def l2_hit_target(dut):
     # Misses of consecutive cycles that need more probes and lookups than the two SRAM
     # ports give over their window: the three ports missing in t and t+1 with seven
     # probes (the fetch page of t in a set that holds a 64 KiB entry), and in t, t+1 and
-    # t+2 with one probe each, nine lookups. The specification expects one miss of the
-    # last cycle to refill a cycle late, a missed target on the known-issues list, so
-    # these figures are reported and not required.
+    # t+2 with one probe each, nine lookups. One miss of the last cycle refills a cycle
+    # late, a missed target on the known-issues list, so these figures are reported and
+    # not required.
     def consecutive_three_ports(cycles, flagged_fetch):
         async def prepare():
             misses = []
@@ -3421,19 +3422,25 @@ async def napot_entry_written_during_lookup(dut):
                                    pages.new(PageSize.SIZE_64K))
 
     # A load walks a 64 KiB page into a set that held no 64 KiB entry. A fetch of the
-    # page misses in the instruction TLB near the walk's fill, beside a store whose L2
-    # hit needs both probes, so that the fetch's lookup can wait in its channel while
-    # the fill writes the entry. Its 64 KiB flag may miss the entry, and it then walks
-    # again. Either way the page translates as the tables say, and it hits in both
-    # first-level TLBs afterwards.
+    # page misses in the instruction TLB near the walk's fill, one cycle after fetch,
+    # load and store misses on other 64 KiB pages that hit in the L2 and need both probes
+    # each. The fetch is second in its channel behind that fetch, so its lookup can wait
+    # there while the fill writes the entry. Its 64 KiB flag may then miss the entry, and
+    # it walks again. Either way the page translates as the tables say, and it hits in
+    # both first-level TLBs afterwards. The miss's lookup is not seen at the ports, so the
+    # placements are swept across the fill.
     problems = []
     walked_again = []
     napot = []
-    busy = [pages.new(PageSize.SIZE_64K) for _ in range(17)]
-    for va in busy:
-        await pages.in_l2(STORE, va)
+    offsets = range(-12, 5)
+    busy = []
+    for _ in offsets:
+        group = [(port, pages.new(PageSize.SIZE_64K)) for port in (FETCH, LOAD, STORE)]
+        for port, va in group:
+            await pages.in_l2(port, va)
+        busy.append(group)
     await bench.drain()
-    for index, offset in enumerate(range(-12, 5)):
+    for group, offset in zip(busy, offsets):
         va = pages.new(PageSize.SIZE_64K)
         napot.append(va)
         # A fetch address whose 4 KiB probe reads another set than the 64 KiB probe
@@ -3441,17 +3448,18 @@ async def napot_entry_written_during_lookup(dut):
         mark = len(bench.reads[node].log)
         start = bench.cycle + 3
         load = core.load(va + 0x10, at_cycle=start)
-        fetch = core.fetch(fetch_va + 0x20, at_cycle=start + walk + offset)
-        store = core.store(busy[index] + 0x30, at_cycle=start + walk + offset)
-        await answered_all(env, [load, fetch, store])
+        ahead = [core.request(port, page + 0x30, at_cycle=start + walk + offset)
+                 for port, page in group]
+        fetch = core.fetch(fetch_va + 0x20, at_cycle=start + walk + offset + 1)
+        await answered_all(env, [load, fetch] + ahead)
         reads = sum(len(leaf_reads_since(env, node, space, va + slot * KB4, mark))
                     for slot in range(16))
         if reads > 1:
             walked_again.append(offset)
-        name = f"fetch {offset:+d} cycles from the walk's answer"
-        dut._log.info("%s: load %d-%d, fetch %d-%d, store %d-%d, %d leaf reads", name,
+        name = f"fetch {offset + 1:+d} cycles from the walk's answer"
+        dut._log.info("%s: load %d-%d, fetch %d-%d, misses ahead %s, %d leaf reads", name,
                       load.accept_cycle, load.resp_cycle, fetch.accept_cycle, fetch.resp_cycle,
-                      store.accept_cycle, store.resp_cycle, reads)
+                      [(request.accept_cycle, request.resp_cycle) for request in ahead], reads)
         for port, address in ((FETCH, fetch_va + 0x40), (LOAD, va + 0x48)):
             again = await translated(env, node, port, address)
             if again.latency != 1:
@@ -3471,5 +3479,101 @@ async def napot_entry_written_during_lookup(dut):
             problems.append(f"{va:#x}: expected an L2 hit once the instruction TLB had dropped "
                             f"it, got {again.describe()}")
     dut._log.info("fetches that walked again, by offset: %s", walked_again)
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def fill_pending_across_shootdown(dut):
+    env = await begin(dut, 154, watchdog=160000)
+    node = 1
+    owner = 5
+    bench = env.bench
+    core = bench.cores[node]
+    read = bench.reads[node]
+    host = env.space(0, S1Mode.SV39, GMode.BARE, asid=35)
+    await env.select(node, host)
+    next_va = iter(range(0xF200_0000, 0xF240_0000, KB4))
+
+    def shared(state):
+        # One page a page-entry word, so that every walk reads its own word
+        pa = env.data()
+        for _ in range(3):
+            env.data()
+        va = next(next_va)
+        env.own_page(pa, KB4, owner, key=owner, state=state, uniform=False)
+        host.map(va, pa, PageSize.SIZE_4K, "rw")
+        return va, pa
+
+    await env.flush_ownership()
+    await translated(env, node, LOAD, shared(OwnState.SHARED_READ)[0])
+    await bench.drain()
+
+    # A host load walks a page of enclave 5 that the host may read. The monitor then
+    # makes the page private to enclave 5 and shoots enclave 5 down, with the write placed
+    # from a few cycles before the walk's answer to several after it. A bump waits until
+    # a checked walk result has been loaded, so the bumps fall from the cycle after the
+    # answer on, while the walk's fill into the L2 may still wait. A fill not written when
+    # the bump takes effect is dropped, so after DONE a host load of the page walks again
+    # and faults. Store hits on another shared page of enclave 5 show the bump cycle. In
+    # the second sweep a host walk of another page, accepted a cycle earlier, puts its
+    # own fill ahead of this one, so that this fill waits longer.
+    problems = []
+    seen = []
+    walk = 100
+    delay = 0
+    plan = [(None, False)] + [(offset, ahead) for ahead in (False, True)
+                              for offset in range(-4, 9)]
+    for offset, ahead in plan:
+        page, pa = shared(OwnState.SHARED_READ)
+        watch, _ = shared(OwnState.SHARED_WRITE)
+        other = next(next_va)
+        other_pa = env.data()
+        for _ in range(3):
+            env.data()
+        env.own_page(other_pa, KB4, 0, key=1, uniform=False)
+        host.map(other, other_pa, PageSize.SIZE_4K, "rw")
+        await env.flush_ownership()
+        await translated(env, node, STORE, watch)
+        await bench.drain()
+        old_epoch = env.model.epoch(node, owner)
+        word = env.own.page_entry_address(pa) & ~7
+        mark = len(read.log)
+        start = bench.cycle + 4
+        if ahead:
+            core.load(other + 0x10, at_cycle=start - 1)
+        load = core.load(page + 0x10, at_cycle=start)
+        issue = start + 250 if offset is None else start + walk + offset - delay
+        stream = [core.store(watch + 8 * step, at_cycle=issue - 4 + step) for step in range(30)]
+        # The walk checks the page before the entry changes
+        await bench.wait_for(lambda: any(item["addr"] & ~7 == word for item in read.log[mark:]),
+                             walk + 40, "the ownership read of the page")
+        env.set_own_entry(pa, owned_by(owner, key=owner, state=OwnState.PRIVATE))
+        await local_shootdown_at(env, node, owner, issue)
+        await answered_all(env, [load] + stream)
+        bump = bump_cycle_of_stream(stream, old_epoch)
+        if bump is None:
+            problems.append(f"placement {offset}: the store stream did not show the bump cycle")
+            await env.wait_done(node)
+            continue
+        if offset is None:
+            # Calibration: the walk's latency and the bump's delay after the write
+            walk = load.latency
+            delay = bump - issue
+            await env.wait_done(node)
+            continue
+        where = bump - load.resp_cycle
+        seen.append(where)
+        record = await env.wait_done(node)
+        after = await env.access(node, LOAD, page + 0x18)
+        dut._log.info("bump %+d cycles from the walk's answer%s, DONE in %d: first load "
+                      "%s; after DONE %s", where, ", another fill ahead" if ahead else "",
+                      record["done_cycle"], load.describe(), after.describe())
+        if load.fault or not after.fault:
+            problems.append(f"bump {where:+d} cycles from the walk's answer: expected a "
+                            f"translation before and a fault after DONE, got "
+                            f"{load.describe()} and {after.describe()}")
+    require(env, seen and min(seen) <= 1 and max(seen) >= 6,
+            f"the bumps fell only {sorted(seen)} cycles from the walk's answer")
     require(env, not problems, "; ".join(problems))
     await env.finish()
