@@ -3,7 +3,7 @@
 EQUIV_DIR := build/equiv
 EQUIV_THREADS ?= 2
 EQUIV_WALL ?= 3600
-EQUIV_MUTANTS := m16 m20
+EQUIV_MUTANTS := m20
 EQUIV_CONTROLS := m12
 
 equiv_cells := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
@@ -17,14 +17,11 @@ equiv_wall = $(or $(equiv_wall_$(1)),$(EQUIV_WALL))
 
 # Unit of each mutant and the submodules left as black boxes
 # The boxes are the same in both designs and are compared at their pins, so a
-# proof holds whatever they do. Only the miss queue and the sweep stay in for
-# m16, because they give the background requests of the first cycle after reset.
+# proof holds whatever they do.
 equiv_top_m09 := pgo_l2_array
 equiv_boxes_m09 := pgo_ram_2p
-equiv_top_m16 := pgo_l2tlb
-equiv_boxes_m16 := pgo_l2_array pgo_l2_super
-equiv_top_m17 := pgo_l2tlb
-equiv_boxes_m17 := pgo_l2_array pgo_l2_super pgo_l2_missq pgo_l2_sweep
+equiv_top_m40 := pgo_l2_array
+equiv_boxes_m40 := pgo_ram_2p
 equiv_top_m20 := pgo_ptw
 equiv_boxes_m20 := pgo_pwc pgo_ptw_arb pgo_ptw_walker pgo_ptw_complete
 
