@@ -54,19 +54,19 @@ module pgo_ptw_walker
     output handover_t walker_slot_o
 );
 
-  typedef enum logic [4:0] {
-    WALK_IDLE      = 5'd0,
-    WALK_START     = 5'd1,
-    S1_LOOKUP      = 5'd2,
-    S1_LOOKUP_WAIT = 5'd3,
-    S1_TABLE       = 5'd4,
-    S1_CHECK       = 5'd5,
-    S1_CHECK_WAIT  = 5'd6,
-    S1_READ        = 5'd7,
-    S1_READ_WAIT   = 5'd8,
-    S1_DECODE      = 5'd9,
-    G_TRANSLATE    = 5'd10,
-    WALK_HANDOVER  = 5'd11
+  typedef enum logic [3:0] {
+    WALK_IDLE      = 4'd0,
+    WALK_START     = 4'd1,
+    S1_LOOKUP      = 4'd2,
+    S1_LOOKUP_WAIT = 4'd3,
+    S1_TABLE       = 4'd4,
+    S1_CHECK       = 4'd5,
+    S1_CHECK_WAIT  = 4'd6,
+    S1_READ        = 4'd7,
+    S1_READ_WAIT   = 4'd8,
+    S1_DECODE      = 4'd9,
+    G_TRANSLATE    = 4'd10,
+    WALK_HANDOVER  = 4'd11
   } walker_state_e;
 
   walker_state_e                   state_q;

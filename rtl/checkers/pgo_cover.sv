@@ -212,10 +212,10 @@ bind pgo_top pgo_cover u_cover (
     .sdn_epoch_bump_valid(sdn_epoch_bump_valid),
     .wrap_wait           (u_epoch.park_from_port),
     .walker_restart      ({
-      (u_ptw.gen_walker[3].u_walker.state_q != 5'd0) && (u_ptw.gen_walker[3].u_walker.state_d == 5'd1),
-      (u_ptw.gen_walker[2].u_walker.state_q != 5'd0) && (u_ptw.gen_walker[2].u_walker.state_d == 5'd1),
-      (u_ptw.gen_walker[1].u_walker.state_q != 5'd0) && (u_ptw.gen_walker[1].u_walker.state_d == 5'd1),
-      (u_ptw.gen_walker[0].u_walker.state_q != 5'd0) && (u_ptw.gen_walker[0].u_walker.state_d == 5'd1)
+      (u_ptw.gen_walker[3].u_walker.state_q != 4'd0) && (u_ptw.gen_walker[3].u_walker.state_d == 4'd1),
+      (u_ptw.gen_walker[2].u_walker.state_q != 4'd0) && (u_ptw.gen_walker[2].u_walker.state_d == 4'd1),
+      (u_ptw.gen_walker[1].u_walker.state_q != 4'd0) && (u_ptw.gen_walker[1].u_walker.state_d == 4'd1),
+      (u_ptw.gen_walker[0].u_walker.state_q != 4'd0) && (u_ptw.gen_walker[0].u_walker.state_d == 4'd1)
     }),
     .completion_restart  (u_ptw.slot_restart_grant != '0),
     .announce_state      (u_sdn.u_ring.announce_q),
