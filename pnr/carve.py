@@ -155,21 +155,23 @@ def split_concatenation(text):
 
 
 def parse_instance(statement):
-    match = re.match(r"^(" + IDENT + r")\s+(" + IDENT + r")\s*\((.*)\)$", statement, flags=re.S)
+    # A box built from a parameterized module keeps its parameters for the restore.
+    match = re.match(r"^(" + IDENT + r")(?:\s+|\s*(#\s*\(.*?\)\)\s*))(" + IDENT + r")\s*\((.*)\)$", statement, flags=re.S)
     if not match:
         return None
+    parameters = (match.group(2) or "").strip()
     pins = {}
-    for pin in re.finditer(r"\.([A-Za-z_][A-Za-z0-9_$]*)\s*\(", match.group(3)):
+    for pin in re.finditer(r"\.([A-Za-z_][A-Za-z0-9_$]*)\s*\(", match.group(4)):
         depth = 1
         index = pin.end()
         while depth:
-            if match.group(3)[index] == "(":
+            if match.group(4)[index] == "(":
                 depth += 1
-            elif match.group(3)[index] == ")":
+            elif match.group(4)[index] == ")":
                 depth -= 1
             index += 1
-        pins[pin.group(1)] = match.group(3)[pin.end():index - 1].strip()
-    return net_name(match.group(1)), net_name(match.group(2)), pins
+        pins[pin.group(1)] = match.group(4)[pin.end():index - 1].strip()
+    return net_name(match.group(1)), net_name(match.group(3)), pins, parameters
 
 
 def bit_text(bit):
@@ -190,7 +192,7 @@ def carve(netlist, boxes, directions, map_path):
             carved[instance[1]] = instance
         else:
             kept.append(statement)
-    missing = set(boxes) - {cell for cell, _, _ in carved.values()}
+    missing = set(boxes) - {instance[0] for instance in carved.values()}
     if missing:
         raise NetlistError(f"no instance of {', '.join(sorted(missing))} in {netlist}")
 
@@ -210,8 +212,8 @@ def carve(netlist, boxes, directions, map_path):
     removed_outputs = set()
     record = {"module": module.name, "instances": []}
     count = 0
-    for instance_name, (cell, _, pins) in sorted(carved.items()):
-        entry = {"cell": cell, "name": instance_name, "pins": {}}
+    for instance_name, (cell, _, pins, parameters) in sorted(carved.items()):
+        entry = {"cell": cell, "name": instance_name, "parameters": parameters, "pins": {}}
         for pin, expression in pins.items():
             bits = module.bits_of(expression)
             if pin in KEPT_PINS or not bits:
@@ -220,7 +222,8 @@ def carve(netlist, boxes, directions, map_path):
             direction = directions.get(cell, {}).get(pin)
             if direction is None:
                 raise NetlistError(f"direction of {cell}.{pin} is not known")
-            port = f"{'from' if direction == 'output' else 'to'}_{instance_name}_{pin}"
+            # Generate-loop names such as gen_walker[0].u_walker become plain identifiers.
+            port = f"{'from' if direction == 'output' else 'to'}_{re.sub(r'[^A-Za-z0-9_]', '_', instance_name)}_{pin}"
             port_bits = []
             for bit in bits:
                 # Bits on the module's own ports stay connected to them
@@ -295,7 +298,8 @@ def restore(netlist, map_path):
         pins = []
         for pin, texts in entry["pins"].items():
             pins.append(f".{pin}({{ {', '.join(texts)} }})" if texts else f".{pin}()")
-        lines.append(f"  {entry['cell']} {entry['name']} ( " + ", ".join(pins) + " );")
+        parameters = entry.get("parameters", "")
+        lines.append(f"  {entry['cell']} {parameters + ' ' if parameters else ''}{written_name(entry['name'])} ( " + ", ".join(pins) + " );")
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
 

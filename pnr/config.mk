@@ -40,7 +40,7 @@ export POST_FINAL_REPORT_TCL = $(pnr_here)/signoff.tcl
 # Unit sizes
 # Small units keep the default utilization. The TLBs and walkers are mostly
 # flops in wide compare trees and get more room to route.
-ifneq ($(filter pgo_itlb pgo_dtlb pgo_ptw pgo_ptw_walker pgo_own pgo_l2_super,$(PNR_UNIT)),)
+ifneq ($(filter pgo_itlb pgo_dtlb pgo_ptw pgo_ptw_walker pgo_pwc pgo_ptw_rest pgo_own pgo_l2_super,$(PNR_UNIT)),)
 export CORE_UTILIZATION = 40
 endif
 
