@@ -44,6 +44,14 @@ ifneq ($(filter pgo_itlb pgo_dtlb pgo_ptw pgo_ptw_walker pgo_pwc pgo_ptw_rest pg
 export CORE_UTILIZATION = 40
 endif
 
+# The rest of the walkers' unit meets the walkers and the walk caches on
+# about 5,300 pins, more than the edge of a die sized for its cells holds.
+ifeq ($(PNR_UNIT),pgo_ptw_rest)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 1400 1400
+export CORE_AREA = 20 20 1380 1380
+endif
+
 # Parts of the L2 with few cells and wide ports
 # The rest of the L2 meets the other three parts on about 4,000 pins and
 # the miss queue has about 1,700, so their dies are sized for the pins.
