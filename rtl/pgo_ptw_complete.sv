@@ -56,14 +56,15 @@ module pgo_ptw_complete
 
   localparam logic [READ_TAG_W-1:0] TAG = READ_TAG_W'(WALKERS + INDEX);
 
-  slot_state_e  state_q;
-  slot_state_e  state_d;
-  logic         stale_q;
-  logic         stale_seen;
-  logic         take;
-  walk_req_t    req_q;
-  walk_result_t result_q;
-  logic         own_take;
+  slot_state_e              state_q;
+  slot_state_e              state_d;
+  logic                     stale_q;
+  logic                     stale_seen;
+  logic                     take;
+  logic         [VPN_W-1:0] vpn_q;
+  xlate_ctx_t               ctx_q;
+  walk_result_t             result_q;
+  logic                     own_take;
 
   assign stale_seen = stale_q || ptw_slot_stale_i;
   assign take       = walker_slot_valid_i && ((state_q == SLOT_FREE) || (state_q == SLOT_WALKING));
@@ -131,28 +132,32 @@ module pgo_ptw_complete
   // Walk and its result
   always_ff @(posedge clk_i) begin
     if (take) begin
-      req_q    <= walker_slot_i.req;
+      vpn_q    <= walker_slot_i.req.vpn;
+      ctx_q    <= walker_slot_i.req.ctx;
       result_q <= walk_result(walker_slot_i);
     end else if (own_take) begin
       result_q <= own_result(result_q, own_slot_resp_i);
     end
   end
 
-  assign slot_own_req_valid_o   = state_q == SLOT_CHECK;
-  assign slot_own_req_o.tag     = TAG;
-  assign slot_own_req_o.ppn     = result_q.entry.ppn;
-  assign slot_own_req_o.enclave = req_q.ctx.enclave;
-  assign slot_own_req_o.kind    = CHECK_DATA;
+  assign slot_own_req_valid_o     = state_q == SLOT_CHECK;
+  assign slot_own_req_o.tag       = TAG;
+  assign slot_own_req_o.ppn       = result_q.entry.ppn;
+  assign slot_own_req_o.enclave   = ctx_q.enclave;
+  assign slot_own_req_o.kind      = CHECK_DATA;
 
-  assign slot_restart_valid_o   = state_q == SLOT_RESTART;
-  assign slot_restart_req_o     = req_q;
+  assign slot_restart_valid_o     = state_q == SLOT_RESTART;
+  // Only walks of this slot's own queue index reach it, so the index is not stored.
+  assign slot_restart_req_o.index = MQ_INDEX_W'(INDEX);
+  assign slot_restart_req_o.vpn   = vpn_q;
+  assign slot_restart_req_o.ctx   = ctx_q;
 
-  assign slot_ptw_ctx_o         = req_q.ctx;
+  assign slot_ptw_ctx_o           = ctx_q;
 
   // A result in SLOT_RESPOND has its data page checked, or needs no check
-  assign slot_ready_o           = state_q == SLOT_RESPOND;
-  assign slot_resp_valid_o      = slot_ready_o;
-  assign slot_result_o          = result_q;
-  assign slot_busy_o            = state_q != SLOT_FREE;
+  assign slot_ready_o             = state_q == SLOT_RESPOND;
+  assign slot_resp_valid_o        = slot_ready_o;
+  assign slot_result_o            = result_q;
+  assign slot_busy_o              = state_q != SLOT_FREE;
 
 endmodule
