@@ -155,7 +155,7 @@ def split_concatenation(text):
 
 
 def parse_instance(statement):
-    # A box built from a parameterized module keeps its parameters for the restore.
+    # A box built from a parameterized module is marked, so that the restore can name its module.
     match = re.match(r"^(" + IDENT + r")(?:\s+|\s*(#\s*\(.*?\)\)\s*))(" + IDENT + r")\s*\((.*)\)$", statement, flags=re.S)
     if not match:
         return None
@@ -276,8 +276,28 @@ def carve(netlist, boxes, directions, map_path):
     return "\n".join(lines) + "\n"
 
 
-def restore(netlist, map_path):
+def reference_cells(reference, names):
+    """Module name of each named instance in the reference netlist."""
+    cells = {}
+    if reference is None:
+        return cells
+    wanted = {written_name(name).strip(): name for name in names}
+    for line in reference.read_text().splitlines():
+        words = line.split()
+        if len(words) >= 2 and words[1] in wanted:
+            cells[wanted[words[1]]] = words[0]
+    return cells
+
+
+def restore(netlist, map_path, reference=None):
     record = json.loads(map_path.read_text())
+    # The reference gives a parameterized box a module name of its own, and
+    # the restored netlist must name the same module.
+    parameterized = [entry["name"] for entry in record["instances"] if entry.get("parameters")]
+    renamed = reference_cells(reference, parameterized)
+    missing = set(parameterized) - set(renamed)
+    if missing:
+        raise NetlistError(f"no module name in the reference for {', '.join(sorted(missing))}")
     module = Module(netlist.read_text())
     new_ports = {port["name"] for port in record["ports"]}
     header = [port for port in module.header if port not in new_ports]
@@ -298,8 +318,8 @@ def restore(netlist, map_path):
         pins = []
         for pin, texts in entry["pins"].items():
             pins.append(f".{pin}({{ {', '.join(texts)} }})" if texts else f".{pin}()")
-        parameters = entry.get("parameters", "")
-        lines.append(f"  {entry['cell']} {parameters + ' ' if parameters else ''}{written_name(entry['name'])} ( " + ", ".join(pins) + " );")
+        cell = renamed.get(entry["name"], entry["cell"])
+        lines.append(f"  {cell} {written_name(entry['name'])} ( " + ", ".join(pins) + " );")
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
 
@@ -327,6 +347,7 @@ def main():
     cut.add_argument("--box", action="append", required=True)
     cut.add_argument("--rtl", nargs="+", required=True, help="RTL files that define the boxes")
     back = commands.add_parser("restore", help="put the boxes back in place of their ports")
+    back.add_argument("--reference", type=Path, help="reference netlist that names the parameterized boxes")
     for command in (cut, back):
         command.add_argument("--map", type=Path, required=True)
         command.add_argument("netlist", type=Path)
@@ -336,7 +357,7 @@ def main():
         if args.command == "cut":
             text = carve(args.netlist, args.box, box_directions(args.rtl, args.box), args.map)
         else:
-            text = restore(args.netlist, args.map)
+            text = restore(args.netlist, args.map, args.reference)
     except (NetlistError, OSError, KeyError, ValueError) as error:
         print(f"carve: {error}", file=sys.stderr)
         return 1
