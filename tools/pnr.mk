@@ -101,16 +101,17 @@ pnr-equiv-%:
 	@test -f $(call pnr_results,$*)/6_final.v || { echo "pnr $*: no routed netlist, run make pnr-layout-$*"; exit 1; }
 	@rm -f $(call pnr_unit_dir,$*)/equivalence.status
 	@mkdir -p $(call pnr_unit_dir,$*)/check/in
-	@if [ -n "$(call pnr_boxes,$*)" ]; then \
-		$(PYTHON) pnr/carve.py restore --map $(call pnr_unit_dir,$*)/synth/carve.json \
-			$(call pnr_results,$*)/6_final.v $(call pnr_unit_dir,$*)/check/in/net.v || exit 1; \
-	else cp $(call pnr_results,$*)/6_final.v $(call pnr_unit_dir,$*)/check/in/net.v; fi
 	@gatesyn ref --top $(call pnr_top,$*) $(addprefix --blackbox ,$(call pnr_boxes,$*)) \
 		$(addprefix --lib ,$(pnr_libs)) $(addprefix -D,$(call pnr_defines,$*)) \
 		--findings $(call pnr_unit_dir,$*)/check/in/ref.findings -o $(call pnr_unit_dir,$*)/check/in/ref.v $(pnr_sources) \
 		> $(call pnr_unit_dir,$*)/check/ref.log 2>&1 || \
 		{ echo "failed: no reference" > $(call pnr_unit_dir,$*)/equivalence.status; \
 		echo "pnr $*: the reference was not written, see $(call pnr_unit_dir,$*)/check/ref.log"; exit 1; }
+	@if [ -n "$(call pnr_boxes,$*)" ]; then \
+		$(PYTHON) pnr/carve.py restore --map $(call pnr_unit_dir,$*)/synth/carve.json \
+			--reference $(call pnr_unit_dir,$*)/check/in/ref.v \
+			$(call pnr_results,$*)/6_final.v $(call pnr_unit_dir,$*)/check/in/net.v || exit 1; \
+	else cp $(call pnr_results,$*)/6_final.v $(call pnr_unit_dir,$*)/check/in/net.v; fi
 	@sed -e 's|@TOP@|$(call pnr_top,$*)|' -e "s|@LIBS@|$(pnr_lib_list)|" \
 		-e 's|@WALL@|$(PNR_EQUIV_WALL)|' -e 's|@THREADS@|$(PNR_CORES)|' \
 		tools/pnr/equiv.yaml > $(call pnr_unit_dir,$*)/check/job.yaml
