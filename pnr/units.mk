@@ -3,17 +3,18 @@
 # The walkers' unit stays past 40,000 cells after layout even at the reduced
 # sizes, so it is also laid out in three pieces: one walker (pgo_ptw_walker)
 # alone at full size, the walk caches (pgo_pwc) at the reduced sizes, and the
-# rest of the unit (completion slots, arbiters and the walk selection) at full
-# size with the walkers and the walk caches cut out as ports.
+# rest of the unit (completion slots and arbiters) at the reduced sizes with
+# the walkers and the walk caches cut out as ports.
 PNR_UNITS ?= pgo_regs pgo_epoch pgo_fault pgo_axi pgo_sdn pgo_own pgo_itlb pgo_dtlb pgo_ptw pgo_ptw_walker pgo_pwc pgo_ptw_rest pgo_l2tlb
 
 # Past 40,000 cells at full size. The L2 TLB is not among them, because its
 # 256 sets are fixed by the depth of the SRAM macros and no smaller size set
 # brings it under that figure.
-PNR_REDUCED_UNITS := pgo_itlb pgo_dtlb pgo_own pgo_ptw pgo_pwc
+PNR_REDUCED_UNITS := pgo_itlb pgo_dtlb pgo_own pgo_ptw pgo_pwc pgo_ptw_rest
 PNR_REDUCED_DEFINE := PGO_LAYOUT_SIZES
 
-# The walk caches alone hold about 52,000 cells at full size.
+# The walk caches alone hold about 52,000 cells at full size, and the rest
+# holds 41,657 after layout at full size.
 PNR_TOP_pgo_ptw_rest := pgo_ptw
 PNR_BOXES_pgo_ptw_rest := pgo_ptw_walker pgo_pwc
 
