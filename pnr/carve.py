@@ -207,6 +207,23 @@ def carve(netlist, boxes, directions, map_path):
     def top_port_of(bit):
         return bit[1] in top_ports
 
+    # An output of the module stays a port of the rest unless the boxes drive
+    # every bit of it. Box-driven bits of the others are cut like inner nets.
+    box_driven = {}
+    for cell, _, pins, _ in carved.values():
+        for pin, expression in pins.items():
+            if pin in KEPT_PINS or directions.get(cell, {}).get(pin) != "output":
+                continue
+            for bit in module.bits_of(expression):
+                if bit[0] == "net" and top_port_of(bit) and module.directions.get(bit[1]) == "output":
+                    box_driven.setdefault(bit[1], set()).add(bit[2])
+
+    def bit_count(name):
+        bounds = module.widths.get(name)
+        return 1 if bounds is None else abs(bounds[0] - bounds[1]) + 1
+
+    whole = {name for name, bits in box_driven.items() if len(bits) == bit_count(name)}
+
     new_ports = []
     added = []
     removed_outputs = set()
@@ -227,6 +244,10 @@ def carve(netlist, boxes, directions, map_path):
             port_bits = []
             for bit in bits:
                 # Bits on the module's own ports stay connected to them
+                if bit[0] == "net" and top_port_of(bit) and direction == "output" and bit[1] in box_driven \
+                        and bit[1] not in whole:
+                    port_bits.append(bit)
+                    continue
                 if bit[0] == "const" or top_port_of(bit):
                     if direction == "output" and bit[0] == "net":
                         removed_outputs.add(bit[1])
