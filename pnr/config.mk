@@ -52,32 +52,35 @@ export DIE_AREA = 0 0 1400 1400
 export CORE_AREA = 20 20 1380 1380
 endif
 
-# Parts of the L2 with few cells and wide ports
-# The rest of the L2 meets the other three parts on about 4,000 pins and
-# the miss queue has about 1,700, so their dies are sized for the pins.
+# Parts of the L2 with wide ports
+# The rest of the L2 is little more than the buffers of about 5,800 pins
+# that pass between the other three parts, so its pins take every track
+# and its die is sized for them. The answer stage has about 2,000 pins
+# beside the miss queue.
 ifeq ($(PNR_UNIT),pgo_l2tlb_rest)
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 1200 1200
 export CORE_AREA = 20 20 1180 1180
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
-ifeq ($(PNR_UNIT),pgo_l2_missq)
+ifeq ($(PNR_UNIT),pgo_l2_answer)
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 900 900
-export CORE_AREA = 20 20 880 880
+export DIE_AREA = 0 0 1000 1000
+export CORE_AREA = 20 20 980 980
 endif
 
-# L2 TLB, or its array alone, with the SRAM macros
+# L2 TLB, or its SRAM side alone, with the SRAM macros
 # Eighteen 256x32 dual-port macros in two columns of nine, with the logic
 # between the columns and in the channels. Each macro has one port's pins on
 # its top edge and the other's on its bottom edge, so every row keeps a channel.
-ifneq ($(filter pgo_l2tlb pgo_l2_array,$(PNR_UNIT)),)
+ifneq ($(filter pgo_l2tlb pgo_l2_sram,$(PNR_UNIT)),)
 export CORE_UTILIZATION =
 ifeq ($(PNR_UNIT),pgo_l2tlb)
 export DIE_AREA = 0 0 3100 3100
 export CORE_AREA = 40 40 3060 3060
 else
 # On a 2200 um die the array's read multiplexers left half of it short of
-# routing tracks in global routing, so the array gets the whole L2's die
+# routing tracks in global routing, so the SRAM side gets the whole L2's die
 # and spreads its cells evenly.
 export DIE_AREA = 0 0 3000 3000
 export CORE_AREA = 40 40 2960 2960

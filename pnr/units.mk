@@ -20,12 +20,16 @@ PNR_BOXES_pgo_ptw_rest := pgo_ptw_walker pgo_pwc
 
 # The L2 TLB is laid out in four parts, because as a whole (about 280,000
 # cells and 18 macros) its detailed routing had not finished after three
-# hours. The array holds the macros with their valid, owner and flag flops,
-# and the rest is the L2 with the three others cut out as ports.
-PNR_PARTS_pgo_l2tlb := pgo_l2_array pgo_l2_super pgo_l2_missq pgo_l2tlb_rest
+# hours. Each part is a module, and every lookup crosses a cut from or into
+# a register. The SRAM side holds the channels, the grant, the sweep, the
+# macros with their flop fields, the way compare and its outcome registers.
+# The superpage array registers its matches and outcome, the answer stage
+# holds the answer-cycle lanes and the miss queue, and the rest is the L2
+# with the three others cut out as ports.
+PNR_PARTS_pgo_l2tlb := pgo_l2_sram pgo_l2_super pgo_l2_answer pgo_l2tlb_rest
 PNR_TOP_pgo_l2tlb_rest := pgo_l2tlb
-PNR_BOXES_pgo_l2tlb_rest := pgo_l2_array pgo_l2_super pgo_l2_missq
+PNR_BOXES_pgo_l2tlb_rest := pgo_l2_sram pgo_l2_super pgo_l2_answer
 
 # Wall-clock limit of one layout in seconds
 PNR_TIMEOUT_pgo_l2tlb := 10800
-PNR_TIMEOUT_pgo_l2_array := 10800
+PNR_TIMEOUT_pgo_l2_sram := 10800

@@ -200,20 +200,20 @@ boundary 3.00 {own_epoch_busy ptw_epoch_busy tlb_epoch_busy itlb_epoch_busy dtlb
 boundary $register_broadcast {sdn_inval_valid sdn_inval l2_sdn_inval_ready}
 boundary $register_out l2_sdn_inval_busy
 
-# L1 offers to the L2 channel registers
+# L1 offers to the L2 channels
 # A new miss is offered in the cycle that it misses, so the offer follows
 # the core request (2.5 ns), the compare with every entry and the merge with
-# waiting slots, 5.5 ns in the L1. The L2 takes it into a channel register
+# waiting slots, 5.5 ns in the L1. The L2 takes it into its channel's queue
 # and reads its set's 64 KiB flag (a 256-to-1 read) in the remaining 4.2 ns.
 boundary 8.00 {tlb_l2_req_valid itlb_l2_req_valid dtlb_l2_req_valid}
 boundary 8.00 {tlb_l2_req itlb_l2_req dtlb_l2_req}
 
 # L2 ready, compare, announcement, walk result and wake-up
-# Ready is the grant of the registered channel requests. The compare cycle's
+# Ready is a compare of the channel's count register. The compare cycle's
 # lane, the walk result and the wake-up leave registers, and the
 # announcement reads the finished entry's slot masks through its index. The
 # L1 turns them into its ports' ready and its slot state.
-boundary 3.50 {l2_tlb_req_ready l2_itlb_req_ready l2_dtlb_req_ready}
+boundary $register_out {l2_tlb_req_ready l2_itlb_req_ready l2_dtlb_req_ready}
 boundary $register_out {l2_tlb_compare_valid l2_tlb_compare l2_tlb_lookup_valid}
 boundary $register_out {l2_tlb_walk_valid l2_tlb_walk_resp l2_tlb_wake_valid l2_tlb_wake}
 boundary $register_broadcast {l2_tlb_announce_valid l2_tlb_announce}
@@ -274,11 +274,15 @@ boundary $register_out {axi_fault_write_error fault_regs_status}
 boundary 2.50 axi_fault_write_ready
 
 # Parts of the L2 TLB
-# These apply when the L2 is laid out in parts. The array, the superpage
-# array and the miss queue are laid out alone with their own port names, and
-# the rest of the L2 meets them on ports named after the part's instance and
-# pin (from_ for the part's outputs, to_ for its inputs). Each line gives the
-# time at the cut, then the driving side's ports and the receiving side's.
+# These apply when the L2 is laid out in parts. The SRAM side, the
+# superpage array and the answer stage are laid out alone with their own
+# port names, and the rest of the L2 meets them on ports named after the
+# part's instance and pin (from_ for the part's outputs, to_ for its
+# inputs). Each line gives the time at the cut, then the driving side's
+# ports and the receiving side's. A signal between two parts passes
+# through the rest on its way, and we give the rest 1.0 ns for those
+# buffers and routes, so such a signal has two lines. A signal that goes
+# straight out of the L2 keeps the L2's own budget above.
 proc cut_budget {arrival outputs inputs} {
   global path_time
   set driving [get_ports -quiet $outputs]
@@ -290,79 +294,64 @@ proc cut_budget {arrival outputs inputs} {
     set_input_delay -max $arrival -clock clk_i $receiving
   }
 }
+set part_register_out 1.50
+set rest_passage 1.00
 
-# Array ports from the rest
-# Lookups take the ports from the grant of the channel registers, and the
-# sweep and the fill take what is left, so the addresses are ready 5.75 ns
-# in and the array fans them out to the 18 macros. The fill's way follows
-# the array's own victim answer (below) by 1.0 ns.
-cut_budget 5.75 {to_u_array_port_enable_i to_u_array_port_write_i to_u_array_port_set_i} \
-  {port_enable_i port_write_i port_set_i}
-cut_budget 5.75 to_u_array_port_entry_i port_entry_i
-cut_budget 8.00 to_u_array_port_way_i port_way_i
+# Channel heads to the superpage compare
+# The oldest request of each channel is a register of its queue. The
+# superpage array compares it with every entry and registers the matches.
+cut_budget $part_register_out head_req_o from_u_sram_head_req_o
+cut_budget [expr {$part_register_out + $rest_passage}] {to_u_super_probe_vpn_i to_u_super_probe_ctx_i} \
+  {probe_vpn_i probe_ctx_i}
 
-# Array read data
-# The macros give their data 5.3 ns after the clock at the slow corner, and
-# the rest compares the tags and registers the outcome. The valid bits are
-# read out of 1,024 flops spread over the array's die by the registered set,
-# which took about 7 ns in the array's layout, and the rest ANDs them into
-# each way's hit and then picks the entry. The two together need about half
-# a nanosecond more than the period, which this cut shares between them.
-# The set itself is a register.
-cut_budget 6.00 port_entry_o from_u_array_port_entry_o
-cut_budget 6.50 port_valid_o from_u_array_port_valid_o
-cut_budget $register_out port_set_o from_u_array_port_set_o
+# Lanes in their compare cycle
+# The lane registers of the SRAM side reach the L1 as the compare cycle's
+# slot, so the SRAM side gives them by the L2's register budget. Valid goes
+# straight to the other parts. The rest passes the request, stale mark and
+# channel on to the superpage search and the answer stage's registers.
+cut_budget $register_out lane_valid_o {search_valid_i lane_valid_i}
+cut_budget $part_register_out {lane_req_o lane_stale_o lane_channel_o} \
+  {from_u_sram_lane_req_o from_u_sram_lane_stale_o from_u_sram_lane_channel_o}
+cut_budget [expr {$part_register_out + $rest_passage}] \
+  {to_u_answer_lane_req_i to_u_answer_lane_stale_i to_u_super_search_skip_i to_u_super_search_channel_i} \
+  {lane_req_i lane_stale_i search_skip_i search_channel_i}
 
-# 64 KiB flags
-# The offered request's set reaches the array as part of the L1 offer, which
-# is valid 8.0 ns in. The array reads one of 256 flags in 2.0 ns, and the rest
-# registers it beside the request.
-cut_budget 8.00 {} flag_set_i
-cut_budget 10.00 flag_o from_u_array_flag_o
+# Outcomes in the answer cycle
+# Both outcomes leave registers. The answer stage decides the status from
+# their hit bits, and the rest selects the superpage entry ahead of the
+# SRAM one for the L2's answer port.
+cut_budget $part_register_out {hit_o entry_o} \
+  {from_u_sram_hit_o from_u_sram_entry_o from_u_super_hit_o from_u_super_entry_o}
+cut_budget [expr {$part_register_out + $rest_passage}] {to_u_answer_sram_hit_i to_u_answer_super_hit_i} \
+  {sram_hit_i super_hit_i}
 
-# Fill set, victim and hits
-# The fill's set comes from the miss queue's entry registers through the
-# fill pick. The array answers with the set's valid bits and pseudo-LRU
-# victim. Hits of the compare cycle follow the read data and the compare,
-# and the array registers them for the pseudo-LRU update.
-cut_budget 5.00 to_u_array_query_set_i query_set_i
-cut_budget 7.00 {query_valid_o query_victim_o} {from_u_array_query_valid_o from_u_array_query_victim_o}
-cut_budget 10.50 {to_u_array_touch_valid_i to_u_array_touch_set_i to_u_array_touch_way_i} \
-  {touch_valid_i touch_set_i touch_way_i}
+# Answer status
+# The answer stage follows the hit bits and that cycle's bump or
+# invalidation through the stale check and the miss queue's join, take or
+# refuse, 3.0 ns after the hit bits arrive. The rest passes the status to
+# the L2's answer port in what is left of its budget. Valid and the slot
+# are registers.
+cut_budget $register_out answer_valid_o {}
+cut_budget $part_register_out answer_slot_o from_u_answer_answer_slot_o
+cut_budget 5.00 answer_status_o from_u_answer_answer_status_o
 
-# Clears
-# The bump reaches the array straight from the L2's ports. The flush is a
-# sweep register, and the sweep's clears follow the read data through the
-# invalidation match.
-cut_budget $register_broadcast {} {bump_valid_i bump_i}
-cut_budget 3.50 to_u_array_flush_i flush_i
-cut_budget 9.50 to_u_array_sweep_clear_i sweep_clear_i
+# Fills
+# The miss queue's fill flags are decodes of its entry registers and the
+# entries are registers. The SRAM side and the superpage array each pick
+# the oldest fill of their own kind, load it into their fill registers and
+# free the queue entry in the same cycle. The pick is held off by the
+# broadcast, and the rest ORs the two frees before the queue registers them.
+cut_budget $register_out {fill_sram_o fill_super_o} {from_u_answer_fill_sram_o from_u_answer_fill_super_o}
+cut_budget [expr {$register_out + $rest_passage}] {to_u_sram_fill_sram_i to_u_super_fill_super_i} \
+  {fill_sram_i fill_super_i}
+cut_budget $part_register_out fill_entry_o from_u_answer_fill_entry_o
+cut_budget [expr {$part_register_out + $rest_passage}] {to_u_sram_fill_entry_i to_u_super_fill_entry_i} \
+  fill_entry_i
+cut_budget 4.50 fill_release_o {from_u_sram_fill_release_o from_u_super_fill_release_o}
+cut_budget [expr {4.50 + $rest_passage}] to_u_answer_fill_release_i fill_release_i
 
-# Superpage array
-# Every channel register is compared with all 64 entries, and the lanes'
-# valid, skip and channel are registers. The search answer is the registered
-# match masked by the valid bits, the lowest match picked and its entry read
-# out, 6.0 ns in like the SRAM data it is picked with. A fill is picked among
-# the miss queue's entry registers and held off by the broadcast.
-cut_budget $register_broadcast {to_u_super_probe_vpn_i to_u_super_probe_ctx_i} {probe_vpn_i probe_ctx_i}
-cut_budget $register_out {to_u_super_search_valid_i to_u_super_search_skip_i to_u_super_search_channel_i} \
-  {search_valid_i search_skip_i search_channel_i}
-cut_budget 6.00 {search_hit_o search_entry_o} {from_u_super_search_hit_o from_u_super_search_entry_o}
-cut_budget 4.00 to_u_super_fill_valid_i fill_valid_i
-cut_budget 4.50 to_u_super_fill_entry_i fill_entry_i
-cut_budget 3.50 to_u_super_inval_valid_i inval_valid_i
-cut_budget $register_broadcast {} inval_i
-
-# Miss queue
-# Lookups come from the answer registers. Whether a lookup missed follows
-# the broadcast through the covering compare, and the queue's join, take or
-# refuse follows that by 2.1 ns, so the status leaves the L2 later than the
-# L2's budget above and this cut puts the whole shortfall at the L2's port.
-# Freed fills and staleness only reach the queue's registers. The fill
-# entries are registers of the queue, and its fill requests decode them.
-cut_budget $register_out {to_u_missq_lookup_valid_i to_u_missq_lookup_req_i} {lookup_valid_i lookup_req_i}
-cut_budget 4.30 to_u_missq_miss_valid_i miss_valid_i
-cut_budget 4.75 {to_u_missq_stale_i to_u_missq_fill_release_i} {stale_i fill_release_i}
-cut_budget 6.40 miss_status_o from_u_missq_miss_status_o
-cut_budget $register_out fill_entry_o from_u_missq_fill_entry_o
-cut_budget 2.50 {fill_sram_o fill_super_o} {from_u_missq_fill_sram_o from_u_missq_fill_super_o}
+# Bumps and invalidations
+# The broadcast reaches every part straight from the L2's ports, and the
+# SRAM side's invalidation ready is a sweep register that the L2 also
+# drives out.
+cut_budget $register_broadcast {} {bump_valid_i bump_i inval_i inval_ready_i}
