@@ -339,16 +339,18 @@ cut_budget 5.00 answer_status_o from_u_answer_answer_status_o
 # The miss queue's fill flags are decodes of its entry registers and the
 # entries are registers. The SRAM side and the superpage array each pick
 # the oldest fill of their own kind, load it into their fill registers and
-# free the queue entry in the same cycle. The pick is held off by the
-# broadcast, and the rest ORs the two frees before the queue registers them.
+# free the queue entry in the same cycle. The SRAM side also picks a walk
+# result in the cycle that it arrives (6.0 ns in), so its free follows that
+# pick by 1.5 ns. The pick is held off by the broadcast, and the rest ORs the
+# two frees before the queue registers them.
 cut_budget $register_out {fill_sram_o fill_super_o} {from_u_answer_fill_sram_o from_u_answer_fill_super_o}
 cut_budget [expr {$register_out + $rest_passage}] {to_u_sram_fill_sram_i to_u_super_fill_super_i} \
   {fill_sram_i fill_super_i}
 cut_budget $part_register_out fill_entry_o from_u_answer_fill_entry_o
 cut_budget [expr {$part_register_out + $rest_passage}] {to_u_sram_fill_entry_i to_u_super_fill_entry_i} \
   fill_entry_i
-cut_budget 4.50 fill_release_o {from_u_sram_fill_release_o from_u_super_fill_release_o}
-cut_budget [expr {4.50 + $rest_passage}] to_u_answer_fill_release_i fill_release_i
+cut_budget 7.50 fill_release_o {from_u_sram_fill_release_o from_u_super_fill_release_o}
+cut_budget [expr {7.50 + $rest_passage}] to_u_answer_fill_release_i fill_release_i
 
 # Bumps and invalidations
 # The broadcast reaches every part straight from the L2's ports, and the
