@@ -218,21 +218,19 @@ boundary $register_out {l2_tlb_compare_valid l2_tlb_compare l2_tlb_lookup_valid}
 boundary $register_out {l2_tlb_walk_valid l2_tlb_walk_resp l2_tlb_wake_valid l2_tlb_wake}
 boundary $register_broadcast {l2_tlb_announce_valid l2_tlb_announce}
 
-# Answer cycle and epoch capture
-# One chain runs from the bump and invalidation broadcast through the L2's
-# answer, the L1's answer select, the epoch unit's read and back through the
-# L1 into the core response, which the core needs 5.0 ns before its clock.
-# These shares use the whole period. The L2 drives the entry from its answer
-# registers and decides the status 1.0 ns after the broadcast. The L1 decodes
-# the status, checks the entry and picks each port's answer and enclave in
-# 2.0 ns. The epoch unit reads that enclave's epoch in 1.5 ns and returns it
-# for the response, and adds the capture to a counter register in the 6.7 ns
-# left to it. The drained flags to the ring node follow a capture by 2.0 ns.
-boundary 3.50 l2_tlb_lookup_resp
-boundary 5.50 {tlb_epoch_capture_valid itlb_epoch_capture_valid dtlb_epoch_capture_valid}
-boundary 5.50 {tlb_epoch_capture_enclave itlb_epoch_capture_enclave dtlb_epoch_capture_enclave}
-boundary 7.00 {epoch_tlb_capture_epoch epoch_itlb_capture_epoch epoch_dtlb_capture_epoch}
-boundary 7.50 epoch_sdn_prev_zero
+# Answer cycle and counts
+# The L2's answer status follows the bump and invalidation broadcast and the
+# outcome registers of its parts through the stale check and the miss
+# queue's join, take or refuse, and the entry is one select of two outcome
+# registers. Both are valid 6.0 ns in. The L1 decodes the status, checks the
+# entry, picks each port's answer, reads the tag from its own copy of the
+# epochs and loads the response register in the 6.2 ns left. The response
+# register feeds the core and, in the next cycle, the epoch unit's count,
+# and the drained flags to the ring node decode the epoch unit's counter and
+# bump registers.
+boundary 6.00 l2_tlb_lookup_resp
+boundary $register_broadcast {tlb_epoch_count_valid tlb_epoch_count_tag}
+boundary 5.00 epoch_sdn_prev_zero
 
 # Violation log records
 # The L1 registers each record a cycle after its faulting response, and the
