@@ -1059,28 +1059,39 @@ period. A register's output counts as valid 2.0 ns after the clock, or
 the L2's registers at 2.0 ns, and the L1 has the rest to answer the core,
 which wants its response 5.0 ns before the clock, and to update its slots.
 
-Three boundaries have logic on both sides, and each of their shares is
+Two boundaries have logic on both sides, and each of their shares is
 tighter than the logic behind it:
 
 * The L1 offers a new miss in the cycle it misses, so the offer follows the
   core's request (valid at 2.5 ns), the compare with every entry and the
   merge with waiting slots, and is valid at 8.0 ns. The L2 then has 4.2 ns
-  to take it into a channel register and read the set's 64 KiB flag.
-* The L2's answer status follows the bump and invalidation broadcast
-  through the covering compare and the miss queue's join, take or refuse,
-  so it does not come from registers alone. Its budget is 1.0 ns after the
-  broadcast.
-* The epoch capture runs from that status through the L1's answer select
-  (2.0 ns), the epoch unit's read of the enclave's epoch (1.5 ns) and back
-  through the L1 into the core response.
+  to take it into its channel's queue and read the set's 64 KiB flag.
+* The L2's answer status follows that cycle's bump or invalidation and the
+  hit bits of the two outcome registers through the stale check and the
+  miss queue's join, take or refuse, so it does not come from registers
+  alone. The status and the entry are valid at 6.0 ns, and the L1 has the
+  remaining 6.2 ns to check the entry, pick each port's answer, read the tag
+  from its own copy of the epochs and load the response register.
+
+Every response and ready now leaves a register of the L1, so nothing of the
+answer chain reaches the core's ports or the epoch unit in that cycle. The
+epoch unit counts a response from the response register in the next cycle,
+and it sees the register's output at 2.5 ns like any broadcast.
 
 The three-cycle lookup keeps the SRAM read data out of the L1. The data is
 valid at 6.0 ns (the macros give it 5.3 ns after the clock at the slow
-corner, by their timing library), and the L2 compares, picks and registers
-the outcome in the 6.2 ns left. The L2 is laid out in four parts: the array
-with its 18 macros and its valid, owner and flag flops, the superpage array,
-the miss queue, and the rest, from which the other three are cut out as
-ports. The constraints give each of those cuts a share in the same way.
+corner, by their timing library), and the SRAM side compares, picks and
+registers the outcome in the 6.2 ns left. The macro pins come from
+registers through at most the grant's port select. The L2 is laid out in
+four parts, each a module: the SRAM side with the channels, the grant, the
+sweep, the 18 macros and their flop fields, the way compare and the outcome
+registers, the superpage array with its match and outcome registers, the
+answer stage with the miss queue, and the rest, from which the other three
+are cut out as ports. A lookup crosses every cut from or into a register.
+The constraints give each cut a share in the same way. A register's output
+counts as valid 1.5 ns after the clock at a part's edge, and the rest gets
+1.0 ns for the buffers and routes of a signal that passes from one part to
+another through it.
 
 The results below are at the slow corner unless a corner is named. The
 L1s were laid out on commit e190d18. The L2's parts were laid out a second
