@@ -1089,9 +1089,11 @@ registers, the superpage array with its match and outcome registers, the
 answer stage with the miss queue, and the rest, from which the other three
 are cut out as ports. A lookup crosses every cut from or into a register.
 The constraints give each cut a share in the same way. A register's output
-counts as valid 1.5 ns after the clock at a part's edge, and the rest gets
-1.0 ns for the buffers and routes of a signal that passes from one part to
-another through it.
+counts as valid 2.0 ns after the clock at a part's edge, as at a unit's,
+and the rest gets 0.5 ns for the buffers and routes of a signal that passes
+from one part to another through it. In the first layout of the superpage
+array, 1.5 ns at its edge missed by 0.37 ns, because its clock tree alone
+takes about 1.0 ns to reach the outcome registers.
 
 The results below are at the slow corner unless a corner is named. The
 L1s were laid out on commit e190d18. The L2's parts were laid out a second

@@ -278,9 +278,11 @@ boundary 2.50 axi_fault_write_ready
 # part's instance and pin (from_ for the part's outputs, to_ for its
 # inputs). Each line gives the time at the cut, then the driving side's
 # ports and the receiving side's. A signal between two parts passes
-# through the rest on its way, and we give the rest 1.0 ns for those
+# through the rest on its way, and we give the rest 0.5 ns for those
 # buffers and routes, so such a signal has two lines. A signal that goes
-# straight out of the L2 keeps the L2's own budget above.
+# straight out of the L2 keeps the L2's own budget above. A part's register
+# output counts as valid 2.0 ns in, like a unit's, because the clock tree
+# of the larger parts alone takes about 1.0 ns to reach the register.
 proc cut_budget {arrival outputs inputs} {
   global path_time
   set driving [get_ports -quiet $outputs]
@@ -292,14 +294,13 @@ proc cut_budget {arrival outputs inputs} {
     set_input_delay -max $arrival -clock clk_i $receiving
   }
 }
-set part_register_out 1.50
-set rest_passage 1.00
+set rest_passage 0.50
 
 # Channel heads to the superpage compare
 # The oldest request of each channel is a register of its queue. The
 # superpage array compares it with every entry and registers the matches.
-cut_budget $part_register_out head_req_o from_u_sram_head_req_o
-cut_budget [expr {$part_register_out + $rest_passage}] {to_u_super_probe_vpn_i to_u_super_probe_ctx_i} \
+cut_budget $register_out head_req_o from_u_sram_head_req_o
+cut_budget [expr {$register_out + $rest_passage}] {to_u_super_probe_vpn_i to_u_super_probe_ctx_i} \
   {probe_vpn_i probe_ctx_i}
 
 # Lanes in their compare cycle
@@ -308,9 +309,9 @@ cut_budget [expr {$part_register_out + $rest_passage}] {to_u_super_probe_vpn_i t
 # straight to the other parts. The rest passes the request, stale mark and
 # channel on to the superpage search and the answer stage's registers.
 cut_budget $register_out lane_valid_o {search_valid_i lane_valid_i}
-cut_budget $part_register_out {lane_req_o lane_stale_o lane_channel_o} \
+cut_budget $register_out {lane_req_o lane_stale_o lane_channel_o} \
   {from_u_sram_lane_req_o from_u_sram_lane_stale_o from_u_sram_lane_channel_o}
-cut_budget [expr {$part_register_out + $rest_passage}] \
+cut_budget [expr {$register_out + $rest_passage}] \
   {to_u_answer_lane_req_i to_u_answer_lane_stale_i to_u_super_search_skip_i to_u_super_search_channel_i} \
   {lane_req_i lane_stale_i search_skip_i search_channel_i}
 
@@ -318,9 +319,9 @@ cut_budget [expr {$part_register_out + $rest_passage}] \
 # Both outcomes leave registers. The answer stage decides the status from
 # their hit bits, and the rest selects the superpage entry ahead of the
 # SRAM one for the L2's answer port.
-cut_budget $part_register_out {hit_o entry_o} \
+cut_budget $register_out {hit_o entry_o} \
   {from_u_sram_hit_o from_u_sram_entry_o from_u_super_hit_o from_u_super_entry_o}
-cut_budget [expr {$part_register_out + $rest_passage}] {to_u_answer_sram_hit_i to_u_answer_super_hit_i} \
+cut_budget [expr {$register_out + $rest_passage}] {to_u_answer_sram_hit_i to_u_answer_super_hit_i} \
   {sram_hit_i super_hit_i}
 
 # Answer status
@@ -330,8 +331,8 @@ cut_budget [expr {$part_register_out + $rest_passage}] {to_u_answer_sram_hit_i t
 # the L2's answer port in what is left of its budget. Valid and the slot
 # are registers.
 cut_budget $register_out answer_valid_o {}
-cut_budget $part_register_out answer_slot_o from_u_answer_answer_slot_o
-cut_budget 5.00 answer_status_o from_u_answer_answer_status_o
+cut_budget $register_out answer_slot_o from_u_answer_answer_slot_o
+cut_budget 5.50 answer_status_o from_u_answer_answer_status_o
 
 # Fills
 # The miss queue's fill flags are decodes of its entry registers and the
@@ -344,8 +345,8 @@ cut_budget 5.00 answer_status_o from_u_answer_answer_status_o
 cut_budget $register_out {fill_sram_o fill_super_o} {from_u_answer_fill_sram_o from_u_answer_fill_super_o}
 cut_budget [expr {$register_out + $rest_passage}] {to_u_sram_fill_sram_i to_u_super_fill_super_i} \
   {fill_sram_i fill_super_i}
-cut_budget $part_register_out fill_entry_o from_u_answer_fill_entry_o
-cut_budget [expr {$part_register_out + $rest_passage}] {to_u_sram_fill_entry_i to_u_super_fill_entry_i} \
+cut_budget $register_out fill_entry_o from_u_answer_fill_entry_o
+cut_budget [expr {$register_out + $rest_passage}] {to_u_sram_fill_entry_i to_u_super_fill_entry_i} \
   fill_entry_i
 cut_budget 7.50 fill_release_o {from_u_sram_fill_release_o from_u_super_fill_release_o}
 cut_budget [expr {7.50 + $rest_passage}] to_u_answer_fill_release_i fill_release_i
