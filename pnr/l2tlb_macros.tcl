@@ -45,3 +45,27 @@ foreach name $macro_names {
   place_macro -macro_name $name -location [list $x $y] -orientation R0
   incr index
 }
+
+# Placement blockages in the outer part of each channel
+# In the first layout of the SRAM side the placer spread logic over the
+# whole channel between two macros, and global routing could not bring its
+# nets out past the macros' inner edge (1,643 nets over 1,245 tracks). We
+# keep cells out of the outer 60% of every channel, so that what is placed
+# there sits at the channel's mouth.
+set blocked_width [expr { 0.6 * $macro_width + $edge_gap }]
+set halo 2.0
+for {set column 0} {$column < 2} {incr column} {
+  for {set row 0} {$row < $rows - 1} {incr row} {
+    set bottom [expr { $core_bottom + $edge_gap + $row * $row_pitch + $macro_height + $halo }]
+    set top [expr { $core_bottom + $edge_gap + ($row + 1) * $row_pitch - $halo }]
+    if { $column == 0 } {
+      set left $core_left
+      set right [expr { $core_left + $blocked_width }]
+    } else {
+      set left [expr { $core_right - $blocked_width }]
+      set right $core_right
+    }
+    odb::dbBlockage_create $block [expr { round($left * $dbu) }] [expr { round($bottom * $dbu) }] \
+      [expr { round($right * $dbu) }] [expr { round($top * $dbu) }]
+  }
+}
