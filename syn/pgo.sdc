@@ -221,16 +221,44 @@ boundary $register_broadcast {l2_tlb_announce_valid l2_tlb_announce}
 # Answer cycle and counts
 # The L2's answer status follows the bump and invalidation broadcast and the
 # outcome registers of its parts through the stale check and the miss
-# queue's join, take or refuse, and the entry is one select of two outcome
-# registers. Both are valid 6.0 ns in. The L1 decodes the status, checks the
-# entry, picks each port's answer, reads the tag from its own copy of the
-# epochs and loads the response register in the 6.2 ns left. The response
+# queue's join, take or refuse, and is valid 5.5 ns in. The entry is one
+# select of the two outcome registers and the slot is a register, so they
+# are valid 3.0 ns in. The L1 decodes the status, checks the entry, picks
+# each port's answer, reads the tag from its own copy of the epochs and
+# loads the response register in the time left. It also compares the entry
+# with that cycle's requests and lets the status free or keep a slot on the
+# way to a new miss offer, which is due at 8.0 ns (below). The response
 # register feeds the core and, in the next cycle, the epoch unit's count,
 # and the drained flags to the ring node decode the epoch unit's counter and
 # bump registers.
-boundary 6.00 l2_tlb_lookup_resp
+boundary 5.50 l2_tlb_lookup_resp
 boundary $register_broadcast {tlb_epoch_count_valid tlb_epoch_count_tag}
 boundary 5.00 epoch_sdn_prev_zero
+
+# Each lane of the answer holds the TLB bit, the slot and the two status
+# bits above the entry, and everything but the status gets the earlier time.
+set answer_entry_time 3.00
+set answer_head_bits 7
+foreach name {l2_tlb_lookup_resp_o l2_tlb_lookup_resp_i} {
+  set bits {}
+  for {set index 0} {[llength [get_ports -quiet "${name}\[$index\]"]] > 0} {incr index} {
+    lappend bits $index
+  }
+  set lane_bits [expr {[llength $bits] / 2}]
+  set status_low [expr {$lane_bits - $answer_head_bits}]
+  foreach index $bits {
+    set offset [expr {$index % $lane_bits}]
+    if {$offset == $status_low || $offset == $status_low + 1} {
+      continue
+    }
+    set port [get_ports "${name}\[$index\]"]
+    if {$name eq "l2_tlb_lookup_resp_o"} {
+      set_output_delay -max [expr {$path_time - $answer_entry_time}] -clock clk_i $port
+    } else {
+      set_input_delay -max $answer_entry_time -clock clk_i $port
+    }
+  }
+}
 
 # Violation log records
 # The L1 registers each record a cycle after its faulting response, and the
@@ -327,12 +355,12 @@ cut_budget [expr {$register_out + $rest_passage}] {to_u_answer_sram_hit_i to_u_a
 # Answer status
 # The answer stage follows the hit bits and that cycle's bump or
 # invalidation through the stale check and the miss queue's join, take or
-# refuse, 3.0 ns after the hit bits arrive. The rest passes the status to
+# refuse, 2.5 ns after the hit bits arrive. The rest passes the status to
 # the L2's answer port in what is left of its budget. Valid and the slot
 # are registers.
 cut_budget $register_out answer_valid_o {}
 cut_budget $register_out answer_slot_o from_u_answer_answer_slot_o
-cut_budget 5.50 answer_status_o from_u_answer_answer_status_o
+cut_budget 5.00 answer_status_o from_u_answer_answer_status_o
 
 # Fills
 # The miss queue's fill flags are decodes of its entry registers and the
