@@ -1169,27 +1169,31 @@ to that value. ``make synth`` prints two counts of them for the full design,
 the one in the synthesis tool's own note and the number of bits marked
 constant in the register record that it writes beside the netlist
 (``registers.tsv``). The note leaves out bits that the text alone makes
-constant, such as a masked bit, so it is the smaller of the two. Before the
-two removals below (RTL of commit bcd00af), ``make synth`` counted 359 bits in
-the note and 402 in the record, and after them (commit 4aa3e7a) 359 and 400.
-The note had not counted the two removed bits (``make synth-pgo_regs`` and
-``make synth-pgo_sdn`` show them in the record alone), so its count did not
-fall, and the netlist keeps the same 74,059 registers. On commit 09ea597, with the
-three-cycle L2 lookup and the marked ownership checks, ``make synth`` counts
-759 bits in the note and 819 in the record, and the table below has not been
-redone for that RTL.
+constant, such as a masked bit, so it is the smaller of the two. A unit
+synthesized alone (``make synth-UNIT``) finds fewer, because it cannot see
+which values its neighbours never send. The tables below group the bits of
+the full design's record by unit and register, with each count summed over
+every instance of the register.
 
-We removed state only where a unit's own logic made it constant. Most of the
+We remove state only where a unit's own logic makes it constant. Most of the
 other bits are fields of the package's shared types (translation contexts,
 walk results, fault records, read tags) that the design fills over only part
 of their range, or reserved bits of the violation-log record. We keep them,
 because narrowing a shared type changes every unit that carries it, and the
-flops are gone from the netlist anyway. The two groups marked "to remove"
-(the walker's state and the epoch field of the L1 response) are still in the
-RTL. Counts in the table are summed over every instance of the register, on
-the RTL before the removals.
+flops are gone from the netlist anyway.
 
-.. list-table::
+The first removals (the register block's interrupt bit and the ring node's
+trip counter bit) took the record from 402 to 400 bits, on commit 4aa3e7a.
+The three-cycle L2 lookup and the marked ownership checks took it to 819
+(759 in the note), on commit 09ea597, 390 of them in the epoch field of the
+L1 response registers, which the epoch unit filled after the register. The
+response registers now load the epoch themselves, the walker's state fits
+four bits and a completion slot no longer stores the queue index, which is
+its own number. On that RTL (commit 81e15da) ``make synth`` counts 366 bits
+in the note and 422 in the record, grouped below. The ownership checker,
+epoch unit and ring node have no constant register bit.
+
+.. list-table:: Walkers, AXI manager, log writer and register block
    :header-rows: 1
    :widths: 15 25 7 38 15
 
@@ -1198,24 +1202,46 @@ the RTL before the removals.
      - bits
      - why it is constant
      - action
-   * - ``pgo_regs``
-     - ``irq_status_q`` bit 0
-     - 1
-     - The log-not-empty bit is read live from the log head and tail, and the
-       register bit was masked to 0.
+   * - ``pgo_ptw_walker``
+     - ``state_q[4]``
+     - 4
+     - The 12 walker states fit in 4 bits of a 5-bit enum.
+     - removed, by a 4-bit enum
+   * - ``pgo_ptw_complete``
+     - ``req_q.index``
+     - 12
+     - A slot only takes walks of its own queue index. The record marks the
+       index bits that are zero in the slot's number, and the slot now
+       drives the index from its parameter.
      - removed
-   * - ``pgo_sdn_ring``
-     - ``trip_q`` bit 2
+   * - ``pgo_ptw_walker``
+     - ``fault_info_q.gpa[2:0]``
+     - 12
+     - Walk faults are reported at aligned addresses.
+     - kept, package type
+   * - ``pgo_ptw_gstage``
+     - ``target_q[2:0]``
+     - 12
+     - The walker hands over table and page addresses, which are 8-byte
+       aligned.
+     - kept, the unit takes the whole address
+   * - ``pgo_ptw_gstage``
+     - ``fault_info_q``: ``gpa[2:0]``, ``g_stage``, ``status[1]``
+     - 20
+     - A G-stage fault is always a G-stage guest-page or access fault at an
+       aligned address.
+     - kept, package type
+   * - ``pgo_ptw_complete``
+     - ``result_q.gpa[2:0]``
+     - 24
+     - The guest physical address of a walk result is aligned.
+     - kept, package type
+   * - ``pgo_ptw_arb``
+     - ``hold_q`` of the walk-cache lookup arbiter
      - 1
-     - The trip counter counts down from ``RING_NODES - 1`` and was one bit
-       wider than that needs.
-     - removed
-   * - ``pgo_regs``
-     - ``csr_q.hgatp_ppn[1:0]``
-     - 2
-     - The Sv39x4 and Sv48x4 roots are 16 KiB aligned, so hgatp.PPN[1:0]
-       read as zero.
-     - kept, package width
+     - That instance has its ready tied high, so it never holds a grant. The
+       other three instances need the hold.
+     - kept, shared module
    * - ``pgo_axi``
      - ``id_entry_q`` tag bits 3:2, ``resp_q.tag[3:2]``
      - 18
@@ -1233,70 +1259,54 @@ the RTL before the removals.
      - Reserved bits of the record's first word, and the upper bits of the
        words that hold the 50-bit guest physical and 40-bit physical address.
      - kept, record format
-   * - ``pgo_ptw_gstage``
-     - ``target_q[2:0]``
-     - 12
-     - The walker hands over table and page addresses, which are 8-byte
-       aligned.
-     - kept, the unit takes the whole address
-   * - ``pgo_ptw_gstage``
-     - ``fault_info_q``: ``gpa[2:0]``, ``g_stage``, ``status[1]``
-     - 20
-     - A G-stage fault is always a G-stage guest-page or access fault at an
-       aligned address.
-     - kept, package type
-   * - ``pgo_ptw_arb``
-     - ``hold_q`` of the walk-cache lookup arbiter
-     - 1
-     - That instance has its ready tied high, so it never holds a grant. The
-       other three instances need the hold.
-     - kept, shared module
-   * - ``pgo_ptw_walker``
-     - ``fault_info_q.gpa[2:0]``
-     - 12
-     - Walk faults are reported at aligned addresses.
-     - kept, package type
-   * - ``pgo_ptw_walker``
-     - ``state_q[4]``
-     - 4
-     - The 12 walker states fit in 4 bits of a 5-bit enum.
-     - to remove, by a 4-bit enum
-   * - ``pgo_ptw_complete``, ``pgo_l2_missq``, ``pgo_l1_slots``
-     - ``result_q.gpa[2:0]``, ``forward_result_q.gpa[2:0]``
-     - 24 + 3 + 36
-     - The guest physical address of a walk result is aligned.
-     - kept, package type
-   * - ``pgo_l1_slots``, ``pgo_l1_fill``, ``pgo_l2tlb``, ``pgo_l2_missq``
-     - ``ctx_q``, ``pending_ctx_q``, ``port_ctx_q``, ``lane_req_q``,
-       ``entry_q``: ``g_root[1:0]`` of each context
-     - 24 + 4 + 4 + 4 + 16
+   * - ``pgo_regs``
+     - ``csr_q.hgatp_ppn[1:0]``
+     - 2
+     - The Sv39x4 and Sv48x4 roots are 16 KiB aligned, so hgatp.PPN[1:0]
+       read as zero.
+     - kept, package width
+
+.. list-table:: First-level and second-level TLBs
+   :header-rows: 1
+   :widths: 15 25 7 38 15
+
+   * - unit
+     - register
+     - bits
+     - why it is constant
+     - action
+   * - ``pgo_l1_slots``, ``pgo_l1_fill``, ``pgo_l2_issue``, ``pgo_l2_answer``,
+       ``pgo_l2_missq``
+     - ``g_root[1:0]`` of each context in ``ctx_q``, ``pending_ctx_q``, the
+       channel queues' ``entry_q``, ``lane_req_q``, ``req_q`` and the miss
+       queue's ``entry_q``
+     - 64
      - As for ``csr_q.hgatp_ppn[1:0]``.
      - kept, package type
-   * - ``pgo_l2tlb``
-     - ``lane_req_q.slot[3]``
-     - 2
-     - A slot number counts within one TLB (at most 7), and the package's slot
-       field is 4 bits wide.
+   * - ``pgo_l2_issue``, ``pgo_l2_answer``, ``pgo_l2_missq``
+     - slot bit 3 in the channel queues, ``lane_req_q``, ``req_q``,
+       ``kept_q``, ``list_q`` and the wake-up, slot bit 2 and the TLB bit in
+       the instruction TLB's channel, and the TLB bit in the data TLB's
+       channels
+     - 39
+     - A slot number counts within one TLB (at most 7, and at most 3 in the
+       instruction TLB), the package's slot field is 4 bits wide, and each
+       channel serves one TLB.
      - kept, package width
+   * - ``pgo_l1_slots``, ``pgo_l2_missq``
+     - ``result_q.gpa[2:0]``, ``deliver_result_q.gpa[2:0]``,
+       ``forward_result_q.gpa[2:0]``
+     - 36 + 6
+     - The guest physical address of a walk result is aligned.
+     - kept, package type
    * - ``pgo_l1_slots``
      - ``older_q`` diagonal
      - 12
      - A slot is never older than itself.
      - kept, the square matrix keeps the indexing plain
    * - ``pgo_l1_slots``
-     - ``upper_q[0]``
-     - 2
-     - No slot lies below slot 0 in the round-robin mask.
-     - kept, as the mask form of the pick
-   * - ``pgo_l1_slots``
      - ``port_q`` of the instruction TLB
      - 4
      - The instruction TLB has one port, and the port field has at least one
        bit.
      - kept, parameter
-   * - ``pgo_l1_tlb``
-     - ``resp_q.epoch_tag.epoch``
-     - 24
-     - The epoch is written into the response by the epoch unit after this
-       register, so the field is never loaded.
-     - to remove, by keeping only the enclave
