@@ -155,21 +155,23 @@ def split_concatenation(text):
 
 
 def parse_instance(statement):
-    match = re.match(r"^(" + IDENT + r")\s+(" + IDENT + r")\s*\((.*)\)$", statement, flags=re.S)
+    # A box built from a parameterized module is marked, so that the restore can name its module.
+    match = re.match(r"^(" + IDENT + r")(?:\s+|\s*(#\s*\(.*?\)\)\s*))(" + IDENT + r")\s*\((.*)\)$", statement, flags=re.S)
     if not match:
         return None
+    parameters = (match.group(2) or "").strip()
     pins = {}
-    for pin in re.finditer(r"\.([A-Za-z_][A-Za-z0-9_$]*)\s*\(", match.group(3)):
+    for pin in re.finditer(r"\.([A-Za-z_][A-Za-z0-9_$]*)\s*\(", match.group(4)):
         depth = 1
         index = pin.end()
         while depth:
-            if match.group(3)[index] == "(":
+            if match.group(4)[index] == "(":
                 depth += 1
-            elif match.group(3)[index] == ")":
+            elif match.group(4)[index] == ")":
                 depth -= 1
             index += 1
-        pins[pin.group(1)] = match.group(3)[pin.end():index - 1].strip()
-    return net_name(match.group(1)), net_name(match.group(2)), pins
+        pins[pin.group(1)] = match.group(4)[pin.end():index - 1].strip()
+    return net_name(match.group(1)), net_name(match.group(3)), pins, parameters
 
 
 def bit_text(bit):
@@ -190,7 +192,7 @@ def carve(netlist, boxes, directions, map_path):
             carved[instance[1]] = instance
         else:
             kept.append(statement)
-    missing = set(boxes) - {cell for cell, _, _ in carved.values()}
+    missing = set(boxes) - {instance[0] for instance in carved.values()}
     if missing:
         raise NetlistError(f"no instance of {', '.join(sorted(missing))} in {netlist}")
 
@@ -205,13 +207,30 @@ def carve(netlist, boxes, directions, map_path):
     def top_port_of(bit):
         return bit[1] in top_ports
 
+    # An output of the module stays a port of the rest unless the boxes drive
+    # every bit of it. Box-driven bits of the others are cut like inner nets.
+    box_driven = {}
+    for cell, _, pins, _ in carved.values():
+        for pin, expression in pins.items():
+            if pin in KEPT_PINS or directions.get(cell, {}).get(pin) != "output":
+                continue
+            for bit in module.bits_of(expression):
+                if bit[0] == "net" and top_port_of(bit) and module.directions.get(bit[1]) == "output":
+                    box_driven.setdefault(bit[1], set()).add(bit[2])
+
+    def bit_count(name):
+        bounds = module.widths.get(name)
+        return 1 if bounds is None else abs(bounds[0] - bounds[1]) + 1
+
+    whole = {name for name, bits in box_driven.items() if len(bits) == bit_count(name)}
+
     new_ports = []
     added = []
     removed_outputs = set()
     record = {"module": module.name, "instances": []}
     count = 0
-    for instance_name, (cell, _, pins) in sorted(carved.items()):
-        entry = {"cell": cell, "name": instance_name, "pins": {}}
+    for instance_name, (cell, _, pins, parameters) in sorted(carved.items()):
+        entry = {"cell": cell, "name": instance_name, "parameters": parameters, "pins": {}}
         for pin, expression in pins.items():
             bits = module.bits_of(expression)
             if pin in KEPT_PINS or not bits:
@@ -220,10 +239,15 @@ def carve(netlist, boxes, directions, map_path):
             direction = directions.get(cell, {}).get(pin)
             if direction is None:
                 raise NetlistError(f"direction of {cell}.{pin} is not known")
-            port = f"{'from' if direction == 'output' else 'to'}_{instance_name}_{pin}"
+            # Generate-loop names such as gen_walker[0].u_walker become plain identifiers.
+            port = f"{'from' if direction == 'output' else 'to'}_{re.sub(r'[^A-Za-z0-9_]', '_', instance_name)}_{pin}"
             port_bits = []
             for bit in bits:
                 # Bits on the module's own ports stay connected to them
+                if bit[0] == "net" and top_port_of(bit) and direction == "output" and bit[1] in box_driven \
+                        and bit[1] not in whole:
+                    port_bits.append(bit)
+                    continue
                 if bit[0] == "const" or top_port_of(bit):
                     if direction == "output" and bit[0] == "net":
                         removed_outputs.add(bit[1])
@@ -273,8 +297,28 @@ def carve(netlist, boxes, directions, map_path):
     return "\n".join(lines) + "\n"
 
 
-def restore(netlist, map_path):
+def reference_cells(reference, names):
+    """Module name of each named instance in the reference netlist."""
+    cells = {}
+    if reference is None:
+        return cells
+    wanted = {written_name(name).strip(): name for name in names}
+    for line in reference.read_text().splitlines():
+        words = line.split()
+        if len(words) >= 2 and words[1] in wanted:
+            cells[wanted[words[1]]] = words[0]
+    return cells
+
+
+def restore(netlist, map_path, reference=None):
     record = json.loads(map_path.read_text())
+    # The reference gives a parameterized box a module name of its own, and
+    # the restored netlist must name the same module.
+    parameterized = [entry["name"] for entry in record["instances"] if entry.get("parameters")]
+    renamed = reference_cells(reference, parameterized)
+    missing = set(parameterized) - set(renamed)
+    if missing:
+        raise NetlistError(f"no module name in the reference for {', '.join(sorted(missing))}")
     module = Module(netlist.read_text())
     new_ports = {port["name"] for port in record["ports"]}
     header = [port for port in module.header if port not in new_ports]
@@ -295,7 +339,8 @@ def restore(netlist, map_path):
         pins = []
         for pin, texts in entry["pins"].items():
             pins.append(f".{pin}({{ {', '.join(texts)} }})" if texts else f".{pin}()")
-        lines.append(f"  {entry['cell']} {entry['name']} ( " + ", ".join(pins) + " );")
+        cell = renamed.get(entry["name"], entry["cell"])
+        lines.append(f"  {cell} {written_name(entry['name'])} ( " + ", ".join(pins) + " );")
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
 
@@ -323,6 +368,7 @@ def main():
     cut.add_argument("--box", action="append", required=True)
     cut.add_argument("--rtl", nargs="+", required=True, help="RTL files that define the boxes")
     back = commands.add_parser("restore", help="put the boxes back in place of their ports")
+    back.add_argument("--reference", type=Path, help="reference netlist that names the parameterized boxes")
     for command in (cut, back):
         command.add_argument("--map", type=Path, required=True)
         command.add_argument("netlist", type=Path)
@@ -332,7 +378,7 @@ def main():
         if args.command == "cut":
             text = carve(args.netlist, args.box, box_directions(args.rtl, args.box), args.map)
         else:
-            text = restore(args.netlist, args.map)
+            text = restore(args.netlist, args.map, args.reference)
     except (NetlistError, OSError, KeyError, ValueError) as error:
         print(f"carve: {error}", file=sys.stderr)
         return 1
