@@ -16,14 +16,10 @@ module pgo_cover
     input l2_status_e   [         1:0] missq_miss_status,
     input logic                        sweep_pending,
     // L2 fills
-    input logic                        l2_walk_valid,
-    input walk_status_e                l2_walk_status,
-    input page_size_e                  l2_walk_size,
-    input logic         [L2_PORTS-1:0] l2_array_enable,
-    input logic         [L2_PORTS-1:0] l2_array_write,
+    input logic         [         1:0] l2_fill_state,
+    input logic                        l2_fill_grant,
     input logic                        l2_bump_valid,
     input logic                        l2_inval_taken,
-    input logic                        l2_stale,
     // Epochs
     input logic                        epoch_bump_valid,
     input logic                        sdn_epoch_bump_valid,
@@ -48,43 +44,38 @@ module pgo_cover
   localparam logic [1:0] ANNOUNCE_SEND = 2'd0;
   localparam logic [1:0] ANNOUNCE_OUT = 2'd1;
 
+  // Values of the L2's SRAM fill state: idle, or a picked fill waiting for its read or its
+  // write port
+  localparam logic [1:0] FILL_IDLE = 2'd0;
+  localparam logic [1:0] FILL_READ = 2'd1;
+  localparam logic [1:0] FILL_WRITE = 2'd3;
+
+  logic       l2_fill_denied;
+  logic       l2_fill_refused;
+  logic       fill_refused_q;
   logic [1:0] announce_state_q;
   logic       gvma_q;
   logic       fence_taken;
   logic       missq_refused;
-
-  logic       sram_fill_arrives;
-  logic       sram_fill_written;
-  logic       ports_to_lookups;
-  logic       fill_pending_q;
-  logic       fill_refused_q;
 
   assign fence_taken = core_fence_valid_i && core_fence_ready_o;
   assign missq_refused = (missq_miss_valid[0] && (missq_miss_status[0] == L2_REFUSED))
                          || (missq_miss_valid[1] && (missq_miss_status[1] == L2_REFUSED));
 
   // SRAM fill waiting for a port
-  assign sram_fill_arrives = l2_walk_valid && (l2_walk_status == WALK_LEAF)
-                             && ((l2_walk_size == SIZE_4K) || (l2_walk_size == SIZE_64K));
-  assign sram_fill_written = |(l2_array_enable & l2_array_write);
-  assign ports_to_lookups = (&l2_array_enable) && !sram_fill_written;
+  assign l2_fill_denied = ((l2_fill_state == FILL_READ) || (l2_fill_state == FILL_WRITE))
+                          && !l2_fill_grant;
+  assign l2_fill_refused = (l2_fill_state != FILL_IDLE) && (fill_refused_q || l2_fill_denied);
 
-  // A fill is taken as pending from the cycle after its walk result until a RAM write or a
-  // bump or invalidation, and as refused once a cycle gave both ports to lookups meanwhile.
+  // A picked fill is taken as refused once a cycle gave it no port, until it is written or
+  // dropped
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_pending_q <= 1'b0;
       fill_refused_q <= 1'b0;
-    end else begin
-      if (l2_stale || sram_fill_written) begin
-        fill_pending_q <= 1'b0;
-        fill_refused_q <= 1'b0;
-      end else if (sram_fill_arrives) begin
-        fill_pending_q <= 1'b1;
-        fill_refused_q <= 1'b0;
-      end else if (fill_pending_q && ports_to_lookups) begin
-        fill_refused_q <= 1'b1;
-      end
+    end else if (l2_fill_state == FILL_IDLE) begin
+      fill_refused_q <= 1'b0;
+    end else if (l2_fill_denied) begin
+      fill_refused_q <= 1'b1;
     end
   end
 
@@ -120,10 +111,10 @@ module pgo_cover
 
   // Fills refused a port when a bump or an invalidation drops them
   cover_bump_drops_waiting_fill :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) l2_bump_valid && fill_pending_q && fill_refused_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) l2_bump_valid && l2_fill_refused);
 
   cover_inval_drops_waiting_fill :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) l2_inval_taken && fill_pending_q && fill_refused_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) l2_inval_taken && l2_fill_refused);
 
   // Epoch bumps
   cover_bump_with_l2_answer :
@@ -200,15 +191,10 @@ bind pgo_top pgo_cover u_cover (
     .missq_miss_valid    (u_l2tlb.u_answer.u_missq.miss_valid_i),
     .missq_miss_status   (u_l2tlb.u_answer.u_missq.miss_status_o),
     .sweep_pending       (u_l2tlb.u_sram.u_sweep.step_valid_o[0]),
-    .l2_walk_valid       (u_l2tlb.ptw_l2_walk_valid_i),
-    .l2_walk_status      (u_l2tlb.ptw_l2_walk_resp_i.result.status),
-    .l2_walk_size        (u_l2tlb.ptw_l2_walk_resp_i.result.entry.size),
-    .l2_array_enable     (u_l2tlb.u_sram.array_enable),
-    .l2_array_write      (u_l2tlb.u_sram.array_write),
+    .l2_fill_state       (u_l2tlb.u_sram.fill_state_q),
+    .l2_fill_grant       (u_l2tlb.u_sram.fill_grant),
     .l2_bump_valid       (u_l2tlb.epoch_bump_valid_i),
     .l2_inval_taken      (u_l2tlb.sdn_inval_valid_i && u_l2tlb.l2_sdn_inval_ready_o),
-    .l2_stale            (u_l2tlb.epoch_bump_valid_i
-                          || (u_l2tlb.sdn_inval_valid_i && u_l2tlb.l2_sdn_inval_ready_o)),
     .epoch_bump_valid    (epoch_bump_valid),
     .sdn_epoch_bump_valid(sdn_epoch_bump_valid),
     .wrap_wait           (u_epoch.park_from_port),
