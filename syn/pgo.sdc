@@ -223,7 +223,8 @@ boundary $register_broadcast {l2_tlb_announce_valid l2_tlb_announce}
 # outcome registers of its parts through the stale check and the miss
 # queue's join, take or refuse, and is valid 5.5 ns in. The entry is one
 # select of the two outcome registers and the slot is a register, so they
-# are valid 3.0 ns in. The L1 decodes the status, checks the entry, picks
+# are valid 3.5 ns in. The superpage hit drives the select of every entry
+# bit, and in the first layout of the rest that fan-out needed 1.2 ns. The L1 decodes the status, checks the entry, picks
 # each port's answer, reads the tag from its own copy of the epochs and
 # loads the response register in the time left. It also compares the entry
 # with that cycle's requests and lets the status free or keep a slot on the
@@ -237,7 +238,7 @@ boundary 5.00 epoch_sdn_prev_zero
 
 # Each lane of the answer holds the TLB bit, the slot and the two status
 # bits above the entry, and everything but the status gets the earlier time.
-set answer_entry_time 3.00
+set answer_entry_time 3.50
 set answer_head_bits 7
 foreach name {l2_tlb_lookup_resp_o l2_tlb_lookup_resp_i} {
   set bits {}
