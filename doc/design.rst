@@ -1096,12 +1096,11 @@ array, 1.5 ns at its edge missed by 0.37 ns, because its clock tree alone
 takes about 1.0 ns to reach the outcome registers.
 
 The results below are at the slow corner unless a corner is named. The
-L1s were laid out on commit e190d18. The L2's parts were laid out a second
-time after their internal cuts were moved to where the first layouts put
-their logic (the superpage array and miss queue on a9c5eab, the array on
-bdafc39 with a larger die, since on 2200 um half of it was short of routing
-tracks), and the rest a third time on 47e1417. The full-design synthesis ran
-on d008380. All these commits hold the same RTL of the L1s and the L2.
+full-design synthesis ran on commit 81e15da. The L1s, the epoch unit and
+the L2's parts were laid out on that RTL, each on the commit named, where
+the constraints stood as the table says. A part that missed in its first
+layout was laid out again after the fix that the table gives, and the
+figure of the later layout is the one listed.
 
 .. list-table::
    :header-rows: 1
@@ -1111,55 +1110,70 @@ on d008380. All these commits hold the same RTL of the L1s and the L2.
      - figure
      - worst path
    * - ``make synth``, full design
-     - -3.342 ns before repair, layout estimate missed by 0.26 ns
-     - before repair, from the L2's round-robin pointer through the grant to
-       a channel's 64 KiB flag register (``u_l2tlb.u_issue.flag_q[0]``),
-       and the same grant reaches the address pins of all 18 macros
-       (-3.111 ns). In the estimate, from a data-TLB slot's leader register
-       to the load response.
-   * - ``make pnr-pgo_itlb``, layout size
-     - +0.152 ns setup, +0.044 ns hold, +0.180 and +0.018 ns at the fast
+     - layout estimate met with 0.006 ns to spare, -1.941 ns before repair
+     - in the estimate, from the fence queue's head register in the ring
+       node to a data-TLB probe register. Before repair, from the L2's
+       touched-set register to its pseudo-LRU bits.
+   * - ``make pnr-pgo_itlb``, layout size, 50a2c51
+     - +0.491 ns setup, +0.466 ns hold, +1.382 and +0.185 ns at the fast
        corner
-     - the epoch's answer passed into the fetch response
-   * - ``make pnr-pgo_dtlb``, layout size
-     - +0.151 ns setup, +0.044 ns hold, +0.180 and +0.018 ns at the fast
+     - the L2 answer's status (5.5 ns) through the slot logic to the offer
+       of a new miss (8.0 ns). The first layout, with the answer's entry
+       budgeted with its status at 6.0 ns, missed by 0.512 ns on the
+       entry's compare with the core request on the way to that offer.
+   * - ``make pnr-pgo_dtlb``, layout size, 50a2c51
+     - +0.211 ns setup, +0.354 ns hold, +1.386 and +0.184 ns at the fast
        corner
-     - the epoch's answer passed into the load and store responses
-   * - ``make pnr-pgo_l2tlb_rest``
-     - -3.286 ns setup, -3.065 ns at the fast corner
-     - the miss queue's status to the L2's answer port, which carries the
-       whole shortfall of the status budget. Nothing else misses by more
-       than 0.01 ns.
-   * - ``make pnr-pgo_l2_array``
-     - -3.002 ns setup, +0.188 ns at the fast corner
-     - the routes between the macros and the die's edge, where the cut puts
-       the array's ports (read data 2.1 ns late, set and victim reads 2.0
-       to 2.5 ns late), and the pseudo-LRU update from the hits
-   * - ``make pnr-pgo_l2_super``
-     - -0.955 ns setup, +1.954 ns at the fast corner
-     - the search answer (1.1 ns late), the fill of an entry after its match
-       against all 64 entries, and the compare of a channel register with
-       every entry
-   * - ``make pnr-pgo_l2_missq``
-     - -0.026 ns setup, +1.340 ns at the fast corner
-     - the join, take or refuse decision to the lookup status
+     - a context CSR (2.5 ns) through the lookup to the offer of a new miss
+   * - ``make pnr-pgo_epoch``, 0ff0d76
+     - +0.573 ns setup, +0.472 ns hold, +1.484 and +0.187 ns at the fast
+       corner
+     - the monitor's enclave select through the epoch and counter read-back
+   * - ``make pnr-pgo_l2_answer``, dd4c8bf
+     - +0.188 ns setup, +0.415 ns hold, +0.965 and +0.191 ns at the fast
+       corner
+     - the miss queue's pointer to the walk request. The answer status met
+       its 5.0 ns.
+   * - ``make pnr-pgo_l2tlb_rest``, 0328d95
+     - +0.047 ns setup, +0.044 ns hold, +0.302 and +0.018 ns at the fast
+       corner
+     - a superpage hit bit passed on to the answer stage. The first layout,
+       with the answer's entry at 3.0 ns, missed by 0.158 ns on the
+       superpage hit's fan-out to the select of every entry bit.
+   * - ``make pnr-pgo_l2_sram``, 0e4fcba
+     - -0.445 ns setup, +0.354 ns hold, +0.866 and +0.124 ns at the fast
+       corner
+     - the sweep's running register to the L2's ready port (2.0 ns), behind
+       1.69 ns of clock tree on the 3000 um die, and the other register
+       outputs of the part. The first layout did not route (below).
+   * - ``make pnr-pgo_l2_super``, 568272c
+     - -0.369 ns setup, +0.589 ns hold, +0.630 and +0.180 ns at the fast
+       corner
+     - an outcome register to the part's edge, which its first constraints
+       wanted at 1.5 ns, behind 0.98 ns of clock tree. Its second layout,
+       with 2.0 ns, had not finished at the time of writing.
 
-Every part of the L2 routed with no unrouted net and no router DRC violation,
-and each routed netlist was proved equal to its RTL. In their first layouts,
-on commit e190d18, the rest missed by 2.410 ns and the superpage array by
-0.815 ns, which are their best figures, and the array did not route.
+Every layout routed with no unrouted net and no router DRC violation, and
+each routed netlist was proved equal to its RTL, but the SRAM side's second
+layout, whose check had not finished at the time of writing. In the SRAM
+side's first layout the placer spread logic over the whole channel between
+two macros, and global routing could not bring 1,643 nets out of one
+channel over its 1,245 tracks, so the macro placement now keeps cells out
+of the outer 60% of each channel. Both misses of the L2 are register
+outputs at a part's edge, where the constraints count the launching part's
+whole clock tree against the cut but none of the receiving part's.
 
 Before repair, the full design's worst register input of each unit is in
-the L2 (-3.342 ns, above), the walkers (-2.171 ns, a G-stage cache entry
-from its own valid bits), the epoch unit (-1.632 ns, the outstanding total
-from the bump select), the instruction TLB (-1.194 ns, its fill victim from
-the L2's answer registers), the data TLB (-1.183 ns, an entry from its
-probe register), the ring node (-0.517 ns, a shootdown's drained flag from
-a data-TLB slot through the epoch capture), the log writer (-0.508 ns)
-and, with positive slack, the ownership checker, the register block and the
-AXI manager. The layouts of the other seven units in the README were made
-with the earlier constraints, which gave each side of every boundary a third
-of the period.
+the L2 (-1.941 ns, above), the data TLB (-1.415 ns, a port's ready register
+from the core request), the instruction TLB (-0.939 ns, its fill victim from
+the L2's answer registers), the epoch unit (-0.792 ns, the outstanding
+total from the bump select), the walkers (-0.590 ns, a walk-cache answer
+from its lookup register), the ownership checker (-0.320 ns) and, with
+positive slack, the ring node, the log writer, the register block and the
+AXI manager. The ring node, AXI manager, register block, log writer,
+ownership checker and walkers were laid out on commit 403fb19 and after
+(see the README). Their RTL has not changed since, and the later changes
+to the constraints only give the ring node more time on the drained flags.
 
 Constant registers
 ~~~~~~~~~~~~~~~~~~
