@@ -42,9 +42,13 @@ The design as written provides:
 - A 32-entry instruction TLB, a 48-entry data TLB with a load and a store
   lookup every cycle, a 1,024-entry 4-way L2 TLB in dual-port SRAM with a
   64-entry superpage array, and an 8-entry miss queue that merges misses.
-  The L2 looks up in three cycles (address, compare, answer), and the L1
-  answers a missed request from the L2's registered outcome in the answer
-  cycle. Misses refused by a full queue are served in the order of refusal.
+  Every response to the core leaves a per-port response register, tagged
+  from the first-level TLB's own copy of the epochs, and ready is a register
+  too. The L2 looks up in three cycles (address, compare, answer), with each
+  of its three channels holding two requests and its SRAM pins driven from
+  registers through the grant's port select. A lone L2 hit refills the L1 in
+  its answer cycle and reaches the core in the next. Misses refused by a full
+  queue are served in the order of refusal.
 - Four nested walkers with a 32-entry stage-1 non-leaf cache and a 64-entry
   G-stage cache.
 - An ownership checker with a 64-entry cache over a two-level table in memory.
@@ -83,20 +87,25 @@ and on the builds with the SRAM macros and at the layout sizes,
 `make elab` runs the synthesis tool's lint against latches, loops, undriven
 and multiply driven nets, and `make test` runs the reference model's unit
 tests and every cocotb bench on the simulator and fails on any failed or
-missing test. Each test runs in a simulation of its own, as many at once as
-the machine has cores (`TEST_JOBS`). `make formal` runs the
-SymbiYosys proofs side by side, `make coverage` reruns the top-level,
-system, progress and unit benches on Verilator for line and branch coverage,
-the test plan's cover points and the covergroups of the parameter range in
-`dv/cover/`, and `make mutants` runs the table of deliberate one-line RTL
-faults in `dv/mutants/mutants.tsv` against copies of the RTL. Coverage leaves
-out the corner and stress benches to keep CI short, and `dv/coverage.mk`
-gives the reason. The mutant runner takes the unmutated result of a test
+missing test. The tests of a bench share simulations of up to eight tests
+(`TEST_GROUP`), because the simulator spends several seconds on each start,
+and as many simulations run at once as the machine has cores (`TEST_JOBS`).
+Every test resets the design first. The tests that need a fresh simulation
+(a random start state or other parameters) are named with their reason in
+their bench's `bench.mk`, every known issue runs alone, and the tests left
+when a simulation stops early run again in a new one. `make formal` runs the
+SymbiYosys proofs side by side, `make coverage` reruns a named list of tests
+of the four-node benches on Verilator, from one shared build, for line and
+branch coverage, the test plan's cover points and the covergroups of the
+parameter range in `dv/cover/`, and `make mutants` runs the table of
+deliberate one-line RTL faults in `dv/mutants/mutants.tsv` against copies of
+the RTL. `dv/coverage.mk` gives the list, its reason and how it was picked
+(`make coverage-choose`). The mutant runner takes the unmutated result of a test
 from `make test` when it ran after the last source change, and it checks the
 line of a mutant proved equivalent without running it. `make model` runs the Murphi models of the
 shootdown protocol and the epoch pipeline, `make iss` the QEMU cross-check
 of the reference model, `make synth` synthesizes the full design, and
-`make mutant-equiv` proves the equivalent mutants,
+`make mutant-equiv` and `make mutant-proof-ID` prove the equivalent mutants,
 `make pnr` lays out each unit at both corners and proves each routed netlist
 equal to its RTL, and `make gate` runs the synthesized netlist from unknown
 state through reset and one top-level test, all outside CI. QEMU stands in for Spike, for which the
@@ -116,27 +125,28 @@ target that measured it. The tests print every target as a `TARGET` line.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | L1 hit latency, load and store accepted every cycle | answer in t+1 | t+1, 64 of 64 pairs in one cycle | `make test` (top: l1_hit_target) |
-| L2 hit answered after an L1 miss in cycle t (4 KiB, 64 KiB, 2 MiB, 1 GiB) | refill by the end of t+4, answer by t+5 | t+3 | `make test` (top: l2_hit_target) |
-| L2 hit, fetch, load and store missing in one cycle | refill by the end of t+4, answer by t+5 | t+4 (4 KiB, 2 MiB), t+5 (64 KiB) | `make test` (top: l2_hit_target) |
-| L2 hit while the miss queue is full | refill by the end of t+4, answer by t+5 | t+3 | `make test` (top: l2_hit_target) |
-| Refill interval, 40-cycle memory, Sv39 and Sv48 | at most 16 cycles | 12.9 cycles | `make test` (top: walk_throughput) |
-| Refill interval, Sv39 over Sv39x4 and Sv48 over Sv48x4 | at most 16 cycles | 13.3 and 13.4 cycles | `make test` (top: walk_throughput) |
+| L2 hit after a lone L1 miss in cycle t (4 KiB, 64 KiB, 2 MiB, 1 GiB), and after one port missing on three pages in consecutive cycles | refill by the end of t+4, answer in the cycle after the refill | refill in t+3, answer in t+4, each size and each of the three misses | `make test` (top: l2_hit_target) |
+| L2 hit, fetch, load and store missing in one cycle (4 KiB, 2 MiB, 1 GiB), and consecutive misses beside a woken refused miss | refill by the end of t+4, answer in the cycle after the refill | refill by t+4, answer by t+5 | `make test` (top: l2_hit_target) |
+| L2 hit while the miss queue is full | refill by the end of t+4, answer in the cycle after the refill | refill in t+3, answer in t+4 | `make test` (top: l2_hit_target) |
+| L2 hit, three misses of one cycle needing five or six probes (three 64 KiB pages among them), and misses of consecutive cycles past the two SRAM ports (seven probes in two cycles, nine lookups in three) | refill by the end of t+4 | not met: refill in t+5, answer in t+6 (see known issues) | `make test` (top: l2_hit_target, l2tlb: three_lanes_probe_counts, three_ports_consecutive_cycles) |
+| Refill interval, 40-cycle memory, Sv39 and Sv48 | at most 16 cycles | 12.7 cycles | `make test` (top: walk_throughput) |
+| Refill interval, Sv39 over Sv39x4 and Sv48 over Sv48x4 | at most 16 cycles | 13.3 cycles each | `make test` (top: walk_throughput) |
 | Idle four-instance shootdown, every initiator, epoch wrap included, no ownership check in progress | 48 cycles | 15 to 16 cycles, also with walks in flight held at a PTE read | `make test` (top: shootdown_idle_target, system: idle_shootdown_target, progress: shootdown_targets_with_walks) |
 | Idle shootdown with ownership checks in progress on every instance, 40 and 200 cycles of memory latency | 48 cycles | 16 cycles; 18 cycles with a data-page check at another instance (the L2-5 case) | `make test` (progress: shootdown_targets_with_walks, system: l2_5_check_across_shootdown) |
-| Bump wait at the monitor port, with no check sent again and with one check sent again | 32 and 3(L + 16) + 32 cycles, plus two wait states | 3 wait states; 47 and 207 wait states at 40 and 200 cycles of memory latency | `make test` (system: two_bumps_in_one_check) |
+| Bump wait at the monitor port, with no check sent again and with one check sent again | 32 and 3(L + 16) + 32 cycles, plus two wait states | 3 wait states; 48 and 208 wait states at 40 and 200 cycles of memory latency | `make test` (system: two_bumps_in_one_check) |
 | DONE after a stream of EPOCH_BUMPs of the shot-down enclave on every instance | 48 cycles after the last one completes | DONE came within the stream, 59 and 299 cycles before its end | `make test` (system: done_stream) |
-| Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles, also with walks running, with ownership checks in progress on every instance, in the L2-5 case and with another enclave parked at its wrap | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target, l2_5_check_across_shootdown, progress: shootdown_targets_with_walks, parked_wrap_lets_others_pass) |
-| Walks while two monitors hand host pages out, nine mode pairs on four nodes | every walk finishes, none restarted | all finish, none restarted; worst walk 2,517 and 10,836 cycles, worst bump wait 104 and 411, worst DONE 118 and 440, at 40 and 200 cycles of memory latency | `make test` (progress: handout_storm_latency40, handout_storm_latency200) |
-| Walks under fences of other contexts every 50 cycles | none restarted | none restarted, worst walk 1,354 cycles, worst fence 132 cycles | `make test` (progress: other_context_fences) |
-| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | both L1 TLBs met on commit e190d18 and seven other units met under the earlier constraints (table below); the L2 TLB, laid out in four parts, misses at the slow corner in every part, its rest by 3.286 ns (commit 47e1417, also 3.065 ns at the fast corner), its array by 3.002 ns (bdafc39), its superpage array by 0.955 ns and its miss queue by 0.026 ns (a9c5eab) (see known issues) | `make pnr`, `make pnr-pgo_itlb`, `make pnr-pgo_dtlb`, `make pnr-pgo_l2tlb` |
-| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate missed by 0.12 ns, worst slack before repair -3.214 ns, from the L2 array's written-entry register to address pin `B_ADDR[6]` of the macros, on commit 09ea597 (-3.342 ns and 0.26 ns on commit d008380) | `make synth` |
-| Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 3f91082 | `make gate` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 95.4% of lines and 96.0% of branches, no exclusions, 23 of 23 cover points, on the coverage subset (top, system, progress, l2tlb, ptw and sdn benches), in the CI run on commit 09ea597 | `make coverage` |
-| Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the coverage subset, commit 09ea597 | `make coverage` |
-| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | not met: 30 rows, 22 killed, 1 proved equivalent, 2 waived, and 5 surviving (m09, m17, m26, m36, m37), each listed as a known issue, commit 09ea597 | `make mutants`, `make mutant-equiv` |
+| Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles, also with walks running, with ownership checks in progress on every instance, in the L2-5 case with another enclave parked at its wrap, and for translations loaded into a response register in the bump cycle | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target, l2_5_check_across_shootdown, progress: shootdown_targets_with_walks, parked_wrap_lets_others_pass, top: rt4_shootdown_waits_for_loaded_translation) |
+| Walks while two monitors hand host pages out, nine mode pairs on four nodes | every walk finishes, none restarted | all finish, none restarted; worst walk 2,522 and 10,837 cycles, worst bump wait 105 and 413, worst DONE 118 and 436, at 40 and 200 cycles of memory latency | `make test` (progress: handout_storm_latency40, handout_storm_latency200) |
+| Walks under fences of other contexts every 50 cycles | none restarted | none restarted, worst walk 1,356 cycles, worst fence 132 cycles | `make test` (progress: other_context_fences) |
+| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | every unit and part met at both corners (table below) but two parts of the L2 TLB at the slow corner after two attempts each: its SRAM side by 0.445 ns (commit 0e4fcba), on a register output at the part's edge, and its superpage array by 0.183 ns (e594eca), on the pick of a lane's match vector (see known issues) | `make pnr`, `make pnr-UNIT` |
+| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.006 ns to spare; worst slack before repair -1.941 ns, from the L2's touched-set register to its pseudo-LRU bits, on commit 81e15da (the registered-response RTL before the L1's last ready and epoch-read changes) | `make synth` |
+| Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 81e15da | `make gate` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 95.0% of lines and 95.8% of branches, no exclusions, 23 of 23 cover points, on the named list of thirteen tests in `dv/coverage.mk`, in the CI run of commit fc64496 | `make coverage` |
+| Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the same list, commit fc64496 | `make coverage` |
+| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | not met: 30 rows, 25 killed, 3 proved equivalent, 1 waived and 1 surviving (m09, whose proofs found no verdict, listed as a known issue), commit d2427f8 | `make mutants`, `make mutant-equiv`, `make mutant-proof-ID` |
 | Protocol models | no error | no error (2,330,729 and 6,524 states) | `make model` |
-| Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness and marked checks bounded at 14 | `make formal` |
-| CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 100 minutes held to two cores | 22.8 minutes (1,369 s) and 122 CPU-minutes on 8 cores with no other run on the machine, commit 09ea597; the run held to two cores has not been measured | `env -i PATH="$PATH" HOME= bash .ci/run` |
+| Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness and marked checks bounded at 14, in the CI run of commit fc64496, the epoch proof with the rule that a previous counter rises only in its bump cycle or by a translation loaded then | `make formal` |
+| CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 75 minutes held to two cores | 58.4 minutes (3,504 s) held to two cores, on commit fefd68e, with the other six cores busy; 37.4 minutes (2,242 s) on six cores and then eight, shared with other work, on commit fc64496; no run on an idle machine has been made (see CI time) | `env -i PATH="$PATH" HOME= bash .ci/run` |
 | Reference model against QEMU | agree | 729 of 733 accesses agree, 4 are QEMU departures from the privileged specification | `make iss` |
 
 `make pnr` lays out every unit with logic, each from the same flow
@@ -149,96 +159,111 @@ size, so they are laid out at the package's layout sizes (`PGO_LAYOUT_SIZES`:
 16 instruction-TLB entries, 8 data-TLB entries and 4 miss slots, an ownership
 cache of 32, 2 walkers with walk caches of 8 and 16), and their full-size
 timing is shown only by `make synth`. The walkers' unit is still past 40,000
-cells after layout at those sizes, so the walkers are also laid out unit by
-unit. One walker with its G-stage translator (`pgo_ptw_walker`) is laid out
-alone at full size by `make pnr-pgo_ptw_walker`, built as each of the four
-walkers of the full design is, but for its index. The rest of the walkers'
-unit (walk caches, completion slots and arbiters) has no layout of its own.
-The L2 TLB is laid out at full size in four parts (`pnr/units.mk`): the array
-with its 18 dual-port SRAM macros, the superpage array, the miss queue, and
-the rest of the L2 with the other three cut out as ports, because as a whole
-its detailed routing had not finished after three hours. The SDC gives every
-port between two units, and between two parts of the L2, the budget of its
-register split (the design notes' Clock section explains it).
+cells after layout at those sizes, so it is also laid out in three pieces:
+one walker with its G-stage translator alone at full size
+(`pgo_ptw_walker`), the walk caches at the layout sizes (`pgo_pwc`), and
+the rest (completion slots and arbiters) with the walkers and walk caches
+cut out as ports, also at the layout sizes (`pgo_ptw_rest`). The ports
+between those three pieces have no budget in the SDC, so their layouts time
+only their register-to-register paths and the unit's own ports. The L2 TLB
+is laid out at full size in four parts (`pnr/units.mk`), cut at registers:
+the SRAM side (channels, grant, fill and sweep registers, the 18 dual-port
+SRAM macros, the way compare and its outcome registers), the superpage array
+with its outcome registers, the answer stage with the miss queue, and the
+rest with the other three cut out as ports. The SDC gives every port between
+two units, and between two parts of the L2, the budget of its register split
+(the design notes' Clock section explains it).
 
-| unit | size | setup slow (ns) | hold slow (ns) | setup fast (ns) | hold fast (ns) | cells | area (um2) | macros |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| pgo_itlb | layout size | 0.152 | 0.044 | 0.180 | 0.018 | 45,510 | 604,672 | 0 |
-| pgo_dtlb | layout size | 0.151 | 0.044 | 0.180 | 0.018 | 51,183 | 615,847 | 0 |
-| pgo_ptw (with walk caches) | layout size | 2.186 | 0.375 | 3.204 | 0.175 | 54,057 | 810,952 | 0 |
-| pgo_ptw_walker | full, alone | 2.281 | 0.394 | 3.262 | 0.177 | 6,537 | 89,617 | 0 |
-| pgo_own | layout size | 2.439 | 0.368 | 3.664 | 0.180 | 33,319 | 498,702 | 0 |
-| pgo_epoch | full | 0.497 | 0.458 | 2.517 | 0.183 | 29,846 | 354,815 | 0 |
-| pgo_sdn | full | 1.437 | 0.389 | 1.885 | 0.189 | 3,832 | 54,332 | 0 |
-| pgo_axi | full | 4.388 | 0.408 | 4.791 | 0.186 | 3,609 | 51,923 | 0 |
-| pgo_regs | full | 2.982 | 0.357 | 3.539 | 0.184 | 3,367 | 48,067 | 0 |
-| pgo_fault | full | 2.920 | 0.398 | 5.947 | 0.185 | 7,546 | 110,238 | 0 |
-| pgo_l2tlb rest | full | -3.286 | 0.362 | -3.065 | 0.155 | 25,646 | 320,900 | 0 |
-| pgo_l2tlb array | full | -3.002 | 0.575 | 0.188 | 0.171 | 173,791 | 4,097,418 | 18 |
-| pgo_l2tlb superpage array | full | -0.955 | 0.565 | 1.954 | 0.183 | 154,170 | 1,804,239 | 0 |
-| pgo_l2tlb miss queue | full | -0.026 | 0.432 | 1.340 | 0.186 | 28,442 | 403,914 | 0 |
+| unit | size | setup slow (ns) | hold slow (ns) | setup fast (ns) | hold fast (ns) | cells | area (um2) | macros | commit |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| pgo_itlb | layout size | 0.491 | 0.466 | 1.382 | 0.185 | 49,483 | 670,521 | 0 | 50a2c51 |
+| pgo_dtlb | layout size | 0.211 | 0.354 | 1.386 | 0.184 | 55,377 | 689,463 | 0 | 50a2c51 |
+| pgo_epoch | full | 0.573 | 0.472 | 1.484 | 0.187 | 29,870 | 353,763 | 0 | 0ff0d76 |
+| pgo_ptw (with walk caches) | layout size | 0.439 | 0.590 | 1.309 | 0.182 | 53,906 | 808,618 | 0 | c613280 |
+| pgo_ptw_walker | full, alone | 8.577 | 0.411 | 9.415 | 0.171 | 6,237 | 87,672 | 0 | 4001224 |
+| pgo_pwc | layout size | 6.111 | 0.434 | 8.339 | 0.189 | 18,246 | 286,136 | 0 | 60ee8e4 |
+| pgo_ptw_rest | layout size | 0.687 | 0.453 | 1.420 | 0.190 | 30,768 | 420,132 | 0 | 4bb765c |
+| pgo_own | layout size | 0.406 | 0.350 | 0.754 | 0.168 | 37,120 | 557,184 | 0 | 403fb19 |
+| pgo_sdn | full | 0.524 | 0.380 | 1.197 | 0.196 | 3,823 | 54,506 | 0 | 403fb19 |
+| pgo_axi | full | 0.862 | 0.391 | 1.233 | 0.188 | 3,597 | 51,961 | 0 | 403fb19 |
+| pgo_regs | full | 0.801 | 0.367 | 1.493 | 0.186 | 3,369 | 48,198 | 0 | 403fb19 |
+| pgo_fault | full | 0.969 | 0.398 | 1.567 | 0.184 | 7,544 | 110,069 | 0 | 403fb19 |
+| pgo_l2tlb rest | full | 0.047 | 0.044 | 0.302 | 0.018 | 2,234 | 21,791 | 0 | 0328d95 |
+| pgo_l2tlb answer stage | full | 0.188 | 0.415 | 0.965 | 0.191 | 28,027 | 428,785 | 0 | dd4c8bf |
+| pgo_l2tlb SRAM side | full | -0.445 | 0.354 | 0.866 | 0.124 | 193,048 | 4,279,683 | 18 | 0e4fcba |
+| pgo_l2tlb superpage array | full | -0.183 | 0.578 | 1.235 | 0.178 | 134,429 | 1,622,518 | 0 | e594eca |
 
-Every routed unit and part has no router DRC violation and no unrouted net,
-and the equivalence checker found its routed netlist equal to its RTL at the
-ports, the rest of the L2 with the other three parts compared at their pins.
-That check pairs registers freely and lets the RTL's registers start in any
-state, so it says nothing about the state after reset, which `make gate`
-covers for the full netlist. The instruction TLB, data TLB and the L2's
-parts were laid out on the three-cycle L2 RTL, the TLBs on commit e190d18.
-The L2's parts were laid out a second time after their internal cuts were
-moved to where the first layouts put their logic, the superpage array and
-miss queue on a9c5eab, the array on bdafc39 with a 3000 um die, since on
-2200 um its global routing found half of the die short of tracks, and the
-rest a third time on 47e1417. These commits hold the same RTL. The other
-units were laid out under the earlier SDC, which gave each side of every
-unit port a third of the period, and have not been laid out again with the
-present budgets: the ring node and register block on commit 4aa3e7a, the
-lone walker on the walker RTL of commit df8bfef, and the rest earlier. The
-epoch unit and ownership checker have changed since their layouts.
+Every routed unit and part has no router DRC violation and no unrouted net.
+The equivalence checker found each routed netlist equal to its RTL at the
+ports, the parts of the L2 and of the walkers' unit compared with the other
+pieces at their pins, except the SRAM side's second layout, whose check was
+stopped before a verdict. That check pairs registers freely and lets the
+RTL's registers start in any state, so it says nothing about the state after
+reset, which `make gate` covers for the full netlist. The commit column
+names the commit of each layout. Two layouts took two attempts to meet: the
+instruction TLB missed by 0.512 ns and the rest of the L2 by 0.158 ns on
+their first, each on an answer budget that was then split between the
+answer's status and its entry. The SRAM side's first layout did not route,
+and the second misses by 0.445 ns from the sweep's running register to the
+ready port behind 1.69 ns of clock tree. The superpage array missed by
+0.369 ns on its first layout (commit 568272c), from its outcome register to
+its entry port under a budget for a part's register output that was raised
+afterwards, and by 0.183 ns on its second, from the lane's channel select
+through the pick of its match vector to the outcome register. The layouts of the L1s and the epoch unit are of the L1 RTL of
+commit 46b1769, before the L1's ready terms were taken from registered slot
+state and its epoch read moved ahead of the answer select, and the SRAM
+side's is of the L2 RTL before the grant was worked out per place of a
+one-hot pointer (commit f1fe02d), which unit synthesis showed to shorten its
+pin paths. The ring node,
+AXI manager, register block, log writer and ownership checker are of RTL
+that this change did not touch.
 
-`make synth` reports 628,075 cells, 75,845 registers and 10,897,481 um2 for
-the full design before layout, on commit d008380. Its worst slack is taken
-with ideal clocks and wires by fan-out before any buffering. The worst path
-runs from the L2's round-robin pointer (`u_l2tlb.u_issue.pointer_q[1]`)
-through the grant to a channel's 64 KiB flag register
-(`u_l2tlb.u_issue.flag_q[0]`, -3.342 ns), and the same grant reaches the
-address pin `B_ADDR[6]` of all 18 macros (-3.111 ns). One unbuffered NAND
-that drives 22 pins costs 2.65 ns of it. The layout estimate counts wires, the
-clock tree and repair, and its latest path runs from a data-TLB slot's
-leader register (`u_dtlb.u_tlb.u_miss.u_slots.leader_q[19]`) to the load
-response. The worst register inputs of the other units before repair are in
-the walkers (-2.171 ns), the epoch unit (-1.632 ns), the instruction TLB
-(-1.194 ns), the data TLB (-1.183 ns), the ring node (-0.517 ns) and the log
-writer (-0.508 ns), and those of the ownership checker, register block and
-AXI manager have positive slack. `make gate` was not run on this netlist.
+`make synth` reports 633,243 cells, 77,927 registers and 11,052,468 um2 for
+the full design before layout, on commit 81e15da. Its worst slack is taken
+with ideal clocks and wires by fan-out before any buffering: -1.941 ns, from
+the L2's touched-set register (`u_l2tlb.u_sram.u_array.touch_set_q[6]`) to
+its pseudo-LRU bits. The worst register inputs of the other units before
+repair are in the data TLB (-1.415 ns, the load request to its ready
+register, which the later ready change addresses), the instruction TLB
+(-0.939 ns), the epoch unit (-0.792 ns), the walkers (-0.590 ns) and the
+ownership checker (-0.320 ns), and the rest have positive slack. The layout
+estimate, which counts wires, the clock tree and repair, meets 12.5 ns with
+0.006 ns to spare, on a path from the fence sequencer's head register to a
+data-TLB lookup register. It turns 366 register bits into constants, and the
+design notes' Constant registers section gives each group and its reason.
+`make gate` passes on this netlist.
 
 ### CI time
 
-`.ci/run` prints each step's wall and CPU time (user and system). The run
-below is of commit 09ea597 on a clean clone with an empty HOME (`git clone`,
-then `env -i PATH="$PATH" HOME= bash .ci/run`), on an 8-core machine with no
-other run on it. The earlier figures are of commit 08a0878, timed step by step
-with `/usr/bin/time` on the same machine while other runs shared it, so only
-their CPU time compares.
+`.ci/run` prints each step's wall and CPU time (user and system). The runs
+below are on clean clones with an empty HOME (`git clone`, then
+`env -i PATH="$PATH" HOME= CI=true bash .ci/run`), on an 8-core machine that
+other work shared throughout. The run held to two cores (`taskset -c 0,1`)
+had those two cores to itself while the other processes were kept on the
+other six. The unpinned run of commit fc64496 ran on those six cores, which
+it shared, and on all eight for its last ten minutes, and its mutant step
+ran on commit d2427f8, which changes only the mutant table and the
+known-issues list. So every wall time here is an upper bound for an idle
+machine. The earlier figures are of commit 403fb19, held to two cores on an
+idle machine.
 
-| step | 08a0878: wall (s) | 08a0878: CPU (s) | 09ea597: wall (s) | 09ea597: CPU (s) |
-| --- | --- | --- | --- | --- |
-| lint | 35 | 36 | 17 | 53 |
-| elab | 1 | 1 | 1 | 1 |
-| test | 551 | 2,449 | 266 | 2,069 |
-| formal | 117 | 318 | 305 | 557 |
-| coverage | stopped after 39 minutes | not measured | 732 | 4,400 |
-| mutants | not run | not measured | 48 | 260 |
-| all | | | 1,369 | 7,340 |
+| step | 403fb19, two cores: wall (s) | CPU (s) | fefd68e, two cores: wall (s) | CPU (s) | fc64496, shared: wall (s) | CPU (s) |
+| --- | --- | --- | --- | --- | --- | --- |
+| lint | 29 | not kept | 37 | 67 | 98 | 70 |
+| elab | 2 | not kept | 2 | 2 | 2 | 2 |
+| test | 1,683 | 3,344 | 1,478 | 2,622 | 990 | 3,136 |
+| formal | 527 | not kept | 638 | 988 | 604 | 1,016 |
+| coverage | 3,558 | 7,043 | 1,151 | 2,165 | 469 | 1,727 |
+| mutants | 134 | not kept | 197 | 364 | 79 | 536 |
+| all | 5,933 | 11,540 | 3,504 | 6,208 | 2,242 | 6,487 |
 
-The CI preloads the overflow count of `log_overflow_saturates`, which alone
-ran for 1,480 s on Verilator before, measures coverage on a subset of the
-benches (`dv/coverage.mk` gives the reason), takes the unmutated result of
-each mutant's test from `make test`, does not run the mutants proved
-equivalent, and lints the builds side by side. The run held to two cores has
-not been made. Its CPU time is 122 minutes, so it cannot take less than
-about 61 minutes, and the longest single steps (the ownership proof and the
-top-level coverage build) add to that.
+The tests of a bench share simulations, coverage is taken on a named list of
+tests from one Verilator build that the four-node benches share, the mutant
+runner takes each unmutated result from `make test`, and the mutants proved
+equivalent are not run. The two-core run of fefd68e failed two stress tests
+whose stimulus was reworked afterwards, and its mutant step failed on rows
+that the mutant table has since brought up to the new RTL, so its figures
+are of a run that did not pass, on nearly the same work.
 
 ## Known issues
 
