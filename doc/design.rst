@@ -1162,12 +1162,14 @@ figure of the later layout is the one listed.
      - the sweep's running register to the L2's ready port (2.0 ns), behind
        1.69 ns of clock tree on the 3000 um die, and the other register
        outputs of the part. The first layout did not route (below).
-   * - ``make pnr-pgo_l2_super``, 568272c
-     - -0.369 ns setup, +0.589 ns hold, +0.630 and +0.180 ns at the fast
+   * - ``make pnr-pgo_l2_super``, e594eca
+     - -0.183 ns setup, +0.578 ns hold, +1.235 and +0.178 ns at the fast
        corner
-     - an outcome register to the part's edge, which its first constraints
-       wanted at 1.5 ns, behind 0.98 ns of clock tree. Its second layout,
-       with 2.0 ns, had not finished at the time of writing.
+     - the lane's channel select (an input of the part) through the pick of
+       that channel's match vector to the outcome register. The first
+       layout (568272c) missed by 0.369 ns from an outcome register to the
+       part's edge, which its first constraints wanted at 1.5 ns, behind
+       0.98 ns of clock tree.
 
 Every layout routed with no unrouted net and no router DRC violation, and
 each routed netlist was proved equal to its RTL, but the SRAM side's second
@@ -1175,9 +1177,10 @@ layout, whose check had not finished at the time of writing. In the SRAM
 side's first layout the placer spread logic over the whole channel between
 two macros, and global routing could not bring 1,643 nets out of one
 channel over its 1,245 tracks, so the macro placement now keeps cells out
-of the outer 60% of each channel. Both misses of the L2 are register
-outputs at a part's edge, where the constraints count the launching part's
-whole clock tree against the cut but none of the receiving part's.
+of the outer 60% of each channel. The SRAM side's miss is on register
+outputs at the part's edge, where the constraints count the launching part's
+whole clock tree against the cut but none of the receiving part's, and the
+superpage array's is on the compare-cycle pick inside the part.
 
 Before repair, the full design's worst register input of each unit is in
 the L2 (-1.941 ns, above), the data TLB (-1.415 ns, a port's ready register
