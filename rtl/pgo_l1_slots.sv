@@ -629,17 +629,9 @@ module pgo_l1_slots
     always_comb begin
       for (int a = 0; a < 4; a++) begin
         logic [SLOTS-1:0] left;
-        logic [SLOTS-1:0] left_high;
         left = slot_free & ~(a[0] ? free_low : '0) & ~(a[1] ? free_high : '0);
-        left_high = '0;
-        for (int s = 0; s < SLOTS; s++) begin
-          if (left[s]) begin
-            left_high = '0;
-            left_high[s] = 1'b1;
-          end
-        end
         any_free[a]  = |left;
-        many_free[a] = lowest(left) != left_high;
+        many_free[a] = several(left);
       end
     end
 
