@@ -3043,3 +3043,295 @@ async def superpage_replacement_order(dut):
                   [index for index, page in enumerate(pages) if page not in model.pages])
     assert not mismatches, f"{len(mismatches)} lookups disagree with the replacement rule, first: {mismatches[:4]}"
     h.summary()
+
+
+# Hold cycles in the window of three misses of one cycle
+# Background work that finds no free port in four cycles makes the next cycle a hold cycle.
+HOLD_AFTER_WAITS = 4
+HOLD_PROBE_CASES = tuple(flags for flags in PROBE_CASES if sum(2 if flag else 1 for flag in flags) >= 4)
+# Latest answer cycle of a lookup, counted from the miss, that the design notes give with a hold in
+# t+1 or t+2: the last lookup is granted in t+3 with four probes and in t+4 with five or six.
+HOLD_LATENCY = {4: 5, 5: 6, 6: 6}
+PROBE_NAMES = {4: "four", 5: "five", 6: "six"}
+
+
+def report_target(name, measured, target):
+    print(f"TARGET {name} measured={measured} target<={target}", flush=True)
+    return measured <= target
+
+
+async def hold_in_window(dut):
+    """Fetch, load and store miss in one cycle t on resident 4 KiB pages whose lookups need four to six
+    probes, while a fill waits for a port behind the load channel's two-probe lookups so that its hold
+    cycle falls in t+1 or t+2. Gives each round's (probes, hold offset, flags, answer cycles from the
+    miss) for the rounds that had the hold in their window, and the problems found."""
+    h = Harness(dut, 312)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(312)
+    ctx = CONTEXTS[0]
+    used = set()
+    streamed = []
+    fills = []
+    for _ in range(6):
+        vpn, page_fills = plan_page(h, rng, ctx, PageSize.SIZE_4K, True, used)
+        streamed.append((vpn, ctx))
+        fills += page_fills
+    rounds = []
+    for flags in HOLD_PROBE_CASES:
+        for offset in (1, 2):
+            row = []
+            for flagged in flags:
+                vpn, page_fills = plan_page(h, rng, ctx, PageSize.SIZE_4K, flagged, used)
+                row.append((vpn, ctx))
+                fills += page_fills
+            rounds.append((flags, offset, row))
+    for start in range(0, len(fills), 24):
+        await make_resident(h, fills[start:start + 24])
+    two_probe = set(streamed) | {page for flags, _, row in rounds for flagged, page in zip(flags, row) if flagged}
+
+    figures = []
+    problems = []
+    for flags, offset, row in rounds:
+        probes = sum(2 if flagged else 1 for flagged in flags)
+        label = f"{probes} probes {flags}, hold in t+{offset}"
+
+        # A walk of a new page completes in c and its fill asks for a port from c+1, while the load
+        # channel's two-probe lookups take both ports up to the miss cycle and the trio's after it
+        vpn, _ = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
+        completion = await complete_at(h, vpn, ctx, 4)
+        hold = completion + 1 + HOLD_AFTER_WAITS
+        missed = hold - offset
+        mark = len(h.trace)
+        streams = Streams(h)
+        streams.add(1, streamed, completion - 4, missed)
+        await streams.run_until(missed - 1)
+        slots = slots_for(h, range(3))
+        for channel, (slot, page) in enumerate(zip(slots, row)):
+            h.request(slot.dtlb, slot.index, *page, channel=channel)
+        await h.step()
+        await h.settle()
+
+        # Placement: the trio is taken in its miss cycle and alone after it
+        items = h.trace[mark:]
+        keys = [slot.key for slot in slots]
+        trio = [next(item for item in items if item.slot == key and item.grant > missed) for key in keys]
+        for channel, slot in enumerate(slots):
+            if slot.first_valid != missed or slot.accept_cycle != missed:
+                problems.append(f"{label}: channel {channel} offered in {slot.first_valid} and taken in "
+                                f"{slot.accept_cycle}, not in the miss cycle {missed}")
+        late_stream = [item.grant for item in items if (item.vpn, item.ctx) in streamed and item.grant > missed]
+        if late_stream:
+            problems.append(f"{label}: load-channel lookups granted in {late_stream}, after the miss cycle {missed}")
+
+        # The wait rule: when lookups take both ports in c+1 to c+4, the fill's read finds no port in
+        # four cycles running and c+5 is a hold cycle, which grants one probe at most. A trio whose
+        # first grant leaves a port free in t+1 lets the fill read there, so it has no hold in its
+        # window and is left out of the figures.
+        granted = {}
+        for item in items:
+            granted[item.grant] = granted.get(item.grant, 0) + (2 if (item.vpn, item.ctx) in two_probe else 1)
+        short = [cycle - completion for cycle in range(completion + 1, hold) if granted.get(cycle, 0) != 2]
+        placed = not short
+        waiting = [item for item in trio if item.grant > hold]
+        if placed and (granted.get(hold, 0) > 1 or not waiting):
+            problems.append(f"{label}: {granted.get(hold, 0)} probes granted in c+{hold - completion}, "
+                            f"the hold cycle, with {len(waiting)} of the trio still waiting")
+
+        latencies = []
+        for channel, (slot, item) in enumerate(zip(slots, trio)):
+            answer = next(answer for answer in slot.answers if answer[0] > missed)
+            if answer[1] != "hit":
+                problems.append(f"{label}: channel {channel} answered {answer[1]} on a resident page")
+            if answer[0] != item.grant + 2:
+                problems.append(f"{label}: channel {channel} granted in {item.grant} and answered in {answer[0]}")
+            latencies.append(answer[0] - missed)
+        if max(latencies) > HOLD_LATENCY[probes]:
+            problems.append(f"{label}: answer cycles t+{latencies}, later than the design notes' "
+                            f"t+{HOLD_LATENCY[probes]}")
+        if placed:
+            figures.append((probes, offset, flags, latencies))
+        dut._log.info("%s: completion in %d, miss in c%+d, grants from the miss %s, answer cycles t+%s%s", label,
+                      completion, missed - completion, [item.grant - missed for item in trio], latencies,
+                      "" if placed else f", left out because a port was free in c+{short}")
+    for probes in sorted(HOLD_LATENCY):
+        for offset in (1, 2):
+            if not any(count == probes and at == offset for count, at, _, _ in figures):
+                problems.append(f"no round with {probes} probes had its hold in t+{offset}")
+    h.summary()
+    return figures, problems
+
+
+@cocotb.test()
+async def hold_in_probe_window(dut):
+    """A fill's hold cycle falls in t+1 or t+2 of fetch, load and store misses of cycle t that need four,
+    five or six probes. The hold comes where the wait rule puts it, every lookup hits, and the last is
+    answered by t+5 with four probes and by t+6 with more, as the design notes give."""
+    figures, problems = await hold_in_window(dut)
+    for probes in sorted(HOLD_LATENCY):
+        worst = max(max(latencies) for count, _, _, latencies in figures if count == probes)
+        dut._log.info("%d probes: last answer cycle t+%d; (hold offset, flags, answer cycles) %s", probes, worst,
+                      [(offset, flags, latencies) for count, offset, flags, latencies in figures if count == probes])
+    assert not problems, f"{len(problems)} problems: {problems}"
+
+
+@cocotb.test()
+async def hold_in_probe_window_target(dut):
+    """The L2-hit target for the misses of hold_in_probe_window: each refills the L1 by t+4, which is its
+    answer cycle here, and reaches the core in t+5. The figures are printed as TARGET lines."""
+    figures, problems = await hold_in_window(dut)
+    assert not problems, f"{len(problems)} problems: {problems}"
+    missed = []
+    for probes in sorted(HOLD_LATENCY):
+        for offset in (1, 2):
+            refill = max(max(latencies) for count, at, _, latencies in figures if count == probes and at == offset)
+            name = f"{PROBE_NAMES[probes]}_probes_hold_t{offset}"
+            ok = report_target(f"l2_hit_refill_{name}", refill, HIT_LATENCY)
+            ok &= report_target(f"l2_hit_answer_{name}", refill + 1, HIT_LATENCY + 1)
+            if not ok:
+                missed.append(f"{name}: refill in t+{refill}, answer in t+{refill + 1}")
+    assert not missed, f"L2-hit target missed: {missed}"
+
+
+# A lookup whose 64 KiB flag was read before a 64 KiB fill of its set, addressed after the write
+async def offer_plan(h, plan, stop):
+    """Offer each planned request in its cycle, up to the given cycle. The plan maps a cycle to
+    (slot, vpn, context, force walk, channel) items."""
+    while h.cycle < stop:
+        for slot, vpn, ctx, force, channel in plan.get(h.cycle + 1, ()):
+            h.request(slot.dtlb, slot.index, vpn, ctx, force=force, channel=channel)
+        await h.step()
+
+
+@cocotb.test()
+async def flag_window_64k_miss(dut):
+    """A 64 KiB fill of page P into set S is picked in its walk's completion cycle c and written in c+3,
+    while a lookup of another 4 KiB page of P, taken at the end of c+1 with the flag of S clear, waits in
+    its channel behind force-walk lookups that take both lanes and no port. It is addressed in c+4, after
+    the write, which a lookup of P that probes S shows by hitting in the same cycle. It may hit or miss
+    and walk, a lookup of P taken after c+1 hits, no lookup returns a wrong entry, and afterwards the set
+    holds exactly one entry of P."""
+    h = Harness(dut, 313)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(313)
+    ctx = CONTEXTS[0]
+    old_owner, new_owner = 2, 3
+    channels = (0, 1, 2) * 3
+    used = set()
+    for number in range(len(channels)):
+        used |= {number << 4 | low for low in range(16)}
+    ahead = []
+    fills = []
+    for _ in range(3):
+        vpn, page_fills = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
+        ahead.append(vpn)
+        fills += page_fills
+    await make_resident(h, fills)
+    forced = []
+    for _ in range(4):
+        vpn, _ = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
+        forced.append(vpn)
+
+    reached = []
+    outcomes = []
+    for number, channel in enumerate(channels):
+        # Page P in set S = 0x11 * number. The direct page's 4 KiB probe reads S, the other pages of P
+        # read S only with the flag set.
+        set_large = 0x11 * number
+        low = set_large & 0xF
+        base = (rng.randrange(1 << 20) << 12) | (set_large << 4)
+        h.tables.force_size(ctx, base, PageSize.SIZE_64K, PageSize.SIZE_64K)
+        h.tables.force_owner(ctx, base, old_owner)
+        first, waiting, late = (base | other for other in rng.sample([other for other in range(16) if other != low], 3))
+        direct = base | low
+        next_channel, last_channel = (channel + 1) % 3, (channel + 2) % 3
+        label = f"set {set_large:#04x}, waiting lookup on channel {channel}"
+        await h.settle()
+        await h.run(10)
+
+        # A lone miss of P on the waiting lookup's channel leaves the grant's pointer at the next one.
+        # Its walk completes in c with no other fill about, so the fill is picked in c.
+        h.walk_delay = (1000, 1000)
+        first_slot = slots_for(h, [channel])[0]
+        h.request(first_slot.dtlb, first_slot.index, first, ctx, channel=channel)
+        await h.run(2)
+        completion = h.cycle + 10
+        await walk_due_at(h, first, ctx, completion)
+        h.tables.remap(ctx, base)
+        h.tables.force_owner(ctx, base, new_owner)
+        h.walk_delay = (60, 60)
+
+        # Force-walk pairs on the other channels, granted in c+1 and c+3, pass the ahead lookup over in
+        # c+1 and the waiting one in c+3, and leave both ports to the fill
+        slots = slots_for(h, [channel, channel, next_channel, last_channel, next_channel, last_channel,
+                              next_channel, last_channel])
+        plan = {completion: [(slots[0], ahead[number % len(ahead)], ctx, False, channel),
+                             (slots[2], forced[0], ctx, True, next_channel),
+                             (slots[3], forced[1], ctx, True, last_channel)],
+                completion + 1: [(slots[1], waiting, ctx, False, channel)],
+                completion + 2: [(slots[4], forced[2], ctx, True, next_channel),
+                                 (slots[5], forced[3], ctx, True, last_channel)],
+                completion + 3: [(slots[6], direct, ctx, False, next_channel),
+                                 (slots[7], late, ctx, False, last_channel)]}
+        mark = len(h.trace)
+        await offer_plan(h, plan, completion + 12)
+        await h.settle()
+        items = h.trace[mark:]
+        lookups = {}
+        for name, slot in (("waiting", slots[1]), ("direct", slots[6]), ("late", slots[7])):
+            found = [item for item in items if item.slot == slot.key]
+            assert len(found) == 1, f"{label}: the {name} lookup was answered {len(found)} times"
+            lookups[name] = found[0]
+        row = " ".join(f"{name} {item.taken - completion:+d}/{item.grant - completion:+d} {item.kind}"
+                       for name, item in lookups.items())
+        dut._log.info("%s: completion in %d, (taken/addressed from c, answer) %s", label, completion, row)
+
+        # The waiting lookup read a clear flag, because the fill was picked in c or later and sets it
+        # from two cycles after its pick. The write comes three cycles after the pick at the earliest,
+        # so a hit of the direct page addressed in c+4 puts the write in c+3, and it came before the
+        # waiting lookup's address cycle when the direct page was addressed no later.
+        lookup = lookups["waiting"]
+        witness = lookups["direct"]
+        assert lookup.taken == completion + 1, \
+            f"{label}: the waiting lookup was taken in c{lookup.taken - completion:+d}"
+        assert lookups["late"].taken >= completion + 2, f"{label}: the late lookup was taken before c+2"
+        assert lookup.kind in ("hit", "queued"), f"{label}: the waiting lookup answered {lookup.kind}"
+        outcomes.append(lookup.kind)
+        if witness.kind == "hit" and witness.grant <= lookup.grant:
+            reached.append((set_large, lookup.grant - completion, lookup.kind))
+
+        # A lookup taken after the flag is set and addressed after the write needs both probes and hits
+        if witness.kind == "hit" and lookups["late"].grant >= witness.grant:
+            assert lookups["late"].kind == "hit", \
+                f"{label}: a lookup taken in c{lookups['late'].taken - completion:+d} and addressed after the " \
+                f"write answered {lookups['late'].kind}"
+
+        # One entry of P: every lookup of P now hits the entry of the latest walk, and a bump of its
+        # owner leaves nothing of P to hit
+        latest_owner = new_owner if lookup.kind == "queued" else old_owner
+        await h.run(20)
+        for vpn in (direct, waiting):
+            h.request(1, 0, vpn, ctx)
+            await h.settle()
+            answer = h.slot(1, 0).answers[-1]
+            assert answer[1] == "hit", f"{label}: page {vpn:#x} answered {answer[1]} after the walks"
+            owner = answer[3]["owner"]
+            assert owner == latest_owner, f"{label}: page {vpn:#x} answered from owner {owner}, not {latest_owner}"
+        h.bump_next = latest_owner
+        await h.run(3)
+        h.walk_delay = (100, 100)
+        for index, vpn in enumerate((direct, waiting)):
+            h.request(1, index, vpn, ctx)
+        await h.run(8)
+        for index, vpn in enumerate((direct, waiting)):
+            answer = h.slot(1, index).answers[-1]
+            owner = answer[3]["owner"] if answer[3] else None
+            assert answer[1] == "queued", \
+                f"{label}: page {vpn:#x} answered {answer[1]} from owner {owner} after the bump of owner {latest_owner}"
+        await h.settle()
+    dut._log.info("waiting lookups addressed after the write, (set, address cycle from c, answer): %s; "
+                  "answers of every waiting lookup %s", reached, outcomes)
+    assert len(reached) == len(channels), \
+        f"only {len(reached)} of {len(channels)} waiting lookups were addressed after the write: {reached}"
+    h.summary()
