@@ -3053,6 +3053,10 @@ HOLD_PROBE_CASES = tuple(flags for flags in PROBE_CASES if sum(2 if flag else 1 
 # t+1 or t+2: the last lookup is granted in t+3 with four probes and in t+4 with five or six.
 HOLD_LATENCY = {4: 5, 5: 6, 6: 6}
 PROBE_NAMES = {4: "four", 5: "five", 6: "six"}
+# A VMID sweep of a guest that no page of the test belongs to, and the cycles allowed to see its holds
+SWEEP_FENCE = {"virt": 0, "g_stage": 1, "addr_valid": 0, "vpn": 0, "asid_valid": 0, "asid": 0,
+               "vmid_valid": 1, "vmid": CONTEXTS[1].vmid}
+SWEEP_WATCH = 60
 
 
 def report_target(name, measured, target):
@@ -3062,9 +3066,10 @@ def report_target(name, measured, target):
 
 async def hold_in_window(dut):
     """Fetch, load and store miss in one cycle t on resident 4 KiB pages whose lookups need four to six
-    probes, while a fill waits for a port behind the load channel's two-probe lookups so that its hold
-    cycle falls in t+1 or t+2. Gives each round's (probes, hold offset, flags, answer cycles from the
-    miss) for the rounds that had the hold in their window, and the problems found."""
+    probes, while a fill or a sweep waits for a port behind the load channel's two-probe lookups so
+    that its hold cycle falls in t+1 or t+2. Gives each round's (background, probes, hold offset, flags,
+    answer cycles from the miss) for the rounds that had the hold in their window, and the problems
+    found."""
     h = Harness(dut, 312)
     await h.reset()
     h.tables.fault_share = 0.0
@@ -3092,19 +3097,43 @@ async def hold_in_window(dut):
 
     figures = []
     problems = []
-    for flags, offset, row in rounds:
+    for (flags, offset, row), background in ((round_plan, background) for round_plan in rounds
+                                             for background in ("fill", "sweep")):
         probes = sum(2 if flagged else 1 for flagged in flags)
-        label = f"{probes} probes {flags}, hold in t+{offset}"
-
-        # A walk of a new page completes in c and its fill asks for a port from c+1, while the load
-        # channel's two-probe lookups take both ports up to the miss cycle and the trio's after it
-        vpn, _ = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
-        completion = await complete_at(h, vpn, ctx, 4)
-        hold = completion + 1 + HOLD_AFTER_WAITS
-        missed = hold - offset
-        mark = len(h.trace)
+        label = f"{background}, {probes} probes {flags}, hold in t+{offset}"
+        await quiet_fences(h)
+        await h.run(10)
         streams = Streams(h)
-        streams.add(1, streamed, completion - 4, missed)
+        if background == "fill":
+            # A walk of a new page completes in b and its fill asks for a port from b+1, while the load
+            # channel's two-probe lookups take both ports up to the miss cycle and the trio's after it
+            vpn, _ = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
+            base = await complete_at(h, vpn, ctx, 4)
+            mark = len(h.trace)
+            streams.add(1, streamed, base - 4, base + SWEEP_WATCH)
+        else:
+            # The sweep's steps wait behind the same lookups, so hold cycles recur. A hold shows on the
+            # ports as a cycle in which the waiting two-probe lookup is not granted, and the counter
+            # starts from zero after it, in b.
+            mark = len(h.trace)
+            first = h.cycle + 1
+            streams.add(1, streamed, first, first + SWEEP_WATCH)
+            h.inval_pending = dict(SWEEP_FENCE)
+            holds = []
+            while len(holds) < 2 and h.cycle < first + SWEEP_WATCH:
+                streams.feed()
+                await h.step()
+                if h.cycle - 1 in h.waiting_cycles and h.cycle - 1 not in h.grant_cycles:
+                    holds.append(h.cycle - 1)
+            if len(holds) < 2:
+                problems.append(f"{label}: only {len(holds)} hold cycles in {SWEEP_WATCH} cycles of the sweep")
+                await streams.run_until(first + SWEEP_WATCH)
+                await h.settle()
+                continue
+            base = holds[-1]
+        hold = base + 1 + HOLD_AFTER_WAITS
+        missed = hold - offset
+        streams.plans[1] = (streamed, streams.plans[1][1], missed)
         await streams.run_until(missed - 1)
         slots = slots_for(h, range(3))
         for channel, (slot, page) in enumerate(zip(slots, row)):
@@ -3124,18 +3153,18 @@ async def hold_in_window(dut):
         if late_stream:
             problems.append(f"{label}: load-channel lookups granted in {late_stream}, after the miss cycle {missed}")
 
-        # The wait rule: when lookups take both ports in c+1 to c+4, the fill's read finds no port in
-        # four cycles running and c+5 is a hold cycle, which grants one probe at most. A trio whose
-        # first grant leaves a port free in t+1 lets the fill read there, so it has no hold in its
-        # window and is left out of the figures.
+        # The wait rule: when lookups take both ports in b+1 to b+4, the background work finds no port
+        # in four cycles running and b+5 is a hold cycle, which grants one probe at most. A trio whose
+        # first grant leaves a port free in t+1 lets the background work have it, so it has no hold in
+        # its window and is left out of the figures.
         granted = {}
         for item in items:
             granted[item.grant] = granted.get(item.grant, 0) + (2 if (item.vpn, item.ctx) in two_probe else 1)
-        short = [cycle - completion for cycle in range(completion + 1, hold) if granted.get(cycle, 0) != 2]
+        short = [cycle - base for cycle in range(base + 1, hold) if granted.get(cycle, 0) != 2]
         placed = not short
         waiting = [item for item in trio if item.grant > hold]
         if placed and (granted.get(hold, 0) > 1 or not waiting):
-            problems.append(f"{label}: {granted.get(hold, 0)} probes granted in c+{hold - completion}, "
+            problems.append(f"{label}: {granted.get(hold, 0)} probes granted in b+{hold - base}, "
                             f"the hold cycle, with {len(waiting)} of the trio still waiting")
 
         latencies = []
@@ -3150,28 +3179,31 @@ async def hold_in_window(dut):
             problems.append(f"{label}: answer cycles t+{latencies}, later than the design notes' "
                             f"t+{HOLD_LATENCY[probes]}")
         if placed:
-            figures.append((probes, offset, flags, latencies))
-        dut._log.info("%s: completion in %d, miss in c%+d, grants from the miss %s, answer cycles t+%s%s", label,
-                      completion, missed - completion, [item.grant - missed for item in trio], latencies,
-                      "" if placed else f", left out because a port was free in c+{short}")
-    for probes in sorted(HOLD_LATENCY):
-        for offset in (1, 2):
-            if not any(count == probes and at == offset for count, at, _, _ in figures):
-                problems.append(f"no round with {probes} probes had its hold in t+{offset}")
+            figures.append((background, probes, offset, flags, latencies))
+        dut._log.info("%s: b = %d, miss in b%+d, grants from the miss %s, answer cycles t+%s%s", label,
+                      base, missed - base, [item.grant - missed for item in trio], latencies,
+                      "" if placed else f", left out because a port was free in b+{short}")
+    for background in ("fill", "sweep"):
+        for probes in sorted(HOLD_LATENCY):
+            for offset in (1, 2):
+                if not any(figure[:3] == (background, probes, offset) for figure in figures):
+                    problems.append(f"no round with {probes} probes had a {background} hold in t+{offset}")
     h.summary()
     return figures, problems
 
 
 @cocotb.test()
 async def hold_in_probe_window(dut):
-    """A fill's hold cycle falls in t+1 or t+2 of fetch, load and store misses of cycle t that need four,
-    five or six probes. The hold comes where the wait rule puts it, every lookup hits, and the last is
+    """A fill's or a sweep's hold cycle falls in t+1 or t+2 of fetch, load and store misses of cycle t that
+    need four, five or six probes. The hold comes where the wait rule puts it, every lookup hits, and the last is
     answered by t+5 with four probes and by t+6 with more, as the design notes give."""
     figures, problems = await hold_in_window(dut)
     for probes in sorted(HOLD_LATENCY):
-        worst = max(max(latencies) for count, _, _, latencies in figures if count == probes)
-        dut._log.info("%d probes: last answer cycle t+%d; (hold offset, flags, answer cycles) %s", probes, worst,
-                      [(offset, flags, latencies) for count, offset, flags, latencies in figures if count == probes])
+        chosen = [figure for figure in figures if figure[1] == probes]
+        worst = max(max(latencies) for _, _, _, _, latencies in chosen)
+        dut._log.info("%d probes: last answer cycle t+%d; (background, hold offset, flags, answer cycles) %s",
+                      probes, worst, [(background, offset, flags, latencies)
+                                      for background, _, offset, flags, latencies in chosen])
     assert not problems, f"{len(problems)} problems: {problems}"
 
 
@@ -3184,7 +3216,7 @@ async def hold_in_probe_window_target(dut):
     missed = []
     for probes in sorted(HOLD_LATENCY):
         for offset in (1, 2):
-            refill = max(max(latencies) for count, at, _, latencies in figures if count == probes and at == offset)
+            refill = max(max(latencies) for _, count, at, _, latencies in figures if (count, at) == (probes, offset))
             name = f"{PROBE_NAMES[probes]}_probes_hold_t{offset}"
             ok = report_target(f"l2_hit_refill_{name}", refill, HIT_LATENCY)
             ok &= report_target(f"l2_hit_answer_{name}", refill + 1, HIT_LATENCY + 1)
