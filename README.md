@@ -129,7 +129,7 @@ target that measured it. The tests print every target as a `TARGET` line.
 | L2 hit, fetch, load and store missing in one cycle (4 KiB, 2 MiB, 1 GiB), and consecutive misses beside a woken refused miss | refill by the end of t+4, answer in the cycle after the refill | refill by t+4, answer by t+5 | `make test` (top: l2_hit_target) |
 | L2 hit while the miss queue is full | refill by the end of t+4, answer in the cycle after the refill | refill in t+3, answer in t+4 | `make test` (top: l2_hit_target) |
 | L2 hit, three misses of one cycle needing five or six probes (three 64 KiB pages among them), and misses of consecutive cycles past the two SRAM ports (seven probes in two cycles, nine lookups in three) | refill by the end of t+4 | not met: refill in t+5, answer in t+6 (see known issues) | `make test` (top: l2_hit_target, l2tlb: three_lanes_probe_counts, three_ports_consecutive_cycles) |
-| L2 hit, three misses of one cycle needing four to six probes with a fill's hold cycle in t+1 or t+2 | refill by the end of t+4, answer in the cycle after the refill | not met: refill in t+5 and answer in t+6 with four or five probes, refill in t+6 and answer in t+7 with six (see known issues) | `make test` (l2tlb: hold_in_probe_window_target) |
+| L2 hit, three misses of one cycle needing four to six probes with a fill's or a sweep's hold cycle in t+1 or t+2 | refill by the end of t+4, answer in the cycle after the refill | not met: refill in t+5 and answer in t+6 with four or five probes, refill in t+6 and answer in t+7 with six (see known issues) | `make test` (l2tlb: hold_in_probe_window_target) |
 | Refill interval, 40-cycle memory, Sv39 and Sv48 | at most 16 cycles | 12.7 cycles | `make test` (top: walk_throughput) |
 | Refill interval, Sv39 over Sv39x4 and Sv48 over Sv48x4 | at most 16 cycles | 13.3 cycles each | `make test` (top: walk_throughput) |
 | Idle four-instance shootdown, every initiator, epoch wrap included, no ownership check in progress | 48 cycles | 15 to 16 cycles, also with walks in flight held at a PTE read | `make test` (top: shootdown_idle_target, system: idle_shootdown_target, progress: shootdown_targets_with_walks) |
