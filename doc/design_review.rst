@@ -558,7 +558,9 @@ bench whose file list binds them.
      - A hold cycle keeps only one port for the fill or sweep and leaves
        the other to lookups. The cases beyond the ports' capacity are
        stated with their figures and stand on the known-issues list.
-     - l2tlb: three_ports_consecutive_cycles, three_ports_beside_fill_hold;
+     - l2tlb: three_ports_consecutive_cycles, three_ports_beside_fill_hold,
+       hold_in_probe_window, hold_in_probe_window_target (a fill's or a
+       sweep's hold in t+1 or t+2 of misses needing four to six probes);
        top: l2_hit_target (seven_probes_two_cycles and
        nine_lookups_three_cycles TARGET lines)
    * - RS-5
