@@ -1112,11 +1112,11 @@ array, 1.5 ns at its edge missed by 0.37 ns, because its clock tree alone
 takes about 1.0 ns to reach the outcome registers.
 
 The results below are at the slow corner unless a corner is named. The
-full-design synthesis ran on commit 81e15da. The L1s, the epoch unit and
-the L2's parts were laid out on that RTL, each on the commit named, where
-the constraints stood as the table says. A part that missed in its first
-layout was laid out again after the fix that the table gives, and the
-figure of the later layout is the one listed.
+full-design synthesis and the layouts of the L1s, the epoch unit and the
+SRAM side ran on commit 10b70c3. The other parts of the L2 were laid out on
+the commits named, whose RTL of those parts is the same as on 10b70c3. A
+part that missed in its first layout was laid out again after the fix that
+the table gives, and the figure of the later layout is the one listed.
 
 .. list-table::
    :header-rows: 1
@@ -1126,25 +1126,28 @@ figure of the later layout is the one listed.
      - figure
      - worst path
    * - ``make synth``, full design
-     - layout estimate met with 0.006 ns to spare, -1.941 ns before repair
-     - in the estimate, from the fence queue's head register in the ring
-       node to a data-TLB probe register. Before repair, from the L2's
-       touched-set register to its pseudo-LRU bits.
-   * - ``make pnr-pgo_itlb``, layout size, 50a2c51
-     - +0.491 ns setup, +0.466 ns hold, +1.382 and +0.185 ns at the fast
+     - layout estimate met with 0.000 ns to spare, -3.704 ns before repair
+     - in the estimate, from the L2 array's touched-set register to its
+       pseudo-LRU bits. Before repair, from the SRAM side's background wait
+       counter through the lookup grant to the macros' address pins.
+   * - ``make pnr-pgo_itlb``, layout size, 10b70c3
+     - +0.554 ns setup, +0.429 ns hold, +1.430 and +0.191 ns at the fast
+       corner
+     - an entry bit of the L2 answer (3.5 ns) through the fill's match with
+       the probed page to the array's probe register. A layout under the
+       earlier constraints, with the answer's entry budgeted with its
+       status at 6.0 ns, missed by 0.512 ns on the entry's compare with the
+       core request on the way to the offer of a new miss.
+   * - ``make pnr-pgo_dtlb``, layout size, 10b70c3
+     - +0.233 ns setup, +0.481 ns hold, +1.360 and +0.173 ns at the fast
        corner
      - the L2 answer's status (5.5 ns) through the slot logic to the offer
-       of a new miss (8.0 ns). The first layout, with the answer's entry
-       budgeted with its status at 6.0 ns, missed by 0.512 ns on the
-       entry's compare with the core request on the way to that offer.
-   * - ``make pnr-pgo_dtlb``, layout size, 50a2c51
-     - +0.211 ns setup, +0.354 ns hold, +1.386 and +0.184 ns at the fast
+       of a new miss (8.0 ns)
+   * - ``make pnr-pgo_epoch``, 10b70c3
+     - +0.485 ns setup, +0.486 ns hold, +1.448 and +0.185 ns at the fast
        corner
-     - a context CSR (2.5 ns) through the lookup to the offer of a new miss
-   * - ``make pnr-pgo_epoch``, 0ff0d76
-     - +0.573 ns setup, +0.472 ns hold, +1.484 and +0.187 ns at the fast
-       corner
-     - the monitor's enclave select through the epoch and counter read-back
+     - the tag of a counted L1 response (2.5 ns) through the late-count
+       term to a drained flag of the ring node (5.0 ns)
    * - ``make pnr-pgo_l2_answer``, dd4c8bf
      - +0.188 ns setup, +0.415 ns hold, +0.965 and +0.191 ns at the fast
        corner
@@ -1156,40 +1159,50 @@ figure of the later layout is the one listed.
      - a superpage hit bit passed on to the answer stage. The first layout,
        with the answer's entry at 3.0 ns, missed by 0.158 ns on the
        superpage hit's fan-out to the select of every entry bit.
-   * - ``make pnr-pgo_l2_sram``, 0e4fcba
-     - -0.445 ns setup, +0.354 ns hold, +0.866 and +0.124 ns at the fast
+   * - ``make pnr-pgo_l2_sram``, 10b70c3
+     - -0.689 ns setup, +0.314 ns hold, +0.788 and +0.128 ns at the fast
        corner
-     - the sweep's running register to the L2's ready port (2.0 ns), behind
-       1.69 ns of clock tree on the 3000 um die, and the other register
-       outputs of the part. The first layout did not route (below).
+     - an outcome entry register to the part's entry port (2.0 ns), behind
+       1.96 ns of clock tree on the 3000 um die, and the other register
+       outputs of the part. Between registers, -0.33 ns from the array's
+       read set register through the valid-bit read and the way compare to
+       the outcome entry register. The first layout did not route (below),
+       and the second (0e4fcba) missed by 0.445 ns at the ready port.
    * - ``make pnr-pgo_l2_super``, e594eca
      - -0.183 ns setup, +0.578 ns hold, +1.235 and +0.178 ns at the fast
        corner
      - the lane's channel select (an input of the part) through the pick of
-       that channel's match vector to the outcome register. The first
-       layout (568272c) missed by 0.369 ns from an outcome register to the
-       part's edge, which its first constraints wanted at 1.5 ns, behind
-       0.98 ns of clock tree.
+       that channel's match vector to the outcome register. Between
+       registers, -0.17 ns from the fill entry register through the
+       same-page compare to the fill index register. The first layout
+       (568272c) missed by 0.369 ns from an outcome register to the part's
+       edge, which its first constraints wanted at 1.5 ns, behind 0.98 ns
+       of clock tree.
 
 Every layout routed with no unrouted net and no router DRC violation, and
-each routed netlist was proved equal to its RTL, but the SRAM side's second
-layout, whose check had not finished at the time of writing. In the SRAM
+each routed netlist was proved equal to its RTL, but the SRAM side's layout
+of commit 10b70c3, whose check had not ended when these figures were taken. In the SRAM
 side's first layout the placer spread logic over the whole channel between
 two macros, and global routing could not bring 1,643 nets out of one
 channel over its 1,245 tracks, so the macro placement now keeps cells out
-of the outer 60% of each channel. The SRAM side's miss is on register
+of the outer 60% of each channel. The SRAM side's worst miss is on register
 outputs at the part's edge, where the constraints count the launching part's
 whole clock tree against the cut but none of the receiving part's, and the
-superpage array's is on the compare-cycle pick inside the part.
+superpage array's is on the compare-cycle pick inside the part. Both parts
+also miss between two of their own registers, by 0.33 and 0.17 ns, where no
+budget is involved.
 
-Before repair, the full design's worst register input of each unit is in
-the L2 (-1.941 ns, above), the data TLB (-1.415 ns, a port's ready register
-from the core request), the instruction TLB (-0.939 ns, its fill victim from
-the L2's answer registers), the epoch unit (-0.792 ns, the outstanding
-total from the bump select), the walkers (-0.590 ns, a walk-cache answer
-from its lookup register), the ownership checker (-0.320 ns) and, with
-positive slack, the ring node, the log writer, the register block and the
-AXI manager. The ring node, AXI manager, register block, log writer,
+Before repair, the full design's worst path (-3.704 ns) ends at the macros'
+address pins, and its last gate drives 19 loads unbuffered in 3.0 ns. The
+worst register input of each unit is in the L2 (-2.247 ns, the array's read
+set register from the background wait counter), the instruction TLB
+(-1.696 ns, a response register from the slot state), the epoch unit
+(-1.681 ns, the outstanding total from the bump select), the data TLB
+(-1.274 ns, a response register from the fence sequencer's head register),
+the walkers (-0.267 ns, a walk-cache answer from its lookup register), the
+log writer (-0.043 ns, its write register from its head pointer) and, with
+positive slack, the ownership checker, the ring node, the register block
+and the AXI manager. The ring node, AXI manager, register block, log writer,
 ownership checker and walkers were laid out on commit 403fb19 and after
 (see the README). Their RTL has not changed since, and the later changes
 to the constraints only give the ring node more time on the drained flags.
@@ -1222,8 +1235,11 @@ The three-cycle L2 lookup and the marked ownership checks took it to 819
 L1 response registers, which the epoch unit filled after the register. The
 response registers now load the epoch themselves, the walker's state fits
 four bits and a completion slot no longer stores the queue index, which is
-its own number. On that RTL (commit 81e15da) ``make synth`` counts 366 bits
-in the note and 422 in the record, grouped below. The ownership checker,
+its own number. On that RTL (commit 81e15da) ``make synth`` counted 366
+bits in the note and 422 in the record. On commit 10b70c3 it counts 367 and
+423, grouped below. The one bit more is in the SRAM side's lane registers,
+which held it before, but synthesis only finds it constant now that the
+grant is worked out for each place of the pointer. The ownership checker,
 epoch unit and ring node have no constant register bit.
 
 .. list-table:: Walkers, AXI manager, log writer and register block
@@ -1332,6 +1348,12 @@ epoch unit and ring node have no constant register bit.
      - 36 + 6
      - The guest physical address of a walk result is aligned.
      - kept, package type
+   * - ``pgo_l2_issue``
+     - ``lane_port_small_q[0]``
+     - 1
+     - The first lane of a cycle is granted before any port is taken, so
+       its small probe is always on port 0.
+     - kept, both lanes share one form
    * - ``pgo_l1_slots``
      - ``older_q`` diagonal
      - 12

@@ -138,9 +138,9 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles, also with walks running, with ownership checks in progress on every instance, in the L2-5 case with another enclave parked at its wrap, and for translations loaded into a response register in the bump cycle | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target, l2_5_check_across_shootdown, progress: shootdown_targets_with_walks, parked_wrap_lets_others_pass, top: rt4_shootdown_waits_for_loaded_translation) |
 | Walks while two monitors hand host pages out, nine mode pairs on four nodes | every walk finishes, none restarted | all finish, none restarted; worst walk 2,522 and 10,837 cycles, worst bump wait 105 and 413, worst DONE 118 and 436, at 40 and 200 cycles of memory latency | `make test` (progress: handout_storm_latency40, handout_storm_latency200) |
 | Walks under fences of other contexts every 50 cycles | none restarted | none restarted, worst walk 1,356 cycles, worst fence 132 cycles | `make test` (progress: other_context_fences) |
-| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | every unit and part met at both corners (table below) but two parts of the L2 TLB at the slow corner after two attempts each: its SRAM side by 0.445 ns (commit 0e4fcba), on a register output at the part's edge, and its superpage array by 0.183 ns (e594eca), on the pick of a lane's match vector (see known issues) | `make pnr`, `make pnr-UNIT` |
-| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.006 ns to spare; worst slack before repair -1.941 ns, from the L2's touched-set register to its pseudo-LRU bits, on commit 81e15da (the registered-response RTL before the L1's last ready and epoch-read changes) | `make synth` |
-| Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 81e15da | `make gate` |
+| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | every unit and part met at both corners (table below) but two parts of the L2 TLB at the slow corner: its SRAM side by 0.689 ns on commit 10b70c3, on a register output at the part's edge, and by 0.33 ns between two of its own registers, and its superpage array by 0.183 ns (e594eca, whose RTL of that part equals 10b70c3's), on the pick of a lane's match vector (see known issues) | `make pnr`, `make pnr-UNIT` |
+| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.000 ns to spare, on a path from the L2 array's touched-set register to its pseudo-LRU bits; worst slack before repair -3.704 ns, from the SRAM side's background wait counter through the lookup grant to the macros' address pins, on commit 10b70c3 | `make synth` |
+| Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 10b70c3 | `make gate` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 95.0% of lines and 95.8% of branches, no exclusions, 23 of 23 cover points, on the named list of thirteen tests in `dv/coverage.mk`, in the CI run of commit fc64496 | `make coverage` |
 | Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the same list, commit fc64496 | `make coverage` |
 | Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | not met: 30 rows, 25 killed, 3 proved equivalent, 1 waived and 1 surviving (m09, whose proofs found no verdict, listed as a known issue), commit d2427f8 | `make mutants`, `make mutant-equiv`, `make mutant-proof-ID` |
@@ -165,7 +165,9 @@ one walker with its G-stage translator alone at full size
 the rest (completion slots and arbiters) with the walkers and walk caches
 cut out as ports, also at the layout sizes (`pgo_ptw_rest`). The ports
 between those three pieces have no budget in the SDC, so their layouts time
-only their register-to-register paths and the unit's own ports. The L2 TLB
+only their register-to-register paths and the unit's own ports. The two
+L1s are laid out whole at the layout sizes, although they too hold more
+than 40,000 cells after layout (50,122 and 58,115 on commit 10b70c3). The L2 TLB
 is laid out at full size in four parts (`pnr/units.mk`), cut at registers:
 the SRAM side (channels, grant, fill and sweep registers, the 18 dual-port
 SRAM macros, the way compare and its outcome registers), the superpage array
@@ -176,9 +178,9 @@ two units, and between two parts of the L2, the budget of its register split
 
 | unit | size | setup slow (ns) | hold slow (ns) | setup fast (ns) | hold fast (ns) | cells | area (um2) | macros | commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| pgo_itlb | layout size | 0.491 | 0.466 | 1.382 | 0.185 | 49,483 | 670,521 | 0 | 50a2c51 |
-| pgo_dtlb | layout size | 0.211 | 0.354 | 1.386 | 0.184 | 55,377 | 689,463 | 0 | 50a2c51 |
-| pgo_epoch | full | 0.573 | 0.472 | 1.484 | 0.187 | 29,870 | 353,763 | 0 | 0ff0d76 |
+| pgo_itlb | layout size | 0.554 | 0.429 | 1.430 | 0.191 | 50,122 | 672,507 | 0 | 10b70c3 |
+| pgo_dtlb | layout size | 0.233 | 0.481 | 1.360 | 0.173 | 58,115 | 708,084 | 0 | 10b70c3 |
+| pgo_epoch | full | 0.485 | 0.486 | 1.448 | 0.185 | 29,535 | 350,843 | 0 | 10b70c3 |
 | pgo_ptw (with walk caches) | layout size | 0.439 | 0.590 | 1.309 | 0.182 | 53,906 | 808,618 | 0 | c613280 |
 | pgo_ptw_walker | full, alone | 8.577 | 0.411 | 9.415 | 0.171 | 6,237 | 87,672 | 0 | 4001224 |
 | pgo_pwc | layout size | 6.111 | 0.434 | 8.339 | 0.189 | 18,246 | 286,136 | 0 | 60ee8e4 |
@@ -190,46 +192,68 @@ two units, and between two parts of the L2, the budget of its register split
 | pgo_fault | full | 0.969 | 0.398 | 1.567 | 0.184 | 7,544 | 110,069 | 0 | 403fb19 |
 | pgo_l2tlb rest | full | 0.047 | 0.044 | 0.302 | 0.018 | 2,234 | 21,791 | 0 | 0328d95 |
 | pgo_l2tlb answer stage | full | 0.188 | 0.415 | 0.965 | 0.191 | 28,027 | 428,785 | 0 | dd4c8bf |
-| pgo_l2tlb SRAM side | full | -0.445 | 0.354 | 0.866 | 0.124 | 193,048 | 4,279,683 | 18 | 0e4fcba |
+| pgo_l2tlb SRAM side | full | -0.689 | 0.314 | 0.788 | 0.128 | 201,071 | 4,314,859 | 18 | 10b70c3 |
 | pgo_l2tlb superpage array | full | -0.183 | 0.578 | 1.235 | 0.178 | 134,429 | 1,622,518 | 0 | e594eca |
 
 Every routed unit and part has no router DRC violation and no unrouted net.
 The equivalence checker found each routed netlist equal to its RTL at the
 ports, the parts of the L2 and of the walkers' unit compared with the other
-pieces at their pins, except the SRAM side's second layout, whose check was
-stopped before a verdict. That check pairs registers freely and lets the
-RTL's registers start in any state, so it says nothing about the state after
-reset, which `make gate` covers for the full netlist. The commit column
-names the commit of each layout. Two layouts took two attempts to meet: the
-instruction TLB missed by 0.512 ns and the rest of the L2 by 0.158 ns on
-their first, each on an answer budget that was then split between the
-answer's status and its entry. The SRAM side's first layout did not route,
-and the second misses by 0.445 ns from the sweep's running register to the
-ready port behind 1.69 ns of clock tree. The superpage array missed by
-0.369 ns on its first layout (commit 568272c), from its outcome register to
-its entry port under a budget for a part's register output that was raised
-afterwards, and by 0.183 ns on its second, from the lane's channel select
-through the pick of its match vector to the outcome register. The layouts of the L1s and the epoch unit are of the L1 RTL of
-commit 46b1769, before the L1's ready terms were taken from registered slot
-state and its epoch read moved ahead of the answer select, and the SRAM
-side's is of the L2 RTL before the grant was worked out per place of a
-one-hot pointer (commit f1fe02d), which unit synthesis showed to shorten its
-pin paths. The ring node,
-AXI manager, register block, log writer and ownership checker are of RTL
-that this change did not touch.
+pieces at their pins, except the SRAM side's layout of commit 10b70c3, whose
+check had not ended when these figures were taken. That check pairs
+registers freely and lets the RTL's registers start in any state, so it says
+nothing about the state after reset, which `make gate` covers for the full
+netlist.
 
-`make synth` reports 633,243 cells, 77,927 registers and 11,052,468 um2 for
-the full design before layout, on commit 81e15da. Its worst slack is taken
-with ideal clocks and wires by fan-out before any buffering: -1.941 ns, from
-the L2's touched-set register (`u_l2tlb.u_sram.u_array.touch_set_q[6]`) to
-its pseudo-LRU bits. The worst register inputs of the other units before
-repair are in the data TLB (-1.415 ns, the load request to its ready
-register, which the later ready change addresses), the instruction TLB
-(-0.939 ns), the epoch unit (-0.792 ns), the walkers (-0.590 ns) and the
-ownership checker (-0.320 ns), and the rest have positive slack. The layout
+The commit column names the commit of each layout. The instruction TLB, the
+data TLB, the epoch unit and the SRAM side were laid out on commit 10b70c3.
+Every other layout is of an earlier commit whose RTL of the modules in that
+unit or part is the same as on 10b70c3, and so are its layout settings and
+the budgets on its ports, but for two budgets that are looser now. The ring
+node was laid out with the epoch unit's drained flags valid at 7.5 ns
+instead of 5.0 ns, and the answer stage with its slot and fill entry due at
+1.5 ns instead of 2.0 ns and the fill release arriving at 8.5 ns instead of
+8.0 ns. The packages differ only in comments and in constants that only the
+SRAM side reads.
+
+Two layouts took two attempts to meet: the instruction TLB missed by
+0.512 ns and the rest of the L2 by 0.158 ns on their first, each on an
+answer budget that was then split between the answer's status and its
+entry. The SRAM side's first layout did not route. Its second, of commit
+0e4fcba, before the grant was worked out per place of a one-hot pointer,
+missed by 0.445 ns from the sweep's running register to the ready port
+behind 1.69 ns of clock tree, and by 0.32 ns from a macro's read data to a
+set's 64 KiB flag. Its third, on 10b70c3, misses by 0.689 ns from an
+outcome entry register to the part's entry port, which wants it at 2.0 ns,
+behind 1.96 ns of clock tree on the 3000 um die. It also misses by 0.33 ns
+between two of its own registers, from the array's read set register
+through the 256-to-1 read of the valid bits and the way compare to the
+outcome entry register. The superpage array missed by 0.369 ns on its first
+layout (commit 568272c), from its outcome register to its entry port under
+a budget for a part's register output that was raised afterwards. On its
+second it misses by 0.183 ns, from the lane's channel select through the
+pick of its match vector to the outcome register, and by 0.17 ns from its
+fill entry register through the same-page compare to its fill index
+register. Neither part has been laid out again since.
+
+`make synth` reports 645,688 cells, 77,927 registers and 11,154,435 um2 for
+the full design before layout, on commit 10b70c3. Its worst slack is taken
+with ideal clocks and wires by fan-out before any buffering: -3.704 ns, from
+the SRAM side's background wait counter (`u_l2tlb.u_sram.u_issue.wait_q[0]`)
+through the hold decision and the lookup grant to the address pins of the
+18 macros, whose last gate drives 19 loads unbuffered in 3.0 ns. In the SRAM
+side's layout, which buffers that fan-out, no path between registers or
+into a macro misses by more than the 0.33 ns above. The worst register input
+of each unit before repair is in the L2 (-2.247 ns, the array's read set
+register from the same counter), the instruction TLB (-1.696 ns, a response
+register from the slot state), the epoch unit (-1.681 ns, the outstanding
+total from the bump select), the data TLB (-1.274 ns, a response register
+from the fence sequencer's head register), the walkers (-0.267 ns, a
+walk-cache answer from its lookup register) and the log writer (-0.043 ns,
+its write register from its head pointer). The ownership checker, ring
+node, register block and AXI manager have positive slack. The layout
 estimate, which counts wires, the clock tree and repair, meets 12.5 ns with
-0.006 ns to spare, on a path from the fence sequencer's head register to a
-data-TLB lookup register. It turns 366 register bits into constants, and the
+0.000 ns to spare, on a path from the L2 array's touched-set register to
+its pseudo-LRU bits. It turns 367 register bits into constants, and the
 design notes' Constant registers section gives each group and its reason.
 `make gate` passes on this netlist.
 
