@@ -227,13 +227,17 @@ outcome entry register to the part's entry port, which wants it at 2.0 ns,
 behind 1.96 ns of clock tree on the 3000 um die. It also misses by 0.33 ns
 between two of its own registers, from the array's read set register
 through the 256-to-1 read of the valid bits and the way compare to the
-outcome entry register. The superpage array missed by 0.369 ns on its first
+outcome entry register. In all, 1,281 endpoints of that layout miss, and it
+leaves 13 pins over their largest allowed load, 12 of them read-data
+outputs of the macros (up to 0.11 pF where the macro's library allows
+0.06 pF), which `make pnr`'s report does not check. The superpage array
+missed by 0.369 ns on its first
 layout (commit 568272c), from its outcome register to its entry port under
 a budget for a part's register output that was raised afterwards. On its
 second it misses by 0.183 ns, from the lane's channel select through the
 pick of its match vector to the outcome register, and by 0.17 ns from its
 fill entry register through the same-page compare to its fill index
-register. Neither part has been laid out again since.
+register, 7 endpoints in all. Neither part has been laid out again since.
 
 `make synth` reports 645,688 cells, 77,927 registers and 11,154,435 um2 for
 the full design before layout, on commit 10b70c3. Its worst slack is taken
