@@ -231,9 +231,9 @@ outcome entry register. In all, 1,281 endpoints of that layout miss, and it
 leaves 13 pins over their largest allowed load, 12 of them read-data
 outputs of the macros (up to 0.11 pF where the macro's library allows
 0.06 pF), which `make pnr`'s report does not check. The superpage array
-missed by 0.369 ns on its first
-layout (commit 568272c), from its outcome register to its entry port under
-a budget for a part's register output that was raised afterwards. On its
+missed by 0.369 ns on its first layout (commit 568272c), from its outcome
+register to its entry port under a budget for a part's register output
+that was raised afterwards. On its
 second it misses by 0.183 ns, from the lane's channel select through the
 pick of its match vector to the outcome register, and by 0.17 ns from its
 fill entry register through the same-page compare to its fill index
