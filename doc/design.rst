@@ -1180,9 +1180,8 @@ the table gives, and the figure of the later layout is the one listed.
        of clock tree.
 
 Every layout routed with no unrouted net and no router DRC violation, and
-each routed netlist was proved equal to its RTL, but the SRAM side's layout
-of commit 10b70c3, whose check had not ended when these figures were taken. In the SRAM
-side's first layout the placer spread logic over the whole channel between
+each routed netlist was proved equal to its RTL. In the SRAM side's first
+layout the placer spread logic over the whole channel between
 two macros, and global routing could not bring 1,643 nets out of one
 channel over its 1,245 tracks, so the macro placement now keeps cells out
 of the outer 60% of each channel. The SRAM side's worst miss is on register

@@ -198,8 +198,8 @@ two units, and between two parts of the L2, the budget of its register split
 Every routed unit and part has no router DRC violation and no unrouted net.
 The equivalence checker found each routed netlist equal to its RTL at the
 ports, the parts of the L2 and of the walkers' unit compared with the other
-pieces at their pins, except the SRAM side's layout of commit 10b70c3, whose
-check had not ended when these figures were taken. That check pairs
+pieces at their pins and the SRAM macros at theirs. For the SRAM side of
+commit 10b70c3 this took 957 s on three threads. That check pairs
 registers freely and lets the RTL's registers start in any state, so it says
 nothing about the state after reset, which `make gate` covers for the full
 netlist.
