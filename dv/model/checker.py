@@ -84,6 +84,9 @@ class _BumpRecord:
     shootdown of the enclave that waits at the instance at the same time. Until
     the epoch read back tells how many bumps there were, such a record is not
     settled. joined names the record whose bump served this one as well.
+    arrived is when a shootdown's command reached the instance, if seen, and
+    acknowledged when the instance's acknowledgment of it left, which is after
+    its bump took effect.
     """
     enclave: int
     version: int
@@ -92,6 +95,8 @@ class _BumpRecord:
     shared: bool = False
     settled: bool = True
     joined: "_BumpRecord | None" = None
+    arrived: float | None = None
+    acknowledged: float | None = None
 
     def finish(self):
         return INFINITY if self.end is None else self.end
@@ -166,6 +171,7 @@ class Model:
         self.instances = [_Instance() for _ in range(instances)]
         self.range_limit = range_limit
         self.shootdowns = {}
+        self.last_done = {}
 
     # Time
     def _time(self, time):
@@ -324,6 +330,7 @@ class Model:
             handles = running[0] if running else []
         if handles in running:
             running.remove(handles)
+        self.last_done[enclave] = handles
         for index, handle in handles:
             if handle.end is None:
                 self.bump_end(index, handle, time)
@@ -365,17 +372,29 @@ class Model:
         return [record for record in self.instances[instance].bumps
                 if record.enclave == enclave and record.joined is None]
 
-    def _bounds(self, instance, enclave, start, end):
-        """Fewest bumps surely taken before start and most possibly begun by end."""
-        records = [record for record in self.instances[instance].bumps if record.enclave == enclave]
-        spans = {id(record): (record.begin, record.finish()) for record in records
+    def _bounds(self, instance, enclave, start, end, exclude=None, acknowledged=False):
+        """Fewest bumps surely taken before start and most possibly begun by end.
+
+        exclude leaves out one bump, with every record that it served, and acknowledged
+        ends a shootdown's bump no later than its acknowledgment.
+        """
+        records = [record for record in self.instances[instance].bumps
+                   if record.enclave == enclave
+                   and (exclude is None or exclude not in (record, record.joined))]
+
+        def ended(record):
+            if acknowledged and record.acknowledged is not None:
+                return min(record.finish(), record.acknowledged)
+            return record.finish()
+
+        spans = {id(record): (record.begin, ended(record)) for record in records
                  if record.joined is None}
         for record in records:
             if record.joined is not None:
                 # A shared bump was taken where every window it served overlaps
                 begin, finish = spans[id(record.joined)]
                 spans[id(record.joined)] = (max(begin, record.begin),
-                                            min(finish, record.finish()))
+                                            min(finish, ended(record)))
         low = high = 0
         open_ends = []
         for record in records:
@@ -457,6 +476,41 @@ class Model:
         """Epoch values the enclave may have had at the instance during [start, end]."""
         low, high = self._bounds(instance, enclave, start, end)
         return {count % EPOCH_MODULUS for count in range(low, high + 1)}
+
+    def retired_bounds(self, instance, handle):
+        """Fewest and most bumps of the enclave taken at the instance before a shootdown's bump.
+
+        The shootdown's part there is served by the first bump of the enclave that takes effect
+        after its command arrived (one already waiting or parked included), so every bump that
+        ended before the arrival, or was acknowledged by then, came first. That count is the
+        epoch the part moved the enclave away from.
+        """
+        start = handle.begin if handle.arrived is None else handle.arrived
+        serving = handle.joined or handle
+        low, _ = self._bounds(instance, handle.enclave, start, start, exclude=serving,
+                              acknowledged=True)
+        _, high = self._bounds(instance, handle.enclave, start, start, exclude=serving)
+        return low, high
+
+    def left_by_shootdown(self, instance, handle, tag_epoch, after, answered=None):
+        """Whether an access still outstanding at DONE breaks the shootdown's part at an instance.
+
+        It does when its tag names the epoch that the part retired or an older one, under
+        every count of bumps that the model allows, or when it was answered before the
+        command arrived. after is a time just past DONE. A tag that the enclave may still have
+        as its current epoch never breaks it, so this is never stricter than asking for
+        the current epoch alone.
+        """
+        enclave = handle.enclave
+        low, high = self._bounds(instance, enclave, after, after)
+        if tag_epoch in {count % EPOCH_MODULUS for count in range(low, high + 1)}:
+            return False
+        start = handle.begin if handle.arrived is None else handle.arrived
+        if answered is not None and answered <= start:
+            return True
+        retired = min(self.retired_bounds(instance, handle)[0], low - 1)
+        return all(shootdown_retired(tag_epoch, retired, current)
+                   for current in range(low, high + 1))
 
     def epoch(self, instance, enclave):
         """Epoch after every recorded bump, begun or done; the count must be settled."""
@@ -606,19 +660,47 @@ class Model:
         counts = self.instances[instance].outstanding
         return sum(count for (owner, _), count in counts.items() if enclave in (None, owner))
 
-    def check_done(self, enclave, instances=None):
-        """(ok, explanation) for DONE: no access of the enclave from an old epoch is outstanding."""
+    def check_done(self, enclave, instances=None, handles=None):
+        """(ok, explanation) for DONE: no access of an epoch that the shootdown retired is left.
+
+        handles are the shootdown's bumps, by default those of the enclave's shootdown that
+        read DONE last. An instance without one counts every epoch but the current as retired.
+        """
+        handles = self.last_done.get(enclave, []) if handles is None else handles
+        parts = dict(handles)
         instances = range(len(self.instances)) if instances is None else instances
+        after = math.nextafter(self.now, INFINITY)
         problems = []
         for index in instances:
-            after = math.nextafter(self.now, INFINITY)
             current = self.epochs_between(index, enclave, after, after)
             for (owner, epoch), count in self.instances[index].outstanding.items():
-                if owner == enclave and epoch not in current and count:
+                if owner != enclave or not count:
+                    continue
+                if index in parts:
+                    left = self.left_by_shootdown(index, parts[index], epoch, after)
+                else:
+                    left = epoch not in current
+                if left:
                     problems.append(f"instance {index} has {count} outstanding under epoch {epoch}")
         if problems:
             return False, f"DONE for enclave {enclave} with " + ", ".join(problems)
-        return True, f"no access of enclave {enclave} from an old epoch is outstanding"
+        return True, f"no access of enclave {enclave} from a retired epoch is outstanding"
+
+
+def shootdown_retired(tag_epoch, retired, current):
+    """Whether a shootdown retired the epoch of an access tagged tag_epoch at one instance.
+
+    retired counts the bumps of the enclave at the instance before the bump that served the
+    shootdown's part there, so the part moved the enclave away from epoch retired % 256, and
+    current counts them at DONE. The part retires that epoch and every older one, never a
+    newer one, even if later bumps of the instance have made it old by DONE. Bumps into
+    epochs 0 and 128 wait for older accesses to drain, so an outstanding tag is never more
+    than 128 bumps behind the current epoch, and its count is the latest one up to current
+    that has its epoch. For example, with the part taking epoch 255 to 0 (retired 255) and one more
+    bump by DONE (current 257), a tag of 255 was retired and a tag of 0 was not.
+    """
+    tagged = current - (current - tag_epoch) % EPOCH_MODULUS
+    return tagged <= retired
 
 
 def _latest(bumps):

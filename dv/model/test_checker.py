@@ -5,6 +5,7 @@ import pytest
 from . import (FREE, Access, Allocator, Cause, EpochCounters, Fence, FenceKind, GMode, Model,
                OwnershipTable, PageSize, PortContext, Priv, Request, Response, S1Mode,
                owned_by, translate)
+from .checker import shootdown_retired
 from .conftest import World
 
 
@@ -332,6 +333,115 @@ def test_shootdowns_one_after_the_other_bump_twice():
     model.shootdown_done(5, time=30)
     assert model.unsettled(0) == [] and model.epoch_range(0, 5) == (2, 2)
     assert model.epoch(0, 5) == 2
+
+@pytest.mark.parametrize("tag, retired, current, expected", [
+    (3, 3, 4, True), (2, 3, 4, True), (4, 3, 4, False),
+    (3, 3, 6, True), (4, 3, 6, False), (5, 3, 6, False),
+    (255, 255, 256, True), (0, 255, 256, False), (254, 255, 257, True), (0, 255, 257, False),
+    (255, 256, 257, True), (0, 256, 257, True), (1, 256, 257, False),
+    (130, 130, 300, True), (131, 130, 300, False)])
+def test_shootdown_retires_its_epoch_and_older(tag, retired, current, expected):
+    assert shootdown_retired(tag, retired, current) == expected
+
+
+def retired_world(bumps):
+    """Enclave 5 at instance 0 after some EPOCH_BUMPs, with an access of that epoch outstanding."""
+    model, w, own = ownership_world()
+    ctx = w.context(virt=False, enclave=5)
+    for time in range(1, bumps + 1):
+        model.epoch_bump(0, 5, time=time)
+    model.now = bumps + 2
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 5, bumps % 256, 12))[0]
+    return model, ctx
+
+
+def test_done_after_later_local_bumps_keeps_the_new_epoch():
+    # The part bumps 3 to 4, a load tagged 4 follows, and two EPOCH_BUMPs of the instance
+    # make epoch 4 old before DONE. Only epoch 3 was retired by the shootdown.
+    model, ctx = retired_world(3)
+    handles = model.shootdown_begin(5, [0], time=10)
+    handles[0][1].arrived = 12
+    model.now = 18
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 5, 4, 12), accepted=18)[0]
+    for begin in (20, 24):
+        model.bump_end(0, model.bump_begin(0, 5, time=begin), time=begin + 2)
+    model.shootdown_done(5, time=30, handles=handles)
+    after = 30.5
+    assert 4 not in model.epochs_between(0, 5, after, after)
+    assert model.retired_bounds(0, handles[0][1]) == (3, 3)
+    ok, why = model.check_done(5)
+    assert not ok and "under epoch 3" in why and "under epoch 4" not in why
+    assert model.retire(0, 5, 3)
+    assert model.check_done(5)[0]
+    assert model.settle(0, 5, 6)[0]
+    assert model.check_done(5)[0]
+    assert model.outstanding(0, 5) == 1
+
+
+def test_done_fails_on_an_access_answered_before_the_command_arrived():
+    model, ctx = retired_world(3)
+    handles = model.shootdown_begin(5, [0], time=10)
+    handle = handles[0][1]
+    handle.arrived = 14
+    model.shootdown_done(5, time=30, handles=handles)
+    assert model.left_by_shootdown(0, handle, 3, 30.5, answered=6)
+    assert not model.left_by_shootdown(0, handle, 4, 30.5, answered=20)
+    assert not model.check_done(5)[0]
+
+
+def test_done_at_the_wrap():
+    model, ctx = retired_world(255)
+    handles = model.shootdown_begin(5, [0], time=300)
+    model.now = 305
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 5, 0, 12), accepted=305)[0]
+    model.bump_end(0, model.bump_begin(0, 5, time=310), time=312)
+    model.shootdown_done(5, time=320, handles=handles)
+    assert model.settle(0, 5, 1)[0]
+    ok, why = model.check_done(5)
+    assert not ok and "under epoch 255" in why and "under epoch 0" not in why
+    assert model.retire(0, 5, 255)
+    assert model.check_done(5)[0]
+
+
+def test_crossing_shootdowns_judged_once_the_count_is_known():
+    # The second shootdown arrives at 24, after an access tagged 1 was answered at 22. Had
+    # one bump served both, epoch 1 would be current, so the check waits for the count.
+    model, ctx, first, second = crossing_world()
+    handle = second[0][1]
+    handle.arrived = 24
+    model.now = 22
+    assert check(model, ctx, 0x1000, translation(0x9000_0000, 5, 1, 12), accepted=22)[0]
+    model.shootdown_done(5, time=30, handles=first)
+    model.shootdown_done(5, time=31, handles=second)
+    assert not model.left_by_shootdown(0, handle, 1, 31.5, answered=23)
+    assert model.settle(0, 5, 2)[0]
+    assert model.left_by_shootdown(0, handle, 1, 31.5, answered=23)
+    assert not model.left_by_shootdown(0, handle, 2, 31.5, answered=26)
+
+
+def test_crossing_shootdown_acknowledged_before_the_other_arrived():
+    model, ctx, first, second = crossing_world()
+    first[0][1].acknowledged = 26
+    second[0][1].arrived = 28
+    model.shootdown_done(5, time=30, handles=first)
+    model.shootdown_done(5, time=31, handles=second)
+    assert model.retired_bounds(0, second[0][1]) == (1, 1)
+    assert model.settle(0, 5, 2)[0]
+    assert model.left_by_shootdown(0, second[0][1], 1, 31.5)
+
+
+@pytest.mark.parametrize("local_begin, local_end, retired", [(8, 14, 0), (5, 7, 1)])
+def test_done_with_a_local_bump_merged_or_before(local_begin, local_end, retired):
+    model, ctx = retired_world(0)
+    bump = model.bump_begin(0, 5, time=local_begin)
+    model.bump_end(0, bump, time=local_end)
+    handles = model.shootdown_begin(5, [0], time=10)
+    model.shootdown_done(5, time=30, handles=handles)
+    model.settle(0, 5, 1 + retired)
+    assert model.retired_bounds(0, handles[0][1])[0] == retired
+    assert model.left_by_shootdown(0, handles[0][1], retired, 30.5)
+    assert not model.left_by_shootdown(0, handles[0][1], retired + 1, 30.5)
+
 
 def test_ownership_enable_without_bump_keeps_old_translation():
     model, w, own = ownership_world()
