@@ -12,8 +12,8 @@ from model import (Access, Allocator, CsrSelect, Fence, FenceKind, GMode, GuestS
 from model import Request as ModelRequest
 
 import tb_regs as regs
-from tb_bench import Bench
-from tb_types import NODES
+from tb_bench import Bench, as_int
+from tb_types import NODES, RING_ACK, RING_COMMAND, RING_MSG
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
@@ -148,6 +148,7 @@ class Env:
         bench.fence_hooks.append(self._on_fence)
         bench.apb_hooks.append(self._on_apb)
         bench.reset_hooks.append(self._on_reset)
+        bench.sample_hooks.append(self._watch_ring)
 
     # Set-up
     async def start(self, watchdog=20000, own=None):
@@ -701,17 +702,69 @@ class Env:
             self.done_checks.append(record)
 
     def check_done_record(self, record):
+        """Fail DONE on an access of an epoch that the shootdown's part at its instance retired.
+
+        Later bumps of an instance can make the part's new epoch old before DONE, and their
+        own waits cover the accesses of that epoch, so those may still be outstanding.
+        """
         enclave = record["enclave"]
         cycle = record["done_cycle"]
+        parts = dict(record["handles"])
         problems = []
         for index, request in record["check"]:
-            allowed = self.model.epochs_between(index, enclave, cycle + 1, cycle + 1)
-            if request.resp["tag_epoch"] not in allowed:
+            handle = parts.get(index)
+            tag = request.resp["tag_epoch"]
+            if handle is None or handle not in self.model.instances[index].bumps:
+                left = tag not in self.model.epochs_between(index, enclave, cycle + 1, cycle + 1)
+            else:
+                left = self.model.left_by_shootdown(index, handle, tag, cycle + 1,
+                                                    answered=request.resp_cycle)
+            if left:
                 problems.append(request.describe())
         if problems:
             self.bench.fail(f"DONE of enclave {enclave} shootdown from node "
-                            f"{record.get('initiator')} at cycle {cycle} with accesses of an old "
-                            f"epoch outstanding: " + "; ".join(problems[:4]))
+                            f"{record.get('initiator')} at cycle {cycle} with accesses of an "
+                            f"epoch that it retired outstanding: " + "; ".join(problems[:4]))
+
+    def _watch_ring(self, cycle):
+        """Note when each shootdown's command reaches an instance and its acknowledgment leaves.
+
+        The command reaches an instance on its upstream neighbour's output and is registered
+        there, so the part cannot bump before the next cycle. An acknowledgment follows the
+        part's bump.
+        """
+        running = [record for record in self.shootdowns
+                   if record is not None and record["done_cycle"] is None]
+        if not running:
+            return
+        for record in running:
+            for index, handle in record["handles"]:
+                if index == record["initiator"] and handle.arrived is None:
+                    handle.arrived = record["write_cycle"]
+        value = as_int(self.dut.tb_ring_o.value)
+        if value is None:
+            return
+        width = RING_MSG.width
+        for node in range(NODES):
+            message = RING_MSG.unpack(value >> (node * width) & ((1 << width) - 1))
+            if message["kind"] not in (RING_COMMAND, RING_ACK):
+                continue
+            for record in running:
+                if message["initiator"] != record["initiator"]:
+                    continue
+                for index, handle in record["handles"]:
+                    if index == record["initiator"]:
+                        continue
+                    if (message["kind"] == RING_COMMAND and handle.arrived is None
+                            and index == (node + 1) % NODES
+                            and message["enclave"] == record["enclave"]
+                            and cycle >= record["write_cycle"]):
+                        handle.arrived = cycle
+                        record.setdefault("sequence", message["seq"])
+                    elif (message["kind"] == RING_ACK and handle.acknowledged is None
+                            and handle.arrived is not None and message["responder"] == node
+                            and index == node and message["seq"] == record.get("sequence")):
+                        handle.acknowledged = cycle
 
     # Requests
     def fence(self, node, kind, virt=False, addr=None, asid_or_vmid=None, vmid=0):
