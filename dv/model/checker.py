@@ -84,9 +84,9 @@ class _BumpRecord:
     shootdown of the enclave that waits at the instance at the same time. Until
     the epoch read back tells how many bumps there were, such a record is not
     settled. joined names the record whose bump served this one as well.
-    arrived is when a shootdown's command reached the instance, if seen, and
-    acknowledged when the instance's acknowledgment of it left, which is after
-    its bump took effect.
+    arrived is the first cycle in which the instance held a shootdown's command,
+    if seen, and acknowledged is when the instance's acknowledgment of it left,
+    which is after its bump took effect.
     """
     enclave: int
     version: int
@@ -482,10 +482,11 @@ class Model:
 
         The shootdown's part there is served by the first bump of the enclave that takes effect
         after its command arrived (one already waiting or parked included), so every bump that
-        ended before the arrival, or was acknowledged by then, came first. That count is the
-        epoch the part moved the enclave away from.
+        ended by the arrival, or was acknowledged by then, came first, because a recorded end
+        or acknowledgment always follows the bump's effect. That count is the epoch the part
+        moved the enclave away from. Without an arrival the write's first cycle stands in.
         """
-        start = handle.begin if handle.arrived is None else handle.arrived
+        start = handle.begin if handle.arrived is None else handle.arrived + 1
         serving = handle.joined or handle
         low, _ = self._bounds(instance, handle.enclave, start, start, exclude=serving,
                               acknowledged=True)

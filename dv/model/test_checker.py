@@ -430,12 +430,16 @@ def test_crossing_shootdown_acknowledged_before_the_other_arrived():
     assert model.left_by_shootdown(0, second[0][1], 1, 31.5)
 
 
-@pytest.mark.parametrize("local_begin, local_end, retired", [(8, 14, 0), (5, 7, 1)])
-def test_done_with_a_local_bump_merged_or_before(local_begin, local_end, retired):
+@pytest.mark.parametrize("local_begin, local_end, arrived, retired",
+                         [(8, 14, None, 0), (5, 7, None, 1), (8, 13, 12, 0), (8, 12, 12, 1)])
+def test_done_with_a_local_bump_merged_or_before(local_begin, local_end, arrived, retired):
+    # A bump whose end is recorded by the cycle in which the command arrived took effect
+    # before it, so it cannot have served the shootdown.
     model, ctx = retired_world(0)
     bump = model.bump_begin(0, 5, time=local_begin)
     model.bump_end(0, bump, time=local_end)
     handles = model.shootdown_begin(5, [0], time=10)
+    handles[0][1].arrived = arrived
     model.shootdown_done(5, time=30, handles=handles)
     model.settle(0, 5, 1 + retired)
     assert model.retired_bounds(0, handles[0][1])[0] == retired

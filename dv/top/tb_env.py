@@ -729,9 +729,9 @@ class Env:
     def _watch_ring(self, cycle):
         """Note when each shootdown's command reaches an instance and its acknowledgment leaves.
 
-        The command reaches an instance on its upstream neighbour's output and is registered
-        there, so the part cannot bump before the next cycle. An acknowledgment follows the
-        part's bump.
+        The command is held by an instance from the cycle after it shows on the upstream
+        neighbour's output, and by the initiator from the cycle after the write. An
+        acknowledgment follows the part's bump.
         """
         running = [record for record in self.shootdowns
                    if record is not None and record["done_cycle"] is None]
@@ -740,7 +740,7 @@ class Env:
         for record in running:
             for index, handle in record["handles"]:
                 if index == record["initiator"] and handle.arrived is None:
-                    handle.arrived = record["write_cycle"]
+                    handle.arrived = record["write_cycle"] + 1
         value = as_int(self.dut.tb_ring_o.value)
         if value is None:
             return
@@ -759,7 +759,7 @@ class Env:
                             and index == (node + 1) % NODES
                             and message["enclave"] == record["enclave"]
                             and cycle >= record["write_cycle"]):
-                        handle.arrived = cycle
+                        handle.arrived = cycle + 1
                         record.setdefault("sequence", message["seq"])
                     elif (message["kind"] == RING_ACK and handle.acknowledged is None
                             and handle.arrived is not None and message["responder"] == node
