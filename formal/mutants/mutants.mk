@@ -3,19 +3,24 @@
 # proves from the start state that the miter's output never rises.
 
 MUTANT_PROOF_DIR := build/mutant_proof
-MUTANT_PROOFS := m09 m36 m40
-MUTANT_PROOF_CONTROLS := m06 m21 invariant-m06 broken-m09
+MUTANT_PROOFS := m09 m21 m36 m40
+MUTANT_PROOF_CONTROLS := m06 planted-l1 invariant-m06 broken-m09
 MUTANT_PROOF_SECONDS ?= 3600
 
 # Miter of each mutant, and its sizes where the unit has several (one proof each)
 mutant_miter_m36 := pgo_l1_array
 mutant_sizes_m36 := itlb dtlb
 mutant_miter_m40 := pgo_l2_array
-
-# Killed mutants in the same miters, which must be found different
-mutant_miter_m06 := pgo_l2_array
 mutant_miter_m21 := pgo_l1_array
-mutant_sizes_m21 := dtlb
+mutant_sizes_m21 := itlb dtlb
+
+# Killed mutants in the same miters, which must be found different. The L1 array has no
+# killed row left, so its miter's control is a fault planted in a copy: the second victim
+# pick loses its mask of the lower requests.
+mutant_miter_m06 := pgo_l2_array
+mutant_miter_planted-l1 := pgo_l1_array
+mutant_sizes_planted-l1 := itlb dtlb
+mutant_planted_l1 := s/^\(    result\[1\] = request & below_one\) & ~below_two;$$/\1;/
 
 # Mutants whose miter needs an invariant to close, with the unit whose invariant harness
 # (formal/mutants/<unit>_invariant.sv and .ys) proves them. The killed m06 must be found
@@ -110,6 +115,20 @@ mutant-proof-control-broken-%:
 	@test "$$(diff formal/mutants/$(mutant_invariant_$*)_invariant.sv $(MUTANT_PROOF_DIR)/$*_broken.sv | grep -c '^<')" = 1 \
 		|| { echo "mutant-proof $*: the planted break of the invariant did not change exactly one line"; exit 1; }
 	$(call mutant_invariant_run,$*,$(MUTANT_PROOF_DIR)/$*_broken.sv,$*_broken,Networks are not equivalent)
+
+# The planted L1 fault goes into a copy of the array. It must change exactly one line, or
+# the control fails.
+define mutant_planted_run
+@mkdir -p $(MUTANT_PROOF_DIR)/trees/$(1)/rtl
+@sed -e '$(mutant_planted_l1)' rtl/pgo_l1_array.sv > $(MUTANT_PROOF_DIR)/trees/$(1)/rtl/pgo_l1_array.sv
+@test "$$(diff rtl/pgo_l1_array.sv $(MUTANT_PROOF_DIR)/trees/$(1)/rtl/pgo_l1_array.sv | grep -c '^<')" = 1 \
+	|| { echo "mutant-proof $(1): the planted fault did not change exactly one line"; exit 1; }
+$(foreach size,$(mutant_sizes_$(1)),$(call mutant_proof_miter,$(1),$(size),Networks are not equivalent)
+)
+endef
+
+mutant-proof-control-planted-l1:
+	$(call mutant_planted_run,planted-l1)
 
 mutant-proof-%:
 	$(if $(mutant_invariant_$*),$(call mutant_invariant_run,$*,formal/mutants/$(mutant_invariant_$*)_invariant.sv,$*_invariant,Networks are equivalent),$(call mutant_proof_run,$*,Networks are equivalent))
