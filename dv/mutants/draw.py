@@ -16,11 +16,14 @@ HEADER = """\
 # Deliberate test bugs for mutation testing, never a switch in the product. run.py
 # applies each row to a copy of rtl/ in build/mutants/<id>/ and runs the named test
 # against that copy, so the design itself never holds them. A row proved equivalent is
-# applied to check its line but not run. Rows are drawn once by draw.py. A row leaves
-# only when its line is gone or it does not build, and draw.py then adds as many rows
-# in the same unit, so that 30 stay live. The old and new columns hold the whole line
-# without indentation, test is bench:testcase, and status is new, killed, survived, no
-# result, timeout, line gone, "equivalent: proof" or "waived: reason".
+# applied to check its line but not run. Rows are drawn once by draw.py. A decided row
+# (killed, proved or waived) leaves only when its line is gone or it does not build, and
+# draw.py then adds as many rows in the same unit, so that 30 drawn rows stay live. A row
+# that is not decided never leaves: when its line goes, its own fault is put on the line
+# that now does the same job, and it stays beside the 30 drawn rows. The old and new
+# columns hold the whole line without indentation, test is bench:testcase, and status is
+# new, killed, survived, no result, timeout, line gone, "equivalent: proof" or "waived:
+# reason".
 """
 
 # One-line fault operators, in the order they are tried
