@@ -150,14 +150,15 @@ def known_survivors():
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("units", nargs="*", help="units whose rows run; all rows without")
+    parser.add_argument("units", nargs="*", help="units or row ids whose rows run; all rows without")
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
                         help="mutants and baseline runs at once")
     parser.add_argument("--timeout", type=int, default=900, help="seconds a mutant may run")
     args = parser.parse_args()
 
     header, rows = read_table()
-    chosen = [row for row in rows if not args.units or row["unit"] in args.units]
+    chosen = [row for row in rows if not args.units or row["unit"] in args.units
+              or row["id"] in args.units]
     if not chosen:
         sys.exit(f"no mutant rows for {' '.join(args.units) or 'any unit'} in {TABLE}")
 
