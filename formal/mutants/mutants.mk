@@ -29,8 +29,9 @@ mutant_proof_copy = $(PYTHON) -c 'import sys; from pathlib import Path; sys.path
 	print(f"mutant-proof $(1): {where}"); sys.exit(root is None)'
 
 # One miter: mutant, size (or "all") and the verdict that passes. ABC prints "Networks are
-# equivalent" for a proof and "Networks are not equivalent" for a difference, so anything
-# else, a time-out included, fails both a proof and a control.
+# equivalent" for a proof and "Networks are NOT EQUIVALENT" for a difference, so the verdict
+# is matched without case, and anything else, a time-out included, fails both a proof and a
+# control.
 define mutant_proof_miter
 @sed -e 's|@PARAMS@|$(mutant_params_$(2))|g' -e 's|@MUTANT@|$(MUTANT_PROOF_DIR)/trees/$(1)/rtl/$(mutant_miter_$(1)).sv|' \
 	-e 's|@AIGER@|$(MUTANT_PROOF_DIR)/$(1)_$(2).aig|' formal/mutants/$(mutant_miter_$(1))_miter.ys \
@@ -41,7 +42,7 @@ define mutant_proof_miter
 	timeout $(MUTANT_PROOF_SECONDS) yosys-abc -c "read_aiger $(MUTANT_PROOF_DIR)/$(1)_$(2).aig; strash; print_stats; dprove" \
 	> $(MUTANT_PROOF_DIR)/$(1)_$(2).abc 2>&1; status=$$?; \
 	grep -E 'Networks are|print_stats|i/o =' $(MUTANT_PROOF_DIR)/$(1)_$(2).abc | tail -3; \
-	if ! grep -q '$(3)' $(MUTANT_PROOF_DIR)/$(1)_$(2).abc; then \
+	if ! grep -qi '$(3)' $(MUTANT_PROOF_DIR)/$(1)_$(2).abc; then \
 		echo "mutant-proof $(1) ($(2)): no '$(3)' from ABC (exit status $$status), see $(MUTANT_PROOF_DIR)/$(1)_$(2).abc"; exit 1; fi; \
 	echo "mutant-proof $(1) ($(2)): '$(3)' in $$(( $$(date +%s) - start )) s"
 endef
