@@ -13,10 +13,20 @@ mutant_miter_m36 := pgo_l1_array
 mutant_sizes_m36 := itlb dtlb
 mutant_miter_m40 := pgo_l2_array
 
+# The L2's SRAM side with its array taken out, for the three rows of its channel and grant
+# unit. It keeps the fill and sweep registers, whose reset values make m16 harmless, and m22
+# of its sweep is the killed row that it must find different.
+MUTANT_PROOFS += m16 m17 m28
+MUTANT_PROOF_CONTROLS += m22
+mutant_miter_m16 := pgo_l2_sram
+mutant_miter_m17 := pgo_l2_sram
+mutant_miter_m28 := pgo_l2_sram
+
 # Killed mutants in the same miters, which must be found different
 mutant_miter_m06 := pgo_l2_array
 mutant_miter_m21 := pgo_l1_array
 mutant_sizes_m21 := dtlb
+mutant_miter_m22 := pgo_l2_sram
 
 # First-level TLB array sizes as pgo_itlb and pgo_dtlb instantiate it
 mutant_params_itlb := -G ENTRIES=32 -G LOOKUPS=1 -G WRITES=1 -G PROBES=2
@@ -34,6 +44,7 @@ mutant_proof_copy = $(PYTHON) -c 'import sys; from pathlib import Path; sys.path
 # control.
 define mutant_proof_miter
 @sed -e 's|@PARAMS@|$(mutant_params_$(2))|g' -e 's|@MUTANT@|$(MUTANT_PROOF_DIR)/trees/$(1)/rtl/$(mutant_miter_$(1)).sv|' \
+	-e 's|@TREE@|$(MUTANT_PROOF_DIR)/trees/$(1)/rtl|g' \
 	-e 's|@AIGER@|$(MUTANT_PROOF_DIR)/$(1)_$(2).aig|' formal/mutants/$(mutant_miter_$(1))_miter.ys \
 	> $(MUTANT_PROOF_DIR)/$(1)_$(2).ys
 @start=$$(date +%s); \
