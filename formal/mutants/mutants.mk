@@ -39,9 +39,9 @@ mutant_proof_copy = $(PYTHON) -c 'import sys; from pathlib import Path; sys.path
 	print(f"mutant-proof $(1): {where}"); sys.exit(root is None)'
 
 # One miter: mutant, size (or "all") and the verdict that passes. ABC prints "Networks are
-# equivalent" for a proof and "Networks are NOT EQUIVALENT" for a difference, so the verdict
-# is matched without case, and anything else, a time-out included, fails both a proof and a
-# control.
+# equivalent" for a proof, and for a difference "Networks are not equivalent" or "Networks
+# are NOT EQUIVALENT", by the step that finds it, so the verdict is matched without case.
+# Anything else, a time-out included, fails both a proof and a control.
 define mutant_proof_miter
 @sed -e 's|@PARAMS@|$(mutant_params_$(2))|g' -e 's|@MUTANT@|$(MUTANT_PROOF_DIR)/trees/$(1)/rtl/$(mutant_miter_$(1)).sv|' \
 	-e 's|@TREE@|$(MUTANT_PROOF_DIR)/trees/$(1)/rtl|g' \
