@@ -3,8 +3,8 @@
 EQUIV_DIR := build/equiv
 EQUIV_THREADS ?= 2
 EQUIV_WALL ?= 3600
-EQUIV_MUTANTS := m20
-EQUIV_CONTROLS := m12
+EQUIV_MUTANTS := m16 m20
+EQUIV_CONTROLS := m12 m22
 
 equiv_cells := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 equiv_lib := $(equiv_cells)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
@@ -25,9 +25,17 @@ equiv_boxes_m40 := pgo_ram_2p
 equiv_top_m20 := pgo_ptw
 equiv_boxes_m20 := pgo_pwc pgo_ptw_arb pgo_ptw_walker pgo_ptw_complete
 
+# The SRAM side keeps its fill and sweep registers for m16, whose wait count
+# differs only until the first clock edge after reset, where both of them show
+# no background work
+equiv_top_m16 := pgo_l2_sram
+equiv_boxes_m16 := pgo_l2_array
+
 # Killed mutants in the same set-ups, which the check must find different
 equiv_top_m12 := pgo_ptw
 equiv_boxes_m12 := $(equiv_boxes_m20)
+equiv_top_m22 := pgo_l2_sram
+equiv_boxes_m22 := pgo_l2_array
 
 # Mutated copy of the tree by the mutant runner's own functions
 equiv_copy = $(PYTHON) -c 'import sys; from pathlib import Path; sys.path.insert(0, "dv/mutants"); import run; \
