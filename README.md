@@ -104,12 +104,13 @@ the RTL. `dv/coverage.mk` gives the list, its reason and how it was picked
 from `make test` when it ran after the last source change, and it checks the
 line of a mutant proved equivalent without running it. It ends with a line that
 counts each status over the whole table, and `UNITS` narrows a run to some units
-or row ids. `make model` runs the Murphi models of the
+or row ids. The table's header gives its rules for rows that leave and come back,
+and which rows have moved, changed their test or been drawn again. `make model` runs the Murphi models of the
 shootdown protocol and the epoch pipeline, `make iss` the QEMU cross-check
 of the reference model, `make synth` synthesizes the full design, and
 `make mutant-equiv` and `make mutant-proof-ID` prove the equivalent mutants
-(`make mutant-proof-controls` runs the killed rows that each miter must find
-different),
+(`make mutant-equiv-controls` and `make mutant-proof-controls` run the killed
+rows that each set-up must find different),
 `make pnr` lays out each unit at both corners and proves each routed netlist
 equal to its RTL, and `make gate` runs the synthesized netlist from unknown
 state through reset and one top-level test, all outside CI. QEMU stands in for Spike, for which the
