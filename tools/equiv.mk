@@ -3,7 +3,7 @@
 EQUIV_DIR := build/equiv
 EQUIV_THREADS ?= 2
 EQUIV_WALL ?= 3600
-EQUIV_MUTANTS := m16 m20
+EQUIV_MUTANTS := m16 m17 m20 m28
 EQUIV_CONTROLS := m12 m22
 
 equiv_cells := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
@@ -25,11 +25,15 @@ equiv_boxes_m40 := pgo_ram_2p
 equiv_top_m20 := pgo_ptw
 equiv_boxes_m20 := pgo_pwc pgo_ptw_arb pgo_ptw_walker pgo_ptw_complete
 
-# The SRAM side keeps its fill and sweep registers for m16, whose wait count
-# differs only until the first clock edge after reset, where both of them show
-# no background work
+# The L2's SRAM side for the three rows of its grant unit. It keeps the fill and
+# sweep registers, because m16's wait count differs only until the first clock
+# edge after reset, where both of them show no background work.
 equiv_top_m16 := pgo_l2_sram
 equiv_boxes_m16 := pgo_l2_array
+equiv_top_m17 := pgo_l2_sram
+equiv_boxes_m17 := pgo_l2_array
+equiv_top_m28 := pgo_l2_sram
+equiv_boxes_m28 := pgo_l2_array
 
 # Killed mutants in the same set-ups, which the check must find different
 equiv_top_m12 := pgo_ptw
