@@ -1,6 +1,7 @@
 # Equivalence proofs of mutants with Yosys and ABC, for rows that the synthesis-based check
-# did not decide. Yosys builds a miter of the unit and its mutated copy, and ABC's dprove
-# proves from the start state that the miter's output never rises.
+# did not decide and as a second proof of the L2 grant unit's rows. Yosys builds a miter of
+# the unit and its mutated copy, and ABC's dprove proves from the start state that the
+# miter's output never rises.
 
 MUTANT_PROOF_DIR := build/mutant_proof
 MUTANT_PROOFS := m09 m36 m40
