@@ -1,6 +1,7 @@
 # Equivalence proofs of mutants with Yosys and ABC, for rows that the synthesis-based check
-# did not decide. Yosys builds a miter of the unit and its mutated copy, and ABC's dprove
-# proves from the start state that the miter's output never rises.
+# did not decide and as a second proof of the L2 grant unit's rows. Yosys builds a miter of
+# the unit and its mutated copy, and ABC's dprove proves from the start state that the
+# miter's output never rises.
 
 MUTANT_PROOF_DIR := build/mutant_proof
 MUTANT_PROOFS := m09 m21 m36 m40
@@ -34,6 +35,16 @@ mutant_invariant_break := /Registers read only while loaded/,$$ s/if (gold.writt
 # signal correspondence proves equal from the start state, and proves what is left.
 MUTANT_INVARIANT_ABC := &get -n; &fraig -x; &scorr; &ps; &put; dprove
 
+# The L2's SRAM side with its array taken out, for the three rows of its channel and grant
+# unit. It keeps the fill and sweep registers, whose reset values make m16 harmless, and m22
+# of its sweep is the killed row that it must find different.
+MUTANT_PROOFS += m16 m17 m28
+MUTANT_PROOF_CONTROLS += m22
+mutant_miter_m16 := pgo_l2_sram
+mutant_miter_m17 := pgo_l2_sram
+mutant_miter_m28 := pgo_l2_sram
+mutant_miter_m22 := pgo_l2_sram
+
 # First-level TLB array sizes as pgo_itlb and pgo_dtlb instantiate it
 mutant_params_itlb := -G ENTRIES=32 -G LOOKUPS=1 -G WRITES=1 -G PROBES=2
 mutant_params_dtlb := -G ENTRIES=48 -G LOOKUPS=2 -G WRITES=2 -G PROBES=3
@@ -46,10 +57,12 @@ mutant_proof_copy = $(PYTHON) -c 'import sys; from pathlib import Path; sys.path
 	print(f"mutant-proof $(1): {where}"); sys.exit(root is None)'
 
 # One miter: mutant, size (or "all") and the verdict that passes. ABC prints "Networks are
-# equivalent" for a proof and "Networks are not equivalent" for a difference, so anything
-# else, a time-out included, fails both a proof and a control.
+# equivalent" for a proof, and for a difference "Networks are not equivalent" or "Networks
+# are NOT EQUIVALENT", by the step that finds it, so the verdict is matched without case.
+# Anything else, a time-out included, fails both a proof and a control.
 define mutant_proof_miter
 @sed -e 's|@PARAMS@|$(mutant_params_$(2))|g' -e 's|@MUTANT@|$(MUTANT_PROOF_DIR)/trees/$(1)/rtl/$(mutant_miter_$(1)).sv|' \
+	-e 's|@TREE@|$(MUTANT_PROOF_DIR)/trees/$(1)/rtl|g' \
 	-e 's|@AIGER@|$(MUTANT_PROOF_DIR)/$(1)_$(2).aig|' formal/mutants/$(mutant_miter_$(1))_miter.ys \
 	> $(MUTANT_PROOF_DIR)/$(1)_$(2).ys
 @start=$$(date +%s); \
@@ -58,7 +71,7 @@ define mutant_proof_miter
 	timeout $(MUTANT_PROOF_SECONDS) yosys-abc -c "read_aiger $(MUTANT_PROOF_DIR)/$(1)_$(2).aig; strash; print_stats; dprove" \
 	> $(MUTANT_PROOF_DIR)/$(1)_$(2).abc 2>&1; status=$$?; \
 	grep -E 'Networks are|print_stats|i/o =' $(MUTANT_PROOF_DIR)/$(1)_$(2).abc | tail -3; \
-	if ! grep -q '$(3)' $(MUTANT_PROOF_DIR)/$(1)_$(2).abc; then \
+	if ! grep -qi '$(3)' $(MUTANT_PROOF_DIR)/$(1)_$(2).abc; then \
 		echo "mutant-proof $(1) ($(2)): no '$(3)' from ABC (exit status $$status), see $(MUTANT_PROOF_DIR)/$(1)_$(2).abc"; exit 1; fi; \
 	echo "mutant-proof $(1) ($(2)): '$(3)' in $$(( $$(date +%s) - start )) s"
 endef
