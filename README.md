@@ -33,6 +33,10 @@ owner enclave's epoch, and joins the other instances in a shootdown ring.
                                memory
 ```
 
+No release has been made. `make pnr` still misses the 80 MHz clock at the slow
+corner on two parts of the L2 TLB (see the clock rows of Results and the
+known issues), and a release needs every unit laid out without negative slack.
+
 ## Features
 
 The design as written provides:
@@ -110,7 +114,7 @@ shootdown protocol and the epoch pipeline, `make iss` the QEMU cross-check
 of the reference model, `make synth` synthesizes the full design, and
 `make mutant-equiv` and `make mutant-proof-ID` prove the equivalent mutants
 (`make mutant-equiv-controls` and `make mutant-proof-controls` run the killed
-rows that each set-up must find different),
+rows, and the faults planted in copies, that each set-up must find different),
 `make pnr` lays out each unit at both corners and proves each routed netlist
 equal to its RTL, and `make gate` runs the synthesized netlist from unknown
 state through reset and one top-level test, all outside CI. QEMU stands in for Spike, for which the
@@ -149,7 +153,7 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 10b70c3 | `make gate` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 95.0% of lines and 95.8% of branches, no exclusions, 23 of 23 cover points, on the named list of thirteen tests in `dv/coverage.mk`, in the CI run of commit fc64496 | `make coverage` |
 | Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the same list, commit fc64496 | `make coverage` |
-| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | not met: 33 rows (the 30 drawn rows and m16, m17 and m28, which had left undecided with their lines and came back on the lines that now do their jobs), 25 killed, 6 proved equivalent, 1 waived and 1 surviving (m09, whose proofs found no verdict, listed as a known issue); the drawn rows in the run of commit d2427f8, the three that came back survived their L2 bench tests and were proved by `make mutant-proof-ID` on commit 1c03c6f, and also by `make mutant-equiv-ID`, m16 on commit 6c487ed and m17 and m28 on commit 3e04311 | `make mutants`, `make mutant-equiv`, `make mutant-proof-ID` |
+| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 33 rows (the 30 drawn rows and m16, m17 and m28, which had left undecided with their lines and came back on the lines that now do their jobs): 24 killed, 8 proved equivalent, 1 waived (m41, a macro pin that no RTL bench builds), none surviving, in `make mutants` on commit 4ee9959. The proofs ran outside CI on the RTL of commit 10b70c3: m09 by an invariant miter of the L2 array (214 s), m16, m17 and m28 by a miter of the L2's SRAM side and also by the equivalence checker, m21 and m36 by the L1 array miter at both L1 sizes, m40 by the L2 array miter, and m20 by the equivalence checker. m21 counted as killed until its miter proved it equivalent, because the test's failure on it came from the simulator (see `tools/`) | `make mutants`, `make mutant-equiv-ID`, `make mutant-proof-ID` |
 | Protocol models | no error | no error (2,330,729 and 6,524 states) | `make model` |
 | Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness and marked checks bounded at 14, in the CI run of commit fc64496, the epoch proof with the rule that a previous counter rises only in its bump cycle or by a translation loaded then | `make formal` |
 | CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 75 minutes held to two cores | 58.4 minutes (3,504 s) held to two cores, on commit fefd68e, with the other six cores busy; 37.4 minutes (2,242 s) on six cores and then eight, shared with other work, on commit fc64496; no run on an idle machine has been made (see CI time) | `env -i PATH="$PATH" HOME= bash .ci/run` |
