@@ -16,12 +16,12 @@ mutant_miter_m21 := pgo_l1_array
 mutant_sizes_m21 := itlb dtlb
 
 # Killed mutants in the same miters, which must be found different. The L1 array has no
-# killed row left, so its miter's control is a fault planted in a copy: the second victim
-# pick loses its mask of the lower requests.
+# killed row left, so its miter's control is a fault planted in a copy: reset sets every
+# valid bit instead of clearing it.
 mutant_miter_m06 := pgo_l2_array
 mutant_miter_planted-l1 := pgo_l1_array
 mutant_sizes_planted-l1 := itlb dtlb
-mutant_planted_l1 := s/^\(    result\[1\] = request & below_one\) & ~below_two;$$/\1;/
+mutant_planted_l1 := s/^\(      valid_q   <= \)\x270;$$/\1\x271;/
 
 # Mutants whose miter needs an invariant to close, with the unit whose invariant harness
 # (formal/mutants/<unit>_invariant.sv and .ys) proves them. The killed m06 must be found
