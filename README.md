@@ -151,12 +151,12 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | every unit and part met at both corners (table below) but two parts of the L2 TLB at the slow corner: its SRAM side by 0.689 ns on commit 10b70c3, on a register output at the part's edge, and by 0.33 ns between two of its own registers, and its superpage array by 0.183 ns (e594eca, whose RTL of that part equals 10b70c3's), on the pick of a lane's match vector (see known issues) | `make pnr`, `make pnr-UNIT` |
 | Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.000 ns to spare, on a path from the L2 array's touched-set register to its pseudo-LRU bits; worst slack before repair -3.704 ns, from the SRAM side's background wait counter through the lookup grant to the macros' address pins, on commit 10b70c3 | `make synth` |
 | Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 10b70c3 | `make gate` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 95.0% of lines and 95.8% of branches, no exclusions, 23 of 23 cover points, on the named list of thirteen tests in `dv/coverage.mk`, in the CI run of commit fc64496 | `make coverage` |
-| Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the same list, commit fc64496 | `make coverage` |
-| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 33 rows (the 30 drawn rows and m16, m17 and m28, which had left undecided with their lines and came back on the lines that now do their jobs): 24 killed, 8 proved equivalent, 1 waived (m41, a macro pin that no RTL bench builds), none surviving, in `make mutants` on commit 4ee9959. The proofs ran outside CI on the RTL of commit 10b70c3: m09 by an invariant miter of the L2 array (214 s), m16, m17 and m28 by a miter of the L2's SRAM side and also by the equivalence checker, m21 and m36 by the L1 array miter at both L1 sizes, m40 by the L2 array miter, and m20 by the equivalence checker. m21 counted as killed until its miter proved it equivalent, because the test's failure on it came from the simulator (see `tools/`) | `make mutants`, `make mutant-equiv-ID`, `make mutant-proof-ID` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 95.0% of lines and 95.8% of branches, no exclusions, 23 of 23 cover points, on the named list of thirteen tests in `dv/coverage.mk`, in the CI run of commit 2d4b562 | `make coverage` |
+| Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the same list, commit 2d4b562 | `make coverage` |
+| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 33 rows (the 30 drawn rows and m16, m17 and m28, which had left undecided with their lines and came back on the lines that now do their jobs): 24 killed, 8 proved equivalent, 1 waived (m41, a macro pin that no RTL bench builds), none surviving, in the CI run of commit 2d4b562. The proofs ran outside CI on the RTL of commit 10b70c3: m09 by an invariant miter of the L2 array (214 s), m16, m17 and m28 by a miter of the L2's SRAM side and also by the equivalence checker, m21 and m36 by the L1 array miter at both L1 sizes, m40 by the L2 array miter, and m20 by the equivalence checker. m21 counted as killed until its miter proved it equivalent, because the test's failure on it came from the simulator (see `tools/`) | `make mutants`, `make mutant-equiv-ID`, `make mutant-proof-ID` |
 | Protocol models | no error | no error (2,330,729 and 6,524 states) | `make model` |
-| Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness and marked checks bounded at 14, in the CI run of commit fc64496, the epoch proof with the rule that a previous counter rises only in its bump cycle or by a translation loaded then | `make formal` |
-| CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 75 minutes held to two cores | 58.4 minutes (3,504 s) held to two cores, on commit fefd68e, with the other six cores busy; 37.4 minutes (2,242 s) on six cores and then eight, shared with other work, on commit fc64496; no run on an idle machine has been made (see CI time) | `env -i PATH="$PATH" HOME= bash .ci/run` |
+| Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness and marked checks bounded at 14, in the CI run of commit 2d4b562, the epoch proof with the rule that a previous counter rises only in its bump cycle or by a translation loaded then | `make formal` |
+| CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 75 minutes held to two cores | 17.9 minutes (1,073 s of steps) on the idle 8-core machine, and 36.4 minutes (2,182 s) held to two cores with the other six idle, both passing on commit 2d4b562 (see CI time) | `env -i PATH="$PATH" HOME= CI=true bash .ci/run`, the two-core run under `taskset -c 0,1` |
 | Reference model against QEMU | agree | 729 of 733 accesses agree, 4 are QEMU departures from the privileged specification | `make iss` |
 
 `make pnr` lays out every unit with logic, each from the same flow
@@ -273,35 +273,29 @@ design notes' Constant registers section gives each group and its reason.
 
 ### CI time
 
-`.ci/run` prints each step's wall and CPU time (user and system). The runs
-below are on clean clones with an empty HOME (`git clone`, then
-`env -i PATH="$PATH" HOME= CI=true bash .ci/run`), on an 8-core machine that
-other work shared throughout. The run held to two cores (`taskset -c 0,1`)
-had those two cores to itself while the other processes were kept on the
-other six. The unpinned run of commit fc64496 ran on those six cores, which
-it shared, and on all eight for its last ten minutes, and its mutant step
-ran on commit d2427f8, which changes only the mutant table and the
-known-issues list. So every wall time here is an upper bound for an idle
-machine. The earlier figures are of commit 403fb19, held to two cores on an
-idle machine.
+`.ci/run` prints each step's wall and CPU time (user and system). Both runs
+of commit 2d4b562 are on clean clones with an empty HOME (`git clone`, then
+`env -i PATH="$PATH" HOME= CI=true bash .ci/run`), on an 8-core machine with
+nothing else running. The two-core run was held to two cores with
+`taskset -c 0,1` while the other six stayed idle. Its wall time includes the
+package install (2,182 s from start to end), and the 8-core run's all-steps
+line leaves it out (about 3 s). The columns of commit 403fb19 are the
+two-core run that started this work, before the tests shared simulations,
+coverage took a named list of tests from one build, and the mutant runner
+took its unmutated results from `make test`.
 
-| step | 403fb19, two cores: wall (s) | CPU (s) | fefd68e, two cores: wall (s) | CPU (s) | fc64496, shared: wall (s) | CPU (s) |
+| step | 2d4b562, 8 cores: wall (s) | CPU (s) | 2d4b562, two cores: wall (s) | CPU (s) | 403fb19, two cores: wall (s) | CPU (s) |
 | --- | --- | --- | --- | --- | --- | --- |
-| lint | 29 | not kept | 37 | 67 | 98 | 70 |
-| elab | 2 | not kept | 2 | 2 | 2 | 2 |
-| test | 1,683 | 3,344 | 1,478 | 2,622 | 990 | 3,136 |
-| formal | 527 | not kept | 638 | 988 | 604 | 1,016 |
-| coverage | 3,558 | 7,043 | 1,151 | 2,165 | 469 | 1,727 |
-| mutants | 134 | not kept | 197 | 364 | 79 | 536 |
-| all | 5,933 | 11,540 | 3,504 | 6,208 | 2,242 | 6,487 |
+| lint | 17 | 54 | 22 | 44 | 29 | not kept |
+| elab | 2 | 1 | 2 | 1 | 2 | not kept |
+| test | 291 | 2,011 | 974 | 1,942 | 1,683 | 3,344 |
+| formal | 355 | 735 | 418 | 676 | 527 | not kept |
+| coverage | 384 | 1,681 | 697 | 1,338 | 3,558 | 7,043 |
+| mutants | 24 | 151 | 67 | 126 | 134 | not kept |
+| all | 1,073 | 4,633 | 2,180 | 4,127 | 5,933 | 11,540 |
 
-The tests of a bench share simulations, coverage is taken on a named list of
-tests from one Verilator build that the four-node benches share, the mutant
-runner takes each unmutated result from `make test`, and the mutants proved
-equivalent are not run. The two-core run of fefd68e failed two stress tests
-whose stimulus was reworked afterwards, and its mutant step failed on rows
-that the mutant table has since brought up to the new RTL, so its figures
-are of a run that did not pass, on nearly the same work.
+Both runs passed: 614 tests passed and none failed, 7 of 7 proofs, the
+coverage figures of the Results table, and 33 mutant rows decided.
 
 ## Known issues
 
