@@ -84,8 +84,8 @@ $(foreach size,$(or $(mutant_sizes_$(1)),all),$(call mutant_proof_miter,$(1),$(s
 )
 endef
 
-# One invariant miter: mutant, harness, job name and the verdict that passes. A time limit
-# that is hit fails both a proof and a control, and says so.
+# One invariant miter: mutant, harness, job name and the verdict that passes, matched
+# without case as above. A time limit that is hit fails both a proof and a control, and says so.
 define mutant_invariant_run
 @test -n "$(mutant_invariant_$(1))" || { echo "mutant-proof $(1): no invariant harness is set for it in formal/mutants/mutants.mk"; exit 1; }
 @mkdir -p $(MUTANT_PROOF_DIR)
@@ -101,7 +101,7 @@ define mutant_invariant_run
 	> $(MUTANT_PROOF_DIR)/$(3).abc 2>&1; status=$$?; \
 	grep -E 'Networks are|i/o =' $(MUTANT_PROOF_DIR)/$(3).abc | tail -3; \
 	if [ $$status -eq 124 ]; then echo "mutant-proof $(1): no verdict from ABC within the limit of $(MUTANT_PROOF_SECONDS) s, which fails"; exit 1; fi; \
-	if ! grep -q '$(4)' $(MUTANT_PROOF_DIR)/$(3).abc; then \
+	if ! grep -qi '$(4)' $(MUTANT_PROOF_DIR)/$(3).abc; then \
 		echo "mutant-proof $(1): no '$(4)' from ABC (exit status $$status), see $(MUTANT_PROOF_DIR)/$(3).abc"; exit 1; fi; \
 	echo "mutant-proof $(1): '$(4)' in $$(( $$(date +%s) - start )) s"
 endef
