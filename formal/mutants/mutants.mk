@@ -120,22 +120,24 @@ mutant-proof-control-%:
 mutant-proof-control-invariant-%:
 	$(call mutant_invariant_run,$*,formal/mutants/$(mutant_invariant_$*)_invariant.sv,$*_invariant,Networks are not equivalent)
 
-# The planted break goes into a copy of the harness. It must change exactly one line, the
-# guard of the written-entry comparisons, or the control fails.
+# A planted change: control, source, sed expression and the copy it writes. It must change
+# exactly one line of the source, or the control fails.
+define mutant_plant
+@mkdir -p $(dir $(4))
+@sed -e '$(3)' $(2) > $(4)
+@test "$$(diff $(2) $(4) | grep -c '^<')" = 1 \
+	|| { echo "mutant-proof $(1): the planted change did not change exactly one line of $(2)"; exit 1; }
+endef
+
+# The planted break goes into a copy of the harness, at the guard of the written-entry
+# comparisons.
 mutant-proof-control-broken-%:
-	@mkdir -p $(MUTANT_PROOF_DIR)
-	@sed -e '$(mutant_invariant_break)' formal/mutants/$(mutant_invariant_$*)_invariant.sv > $(MUTANT_PROOF_DIR)/$*_broken.sv
-	@test "$$(diff formal/mutants/$(mutant_invariant_$*)_invariant.sv $(MUTANT_PROOF_DIR)/$*_broken.sv | grep -c '^<')" = 1 \
-		|| { echo "mutant-proof $*: the planted break of the invariant did not change exactly one line"; exit 1; }
+	$(call mutant_plant,$*,formal/mutants/$(mutant_invariant_$*)_invariant.sv,$(mutant_invariant_break),$(MUTANT_PROOF_DIR)/$*_broken.sv)
 	$(call mutant_invariant_run,$*,$(MUTANT_PROOF_DIR)/$*_broken.sv,$*_broken,Networks are not equivalent)
 
-# The planted L1 fault goes into a copy of the array. It must change exactly one line, or
-# the control fails.
+# The planted L1 fault goes into a copy of the array, which the L1 miter reads at each size
 define mutant_planted_run
-@mkdir -p $(MUTANT_PROOF_DIR)/trees/$(1)/rtl
-@sed -e '$(mutant_planted_l1)' rtl/pgo_l1_array.sv > $(MUTANT_PROOF_DIR)/trees/$(1)/rtl/pgo_l1_array.sv
-@test "$$(diff rtl/pgo_l1_array.sv $(MUTANT_PROOF_DIR)/trees/$(1)/rtl/pgo_l1_array.sv | grep -c '^<')" = 1 \
-	|| { echo "mutant-proof $(1): the planted fault did not change exactly one line"; exit 1; }
+$(call mutant_plant,$(1),rtl/pgo_l1_array.sv,$(mutant_planted_l1),$(MUTANT_PROOF_DIR)/trees/$(1)/rtl/pgo_l1_array.sv)
 $(foreach size,$(mutant_sizes_$(1)),$(call mutant_proof_miter,$(1),$(size),Networks are not equivalent)
 )
 endef
