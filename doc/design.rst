@@ -156,16 +156,18 @@ that misses in the data TLB in cycle t and hits in the L2.
    * - t+1 (address)
      - ready may stay high
      - grant from registered inputs, SRAM pins driven through the grant's
-       port select, the oldest request of every channel compared with the
-       superpage array and the match vectors registered, the granted lanes
-       and their stale marks registered
+       port select, each port's four valid bits read from the flops and
+       registered, the oldest request of every channel compared with the
+       superpage array and its first match registered one-hot, the granted
+       lanes and their stale marks registered
    * - t+2 (compare)
      - lookup shown on ``l2_tlb_compare``, and the ready register of every
        port with a slot that sent or waits on it loaded low
      - SRAM data out (about 5.3 ns after the clock at the slow corner),
-       ways compared, one entry picked and the SRAM outcome registered. The
-       superpage array picks from its match vectors and registers its own
-       outcome. Nothing else follows the read data.
+       ways compared under the registered valid bits, one entry picked and
+       the SRAM outcome registered. The superpage array selects the lane's
+       registered pick, reads that entry out and registers its own outcome.
+       Nothing else follows the read data.
    * - t+3 (answer)
      - ready low, permission check, fault coding, stale check and answer
        select on the L2's outcome, the port's response register loaded, the
@@ -331,13 +333,15 @@ The flag register of a set reads 1 while a 64 KiB fill for that set is in
 its steps, and after that while a valid 64 KiB entry is in the set. A 64 KiB
 fill picked in cycle p (see Fills and sweeps) sets the flag of its set S at
 the end of p+1, so it reads 1 from p+2. The fill writes in some cycle w, at
-the earliest p+3, and a lookup of set S whose address cycle is w+1 or later
-reads the new record and valid bit. So a lookup can miss the new entry
-exactly when its request was taken at the end of p+1 or earlier with a clear
-flag, its set VPN[11:4] is S and differs from VPN[7:0], and its address cycle
-is w+1 or later. A request is granted within seven cycles of being taken, so
-only lookups with address cycles from w+1 to p+8 can be affected, and none
-when the write comes after p+7. A request taken at the end of p+2 or later
+the earliest p+3. A lookup of set S whose address cycle is w+1 finds the
+written way invalid (see The SRAM side), and one whose address cycle is w+2
+or later reads the new record and valid bit. Beside the lookup addressed in
+w+1, a lookup can miss the new entry exactly when its request was taken at
+the end of p+1 or earlier with a clear flag, its set VPN[11:4] is S and
+differs from VPN[7:0], and its address cycle is w+2 or later. A request is
+granted within seven cycles of being taken, so only lookups with address
+cycles from w+2 to p+8 can be affected, and none when the write comes after
+p+6. A request taken at the end of p+2 or later
 sees the flag. A flag set for a fill that is then dropped reads 0 again,
 which costs the requests taken meanwhile a second probe at most.
 
@@ -376,15 +380,18 @@ miss-queue entry. An SRAM fill goes through four steps, each from registers.
    a walk could use. When none is ready, a walk result of 4 KiB or 64 KiB is
    picked straight from the walker in its completion cycle c, and never
    becomes ready in the miss queue. A lone SRAM fill thus reads in c+1,
-   compares in c+2 and writes in c+3 when the ports are free, and lookups
-   addressed from c+4 on read it.
+   compares in c+2 and writes in c+3 when the ports are free. A lookup
+   addressed in c+4 finds the written way invalid, because the valid flops
+   take the write a cycle after the RAM, and lookups addressed from c+5 on
+   read it.
 2. Read. The fill asks for one port and reads its set.
 3. Compare. In the next cycle the four ways are compared with the fill's page
    and context. The way written is the one that matches, else an invalid
    way, else the pseudo-LRU victim, and it is registered with the record.
 4. Write. The fill asks for one port and writes its way.
 
-A write must not meet a read of its set on the other port. Each channel
+A write must not meet a read of its set on the other port, because the
+macros give no write-through between ports. Each channel
 keeps a registered bit that says whether its oldest request can probe the
 fill's set. Outside a hold cycle the write waits while a valid channel has
 that bit set. In a hold cycle the write goes ahead, and the grant passes
@@ -408,34 +415,154 @@ do not search for overlapping sizes. Every lookup then picks one entry by
 fixed priority. An L1 takes the lowest index, and the L2 takes the superpage
 array first, then the 4 KiB probe's ways in order, then the 64 KiB probe's.
 
+Each way of the RAM row holds the whole entry, the requester and owner
+enclaves included, so the compare cycle never reads a field out of the 256
+sets of flops. The flops keep a valid bit per way, and a copy of each way's
+requester, owner and 64 KiB marker for the one-cycle bump clear and the set's
+64 KiB flag. Only a fill writes the enclaves and the marker, so the row and
+the flops always agree on a written way. The RAM is never reset, and its
+contents count only under a valid bit.
+
+In the address cycle every source of an SRAM port (the two probe sets of
+each channel's oldest request, the sweep's two next steps and the fill) reads
+the four valid bits of its own registered set from the flops. The grant's
+port select, the same one that drives the macro pins, picks the granted
+source's bits for each port, and they are registered beside the macros' own
+address registers as the port's valid copy. So the 256-to-1 read starts at a
+register and runs beside the grant, not after it. Two kinds of change reach
+the copy in that cycle.
+
+* A clear. A flush, or a sweep step that clears ways of the same set in that
+  cycle, clears those ways in the copy. A bump, or an invalidation that
+  covers the lookup's context, makes the lookup stale anyway, so the copy
+  need not follow it.
+* A write. The valid flops take an SRAM write one cycle after the RAM does,
+  so a way written in the cycle before the address cycle would read its new
+  record with its old valid bit. That way reads as invalid in the copy, and
+  a lookup of the new page misses, walks again and its fill finds the same
+  page in that way. A write is never forwarded into the copy as valid,
+  because the flop fields would then join the new entry's owner to whatever
+  the other port reads.
+
+A fill never writes a set in the cycle in which a lookup or a sweep reads it
+(see Fills and sweeps), and the macros give no write-through between ports,
+so the read data and the copy always describe the same entry.
+
 In the compare cycle each SRAM port compares its four ways with the page and
-context of the lane that owns it. Those were registered with the grant in
-the address cycle, as were the lane's ports. Entries that a running probe or
-sweep covers count as invalid. The lane picks the first matching way of its
-4 KiB probe, else of its 64 KiB probe, and registers its SRAM outcome: hit,
-the entry with its flop fields, and nothing else. The SRAM outcome never
-includes the superpage array.
+context of the lane that owns it, under the port's valid copy. Those were
+registered with the grant in the address cycle, as were the lane's ports.
+Entries that a running probe or sweep covers count as invalid. The lane
+picks the first matching way of its 4 KiB probe, else of its 64 KiB probe,
+and registers its SRAM outcome: hit and the entry as the row holds it. The
+macros' read data thus reach the outcome registers through the way compare
+and the pick alone. The SRAM outcome never includes the superpage array.
 
 Pseudo-LRU updates and the flop fields of an SRAM fill (valid, owner,
-requester, size) are applied one cycle after the SRAM write. A bump checks
+requester, marker) are applied one cycle after the SRAM write. A bump checks
 the owner that a written entry is about to get.
+
+The table gives what each event does to an SRAM lookup of the same set,
+with its address cycle in a, its compare cycle in a+1 and its answer cycle in
+a+2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - event
+     - in a (address)
+     - in a+1 (compare)
+     - in a+2 (answer)
+   * - fill write of the set
+     - cannot happen: the write waits, or the grant passes over the lookup
+       (a write in a-1 reads as invalid, one in a-2 or earlier as an entry)
+     - not seen. The lookup reads the old entry of that way, with its own
+       enclaves, and can hit it.
+     - not seen, as in a+1
+   * - sweep step that clears ways of the set
+     - the ways are cleared in the copy and miss
+     - not seen by the copy, but entries that the running sweep covers count
+       as invalid in the compare
+     - not seen. The fence's own lookups are stale (see below).
+   * - flush
+     - every way is cleared in the copy and misses
+     - not seen. A lookup that the flush covers is stale, and an entry of
+       another context stays valid for it.
+     - as in a+1
+   * - bump of any enclave
+     - the lookup is stale
+     - the lookup is stale
+     - the lookup is stale
+   * - invalidation that covers the lookup's context
+     - the lookup is stale
+     - the lookup is stale
+     - the lookup is stale
+   * - invalidation of another context
+     - no effect beyond a flush's clear above
+     - no effect
+     - no effect
+   * - reset
+     - channels, lanes, valid flops and copies are cleared, and the lookup
+       is lost with the core's own reset
+     - as in a
+     - as in a
+
+A stale lookup installs nothing, and its slot goes back to the L2 as before.
+A lookup whose address cycle is the first cycle after reset finds every
+valid bit clear.
 
 The superpage array
 ~~~~~~~~~~~~~~~~~~~
 
-The superpage array compares the oldest request of every channel with all 64
-entries in the address cycle, granted or not, and registers the three match
-vectors. In the compare cycle a lane takes its channel's vector, masks it
-with the valid bits, picks the lowest matching index and registers its
-superpage outcome: hit and the picked entry. A force-walk lane never hits.
-The answer cycle takes the superpage outcome when it hits and the SRAM
-outcome otherwise, so the choice between the two is one select between
-registers.
+In the address cycle the superpage array compares the oldest request of
+every channel, granted or not, with all 64 entries, picks the lowest
+matching valid index of each channel, and registers the three picks one-hot.
+An entry that the fill writes at the end of that cycle takes the fill's own
+compare in place of its old entry's, because the compare cycle reads out
+the fill's entry and not the one compared. In the compare cycle a lane
+selects its channel's pick, masks it with the valid bits, reads the picked
+entry out and registers its superpage outcome: hit and the entry. A
+force-walk lane never hits. The answer cycle takes the superpage outcome
+when it hits and the SRAM outcome otherwise, so the choice between the two
+is one select between registers.
 
-A superpage fill goes through three cycles, and only one is in them at a
-time. A superpage fill whose walk completes in cycle c is picked in c+1 when
-no other superpage fill is in its compare or write cycle, so it is written in
-c+3 and a lookup addressed in c+3 is the first to see it.
+The table gives what each event does to a superpage lookup, with its address
+cycle in a.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - event
+     - in a (address)
+     - in a+1 (compare)
+     - in a+2 (answer)
+   * - fill write of entry k
+     - k is picked only when the fill's own entry matches, and the lookup
+       then hits the fill's entry. The old entry of k is never picked.
+     - not seen. The lookup reads out the entry that it compared.
+     - not seen
+   * - bump, or invalidation that covers the lookup's context
+     - the lookup is stale
+     - the lookup is stale
+     - the lookup is stale
+   * - invalidation of another context
+     - no effect, because it cannot clear an entry that the lookup can hit
+       (see Lookups in flight). The valid mask of a+1 would only turn a pick
+       of a cleared entry into a miss.
+     - no effect
+     - no effect
+   * - reset
+     - valid bits, picks and the fill are cleared, and the lookup is lost
+     - as in a
+     - as in a
+
+A superpage fill goes through four steps, one a cycle, and only one fill is
+in them at a time, so no cycle holds two of the fill pick, the 64-way
+compare, the index choice and the write. A superpage fill whose walk
+completes in cycle c is picked in c+1 when no other superpage fill is in its
+steps, so it is written in c+4 and a lookup addressed in c+4 is the first to
+see it.
 
 .. list-table::
    :header-rows: 1
@@ -451,34 +578,36 @@ c+3 and a lookup addressed in c+3 is the first to see it.
        the fill.
      - does not see the fill
    * - p+1 (compare)
-     - the fill is compared with the 64 entries. The index written is the
-       entry of the same page and context, else the first invalid entry,
-       else the first entry not used since the used bits last rolled over,
-       and it is registered.
+     - the fill is compared with the 64 valid entries for the same page and
+       context, and the match vector is registered.
+     - does not see the fill
+   * - p+2 (choose)
+     - the index written is the entry of the same page and context from the
+       registered vector, else the first invalid entry, else the first entry
+       not used since the used bits last rolled over, and it is registered.
      - does not see the fill, and can hit the entry that it replaces
-   * - p+2 (write)
+   * - p+3 (write)
      - the entry and its valid bit are written at the end of the cycle,
        unless a bump or a taken invalidation comes in this cycle
-     - sees the fill when it is written. Its compare cycle marks the written
-       index and uses the request's own compare with the fill, registered
-       beside the vectors.
-   * - p+3
-     - 
+     - sees the fill through the fill's own compare, and cannot hit the
+       entry that it replaces
+   * - p+4
+     -
      - sees the new entry in the array
 
-So no cycle holds the fill pick, the 64-way compare and the write together.
 For example, a 2 MiB fill of page P that replaces page Q, with its write in
-cycle p+2, makes a request for P addressed in p+2 hit and a request for Q
-addressed in p+2 miss, while a request for Q addressed in p+1 still hits Q.
-A bump or a taken invalidation in p, p+1 or p+2 drops the fill, so nothing
-is written. The write marker is set only by a write that takes place, so a
-lookup addressed in a p+2 whose write was dropped uses its match vector for
-the old entry, which is still valid. A bump or invalidation in p+3 or later
-clears the written entry as any other. The match registers are not reset,
-because they are read only under the valid bits and the write marker, which
-are. The L2 checker asserts
-that every lane's superpage pick equals a search of the array as it stands
-in the compare cycle.
+cycle p+3, makes a request for P addressed in p+3 hit and a request for Q
+addressed in p+3 miss, while a request for Q addressed in p+2 still hits Q,
+whose entry is read out in p+3 before the write. A bump or a taken
+invalidation in p to p+3 drops the fill, so nothing is written. Only a write
+that takes place changes a pick, so a lookup addressed in a p+3 whose write
+was dropped keeps its pick of the old entry, which is still valid. Nothing
+changes the entries between p+1 and p+3 but a clear, which drops the fill,
+so the registered vector still holds in p+2. A bump or invalidation in p+4
+or later clears the written entry as any other. The pick registers are not
+reset, because the valid mask and the lane's valid bit guard them. The L2
+checker asserts that every lane's superpage pick, unless the lookup is
+stale, equals a search of the array as it stands in the compare cycle.
 
 The L1s
 ~~~~~~~
@@ -507,7 +636,7 @@ lookup path.
        flop fields (``pgo_l2_array``), the way compare and the SRAM outcome
        registers
    * - ``pgo_l2_super``
-     - the superpage entries, the match vectors, the superpage outcome
+     - the superpage entries, the registered picks, the superpage outcome
        registers and the fill pipeline
    * - ``pgo_l2_answer``
      - the answer-cycle copies of the lanes, the stale check, the status and
@@ -787,9 +916,9 @@ a hit matches the lookup's own V, VMID and ASID, and ASID fences spare global
 entries. The address cycle registers the mark with the lane, the compare cycle adds
 its own event and registers the mark again, and the answer cycle adds the
 event of its own cycle. For example, a bump of enclave 5 in a lookup's
-address cycle clears superpage entry k after the lookup's match vector was
-registered. The compare cycle no longer picks k, because its valid bit is
-down, and the lookup is stale anyway. A stale lookup is answered
+address cycle clears superpage entry k after the lookup's pick was
+registered. The compare cycle's valid mask drops k from the pick, and the
+lookup is stale anyway. A stale lookup is answered
 ``L2_STALE`` in its answer cycle. It gives no hit, joins no walk, takes no
 entry, does not go on the refused list, passes on an entry kept for its
 slot, and the L1 writes nothing and offers the request again. A context CSR

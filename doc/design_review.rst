@@ -13,7 +13,11 @@ architecture's review) was reviewed against the specification and the epoch
 pipeline model, which added OWR-1 to OWR-7. The change that gives every
 core response a register and drives the L2's SRAM pins from registers (RT-1
 to RT-5 in the architecture's review) was reviewed against its specification
-before any RTL was written, which added RS-1 to RS-8. Each row gives the failing case,
+before any RTL was written, which added RS-1 to RS-8. The change that
+registers the SRAM side's valid bits and the superpage picks in the address
+cycle and times the L2's cuts against each part's own clock tree (LC-1 to
+LC-5 in the architecture's review) was reviewed against its specification
+before any RTL was written, which added LCR rows. Each row gives the failing case,
 its severity, the fix now in the design and the test or run that covers it.
 
 A test named as bench: test runs in ``make test``, and alone with ``make bench
@@ -595,3 +599,55 @@ bench whose file list binds them.
      - minor
      - Reworded.
      - reading
+   * - LC-1
+     - Valid bits copied into the RAM row survive a one-cycle clear. A bump
+       of enclave 5 clears the flop valid bit of set 17, way 2, but the row
+       copy stays 1, and a lookup after DONE hits the old translation. The
+       RAM is never reset either.
+     - critical
+     - Valid bits live only in the flops. Each port reads its set's four
+       bits in the address cycle and registers them, with a flush or a sweep
+       clear of that cycle applied. Only the enclaves, which a fill alone
+       writes, are copied into the row.
+     - l2tlb: clear_in_lookup_cycles, lookup_first_cycle_after_reset;
+       top: lc1_clear_in_lookup_cycles
+   * - LC-2
+     - A superpage fill overwrites the picked entry before it is read out.
+       A lookup of S1 registers its pick of entry 7 in its address cycle,
+       a fill of another enclave's page S2 writes entry 7 at the end of
+       that cycle, and the compare cycle reads S2 out.
+     - critical
+     - An entry written at the end of the address cycle takes the fill's
+       own compare in every registered pick, so the old entry is never
+       picked.
+     - l2tlb: super_fill_victim_in_lookup; top: lc2_super_fill_victim
+   * - LC-3
+     - A fill write forwarded into the registered copy joins new flop fields
+       to the old RAM word, so a lookup hits old page Q with the new
+       owner 5 instead of 7.
+     - critical
+     - The grant never lets a fill write a set that a lookup reads in the
+       same cycle. The row holds the enclaves, and a way written in the
+       cycle before the address cycle reads as invalid in the copy. Only
+       clears are forwarded.
+     - l2tlb: fill_and_lookup_same_set; top: lc3_fill_lookup_same_set
+   * - LC-4
+     - The cut rule let both sides of a cut spend the leftover, since it
+       said the two delays add up to no more than a period less the
+       uncertainty.
+     - wording
+     - The two sides come from one split time and add up to exactly one
+       period less the cut's uncertainty.
+     - ``make pnr`` (the report lists every cut's two delays and fails where
+       they do not add up)
+   * - LC-5
+     - An assumed clock insertion delay can hide a violation, when the part
+       is laid out again with a longer tree or a slow-corner value is used
+       at the fast corner.
+     - major
+     - The cut ports are timed against the insertion delay of the layout
+       being signed off, at each corner and for setup and hold, with a
+       margin and a bound on the skew between the parts' trees added to the
+       cut's uncertainty.
+     - ``make pnr`` (the report prints each part's measured insertion delay
+       at both corners beside the one its constraints used)

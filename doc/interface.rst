@@ -1259,6 +1259,20 @@ Requests that meet
      - no effect on the lookup
    * - an L2 lookup while a fence's probe or sweep runs
      - the lookup does not hit an entry that the fence covers
+   * - an L2 fill and an L2 lookup of the same set or superpage entry within
+       a few cycles, the fill replacing another page
+     - the lookup returns the old entry, the new one, or misses and is
+       walked again. Its answer never joins fields of two entries, so the
+       physical address, key index and epoch tag (with the owner) are those
+       of one translation that was valid since the last covering fence.
+       A 4 KiB or 64 KiB page whose lookup starts in the cycle after its
+       fill's write misses and is walked again (see the design notes'
+       The SRAM side).
+   * - a bump, flush or covering invalidation in the address, compare or
+       answer cycle of an L2 lookup that would hit the cleared entry, or an
+       L2 lookup in the first cycle after reset
+     - the lookup does not hit the cleared entry, and a lookup after reset
+       finds the L2 empty
    * - a bump or a covering invalidation while a missed request's answer
        waits for the response register
      - the answer is dropped and the request is looked up again
