@@ -350,7 +350,7 @@ walk's fill reads set S, finds the entry of the same page and context and
 overwrites it, so the set then holds one entry of that page. For example, a
 64 KiB fill for page P into set 0x3c is picked in cycle 100 and written in
 103, while a load of P taken at the end of cycle 99 with a clear flag waits
-in its channel. It is granted in 104 with the 4 KiB probe only, misses,
+in its channel. It is granted in 105 with the 4 KiB probe only, misses,
 walks P again, and its fill rewrites the same way of set 0x3c. A lone miss
 whose walk completes in cycle c is picked in c, so every request taken from
 the end of c+2 on sees the flag.
@@ -440,9 +440,12 @@ the copy in that cycle.
   so a way written in the cycle before the address cycle would read its new
   record with its old valid bit. That way reads as invalid in the copy, and
   a lookup of the new page misses, walks again and its fill finds the same
-  page in that way. A write is never forwarded into the copy as valid,
-  because the flop fields would then join the new entry's owner to whatever
-  the other port reads.
+  page in that way. The copy takes clears only and never a write, as the
+  L2 timing rules ask, which costs a lookup of a page in the cycle after
+  its fill a second walk.
+
+The flush, sweep and written-way masks are applied to each source's bits
+before the port select, so only the select follows the grant.
 
 A fill never writes a set in the cycle in which a lookup or a sweep reads it
 (see Fills and sweeps), and the macros give no write-through between ports,
@@ -458,8 +461,10 @@ macros' read data thus reach the outcome registers through the way compare
 and the pick alone. The SRAM outcome never includes the superpage array.
 
 Pseudo-LRU updates and the flop fields of an SRAM fill (valid, owner,
-requester, marker) are applied one cycle after the SRAM write. A bump checks
-the owner that a written entry is about to get.
+requester, marker) are applied one cycle after the SRAM write. Every clear
+of that cycle (a flush, a bump or a sweep step) applies to the way being
+written, so a bump checks the owner that the written entry is about to get
+and a flush leaves it invalid.
 
 The table gives what each event does to an SRAM lookup of the same set,
 with its address cycle in a, its compare cycle in a+1 and its answer cycle in
@@ -483,7 +488,8 @@ a+2.
      - the ways are cleared in the copy and miss
      - not seen by the copy, but entries that the running sweep covers count
        as invalid in the compare
-     - not seen. The fence's own lookups are stale (see below).
+     - not seen. The compare of a+1 already treated the entries that the
+       running sweep covers as invalid.
    * - flush
      - every way is cleared in the copy and misses
      - not seen. A lookup that the flush covers is stale, and an entry of
@@ -508,8 +514,9 @@ a+2.
      - as in a
 
 A stale lookup installs nothing, and its slot goes back to the L2 as before.
-A lookup whose address cycle is the first cycle after reset finds every
-valid bit clear.
+The earliest lookup after reset has its request taken in the first cycle
+after reset and its address cycle in the second, and it finds every valid
+bit and copy clear.
 
 The superpage array
 ~~~~~~~~~~~~~~~~~~~

@@ -17,7 +17,7 @@ before any RTL was written, which added RS-1 to RS-8. The change that
 registers the SRAM side's valid bits and the superpage picks in the address
 cycle and times the L2's cuts against each part's own clock tree (LC-1 to
 LC-5 in the architecture's review) was reviewed against its specification
-before any RTL was written, which added LCR rows. Each row gives the failing case,
+before any RTL was written, which added LCR-1 to LCR-10. Each row gives the failing case,
 its severity, the fix now in the design and the test or run that covers it.
 
 A test named as bench: test runs in ``make test``, and alone with ``make bench
@@ -651,3 +651,84 @@ bench whose file list binds them.
        cut's uncertainty.
      - ``make pnr`` (the report prints each part's measured insertion delay
        at both corners beside the one its constraints used)
+   * - LCR-1
+     - Tests of the L2 bench that passed on the three-step superpage fill
+       and the old SRAM fill visibility address their lookups at fixed
+       cycles after a walk's completion (same_page_in_fill_cycle,
+       victim_page_in_fill_cycle, the fill calibration and cycle table,
+       flag_window_64k_miss and flag_stale_64k), and would fail on the new
+       timing.
+     - major
+     - The bench's fill constants follow the new steps (superpage write in
+       c+4, SRAM way readable from w+2), and each of those tests keeps its
+       checks on the cycle that the design notes now give.
+     - l2tlb: the tests named, with super_fill_steps and
+       sram_fill_visibility
+   * - LCR-2
+     - The last compare cycle of an address probe ends the probe's mask. A
+       lookup of the same ASID and set, held back by the probe and addressed
+       in that cycle, compares after the mask has ended, so only the sweep
+       clear in the valid copy makes it miss, and no test named it.
+     - major
+     - The clear in the copy is kept, and the test covers the case.
+     - l2tlb: clear_in_lookup_cycles (the probe's last compare cycle)
+   * - LCR-3
+     - The documents gave three readings of a flush in a lookup's cycles:
+       miss in the address cycle only, never a hit, and no effect on a
+       context it does not cover.
+     - major
+     - A flush is an invalidation. A lookup whose context it covers is
+       stale in every cycle and never hits the cleared entry. A flush of
+       other contexts can leave the lookup a hit or a miss.
+     - l2tlb: clear_in_lookup_cycles (covering flushes only)
+   * - LCR-4
+     - A clear in the cycle after an SRAM write, when the valid flops take
+       the write, was specified for a bump only, so a flush there could
+       leave the written way valid after the fence is done.
+     - minor
+     - Every clear of that cycle applies to the way being written.
+     - l2tlb: fill_and_lookup_same_set, clear_in_lookup_cycles
+   * - LCR-5
+     - The design notes justified the forced miss of a way written in the
+       cycle before the address cycle by flop fields that now live in the
+       row.
+     - minor
+     - The reason given is the timing rules' own, that the copy takes
+       clears only. The lookup walks again.
+     - l2tlb: sram_fill_visibility
+   * - LCR-6
+     - The Clock section still said the two sides of a cut add up to the
+       period, and gave no rule for the parts' own clock trees, no margin,
+       no skew bound and no slew, capacitance or fanout check.
+     - major
+     - The Clock section gives the cut rule with its margin and skew bound
+       and the checks of the layout report.
+     - ``make pnr``
+   * - LCR-7
+     - A lookup cannot be addressed in the first cycle after reset, since
+       the channels are empty then.
+     - wording
+     - The earliest lookup after reset is addressed in the second cycle.
+     - l2tlb: lookup_first_cycle_after_reset
+   * - LCR-8
+     - The sweep row of the SRAM table said the fence's own lookups are
+       stale in the answer cycle, which holds only for a lookup in flight
+       when the command is taken.
+     - wording
+     - The row says that the compare cycle masks the entries that the
+       running sweep covers.
+     - reading
+   * - LCR-9
+     - The 64 KiB flag's example granted its lookup in the cycle after the
+       write, which now misses whatever the flag.
+     - wording
+     - The example grants it a cycle later.
+     - reading
+   * - LCR-10
+     - The masks of the valid copy, if applied after the port select, would
+       follow the grant, whose path to the macro pins is already the
+       longest before repair.
+     - minor
+     - The flush, sweep and written-way masks are applied to each source
+       before the select, so only the select follows the grant.
+     - ``make synth``, ``make pnr-pgo_l2_sram``

@@ -1268,11 +1268,13 @@ Requests that meet
        A 4 KiB or 64 KiB page whose lookup starts in the cycle after its
        fill's write misses and is walked again (see the design notes'
        The SRAM side).
-   * - a bump, flush or covering invalidation in the address, compare or
-       answer cycle of an L2 lookup that would hit the cleared entry, or an
-       L2 lookup in the first cycle after reset
+   * - a bump, or an invalidation that covers the lookup's context (a flush
+       included), in the address, compare or answer cycle of an L2 lookup
+       that would hit the cleared entry, or the earliest L2 lookup after
+       reset
      - the lookup does not hit the cleared entry, and a lookup after reset
-       finds the L2 empty
+       finds the L2 empty. A flush that does not cover the lookup's context
+       can leave it a hit or a miss.
    * - a bump or a covering invalidation while a missed request's answer
        waits for the response register
      - the answer is dropped and the request is looked up again
