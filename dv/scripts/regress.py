@@ -275,7 +275,9 @@ def simulations(bench, tests, alone, known, group):
 def run_benches(build, benches, jobs, known, testcase=None, setup=None, group=1, only=None):
     """Run the tests of each bench, group to a simulation, up to jobs simulations at once.
 
-    Where only maps a bench to some of its tests, just those run.
+    Where only maps a bench to some of its tests, just those run. A testcase is a test name or
+    a comma-separated list of them, and each bench runs those of its own tests that the list
+    names, in simulations named like any others, so that the list never becomes a folder name.
 
     Benches are set up one after another, those that took longest in the last run here or
     have the longest time limit first, and the tests of a bench start as soon as it is set up.
@@ -305,6 +307,8 @@ def run_benches(build, benches, jobs, known, testcase=None, setup=None, group=1,
             print(f"{bench} {label}: {result} in {seconds:.0f} s", flush=True)
         return outcome, detail, seconds
 
+    named = [name for name in testcase.split(",") if name] if testcase else []
+    found = set()
     futures = []
     order = sorted(benches, key=lambda bench: (previous(bench), bench_timeout(bench)), reverse=True)
     with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
@@ -327,8 +331,12 @@ def run_benches(build, benches, jobs, known, testcase=None, setup=None, group=1,
             for test in sorted(alone - set(tests)):
                 outcomes[bench]["tests"][f"({test})"] = [
                     "fail", f"named to run alone in dv/{bench}/bench.mk but not a test of {modules}"]
-            if testcase:
-                tests = [test for test in tests if test == testcase] or [testcase]
+            outcomes[bench]["defined"] = tests
+            if named:
+                found.update(set(named) & set(tests))
+                tests = [test for test in named if test in tests]
+                if not tests:
+                    continue
             if only and only.get(bench):
                 for test in sorted(set(only[bench]) - set(tests)):
                     outcomes[bench]["tests"][f"({test})"] = ["fail", f"named but not a test of {modules}"]
@@ -341,6 +349,13 @@ def run_benches(build, benches, jobs, known, testcase=None, setup=None, group=1,
             runs.sort(key=lambda run: previous(bench, run[1]), reverse=True)
             futures += [(bench, name, tests, pool.submit(run_one, bench, settings, name, tests))
                         for name, tests in runs]
+
+        # A name that no bench holds fails once, under the first bench given.
+        strays = [name for name in named if name not in found]
+        if strays and benches:
+            where = " or ".join(f"dv/{bench}" for bench in benches)
+            for name in strays:
+                outcomes[benches[0]]["tests"][f"({name})"] = ["fail", f"named but not a test of {where}"]
 
         for bench, name, tests, future in futures:
             outcome, detail, seconds = future.result()
@@ -439,7 +454,7 @@ def report(args):
             names = ", ".join(tests[:3]) + (f" and {len(tests) - 3} more" if len(tests) > 3 else "")
             print(f"FAIL {bench} {names}: {detail}")
         for (name, test), reason in known.items():
-            if name == bench and test not in outcome["expected"]:
+            if name == bench and test not in outcome.get("defined", outcome["expected"]):
                 print(f"known issue names no test of the bench: {bench} {test}")
 
     if passed + failed + known_failed == 0:

@@ -97,7 +97,10 @@ and as many simulations run at once as the machine has cores (`TEST_JOBS`).
 Every test resets the design first. The tests that need a fresh simulation
 (a random start state or other parameters) are named with their reason in
 their bench's `bench.mk`, every known issue runs alone, and the tests left
-when a simulation stops early run again in a new one. `make formal` runs the
+when a simulation stops early run again in a new one. `BENCH` narrows a run
+to some benches (`BENCH="dv/system dv/progress"`) and `TESTCASE` to a
+comma-separated list of tests, which may come from several of them and are
+grouped into simulations as above. `make formal` runs the
 SymbiYosys proofs side by side, `make coverage` reruns a named list of tests
 of the four-node benches on Verilator, from one shared build, for line and
 branch coverage, the test plan's cover points and the covergroups of the
