@@ -2204,6 +2204,113 @@ async def two_bumps_in_one_check(dut):
     await env.finish()
 
 
+def resend_reads(reads):
+    """The reads of a check sent again, from a page's reads of (descriptor, issue, data).
+
+    A first pass never reads its descriptor after its word, so a descriptor read that follows
+    a word read of the same page starts the check sent again.
+    """
+    for index, (descriptor, _, _) in enumerate(reads):
+        if descriptor and any(not earlier for earlier, _, _ in reads[:index]):
+            return reads[index:]
+    return []
+
+
+async def checks_sent_again(env, node, latency, ident, count, owner, bumped):
+    """Host loads of count pages that owner shares, each in a region of its own with page
+    entries, whose checks are discarded by an EPOCH_BUMP of owner while they read their
+    descriptors, and a second EPOCH_BUMP, of bumped, while the checks sent again are in
+    progress. Returns the two bumps and each page's reads as (descriptor, issue cycle, data
+    cycle).
+    """
+    bench = env.bench
+    reads = bench.reads[node]
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=48 + ident)
+    pages = []
+    for index in range(count):
+        pa = env.data(PageSize.SIZE_2M) + 0x3000 + index * 0x1000
+        env.own_page(pa, KB4, owner, key=owner, state=OwnState.SHARED_READ, uniform=False)
+        va = VA_BASE + (64 + ident * count + index) * MB2
+        space.map(va, pa, PageSize.SIZE_4K, "rw")
+        pages.append((va, pa, own_words(env, pa)))
+    await env.select(node, space)
+    await env.flush_ownership()
+
+    def page_reads(since):
+        return [[(address == words[0], item["cycle"], item.get("resp_cycle"))
+                 for item in reads.log[since:] for address in [item["addr"] & ~7]
+                 if address in words]
+                for _, _, words in pages]
+
+    mark = len(reads.log)
+    requests = [bench.cores[node].load(va + 0x40, priv=1) for va, _, _ in pages]
+
+    # First bump once every check is reading its descriptor
+    start = await bench.wait_for(lambda: all(page_reads(mark)), 40 * latency,
+                                 "the descriptor reads of the loads' checks")
+    first = env.ports[node].issue(True, regs.EPOCH_BUMP, owner, at_cycle=start + 1)
+    await env.ports[node].wait(first)
+
+    # Second bump once every discarded check has started again, or once at least two have
+    # and the first of them is about to get its descriptor
+    def restarted():
+        starts = sorted(resent[0][1] for resent in map(resend_reads, page_reads(mark)) if resent)
+        return len(starts) == count or (len(starts) >= 2
+                                        and bench.cycle >= starts[0] + latency - 8)
+
+    again = await bench.wait_for(restarted, 8 * latency + 400, "two checks sent again")
+    second = env.ports[node].issue(True, regs.EPOCH_BUMP, bumped, at_cycle=again + 1)
+    await env.ports[node].wait(second, limit=8 * latency + 400)
+    for request in requests:
+        await bench.wait_request(request, 8 * latency + 400)
+    await bench.cycles(4 * latency)
+    timeline = page_reads(mark)
+    bench.log.info("latency %d, %d loads: bumps %d..%d and %d..%d, check reads %s, answers %s",
+                   latency, count, first["setup_cycle"], first["cycle"], second["setup_cycle"],
+                   second["cycle"], timeline, [request.resp_cycle for request in requests])
+    for request, (va, pa, _) in zip(requests, pages):
+        env.require(not request.fault and request.resp["paddr"] == pa + 0x40
+                    and request.resp["key"] == owner,
+                    f"the load of a page shared by enclave {owner} answered "
+                    f"{request.describe()}, expected {pa + 0x40:#x} with key {owner}")
+    return first, second, timeline
+
+
+@cocotb.test()
+async def bump_wait_with_checks_sent_again(dut):
+    env = await begin(dut, 236, watchdog=60000)
+    bench = env.bench
+    node, owner, other, count = 0, 7, 9, 4
+    ok = True
+    cases = [(latency, bumped) for latency in (40, 200) for bumped in (owner, other)]
+    for ident, (latency, bumped) in enumerate(cases):
+        for read in bench.reads:
+            read.latency = latency
+        first, second, timeline = await checks_sent_again(env, node, latency, ident, count,
+                                                           owner, bumped)
+        name = f"latency{latency}" + ("" if bumped == owner else "_other_enclave")
+        ok &= env.measure(f"resent_first_bump_wait_states_{name}", first["wait_states"],
+                          bump_wait_states(latency, 0))
+        env.require(all(reads[0][2] > first["cycle"] for reads in timeline),
+                    f"{name}: the first bump took effect at cycle {first['cycle']}, after a "
+                    f"check's descriptor had returned: {timeline}")
+
+        # Checks sent again in progress when the second bump entered its wait: started by its
+        # setup cycle and not yet given their descriptor three cycles after it
+        setup = second["setup_cycle"]
+        resent = [reads for reads in map(resend_reads, timeline)
+                  if reads and reads[0][1] <= setup and reads[0][2] > setup + 3]
+        ok &= env.measure(f"resent_checks_at_second_bump_{name}", len(resent), 2, ">=")
+        ok &= env.measure(f"resent_second_bump_wait_states_{name}", second["wait_states"],
+                          bump_wait_states(latency, len(resent)))
+        env.require(all(reads[-1][2] < second["cycle"] for reads in resent),
+                    f"{name}: the second bump took effect at cycle {second['cycle']}, before "
+                    f"the reads of the checks sent again had returned: {resent}")
+    env.require(ok, "a bump with checks sent again in progress waited past the specification's "
+                    "bound, or the checks sent again at once were fewer than two")
+    await env.finish()
+
+
 @cocotb.test()
 async def done_stream(dut):
     env = await begin(dut, 233, watchdog=40000)

@@ -146,7 +146,7 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Refill interval, Sv39 over Sv39x4 and Sv48 over Sv48x4 | at most 16 cycles | 13.3 cycles each | `make test` (top: walk_throughput) |
 | Idle four-instance shootdown, every initiator, epoch wrap included, no ownership check in progress | 48 cycles | 15 to 16 cycles, also with walks in flight held at a PTE read | `make test` (top: shootdown_idle_target, system: idle_shootdown_target, progress: shootdown_targets_with_walks) |
 | Idle shootdown with ownership checks in progress on every instance, 40 and 200 cycles of memory latency | 48 cycles | 16 cycles; 18 cycles with a data-page check at another instance (the L2-5 case) | `make test` (progress: shootdown_targets_with_walks, system: l2_5_check_across_shootdown) |
-| Bump wait at the monitor port, with no check sent again and with one check sent again | 32 and 3(L + 16) + 32 cycles, plus two wait states | 3 wait states; 48 and 208 wait states at 40 and 200 cycles of memory latency | `make test` (system: two_bumps_in_one_check) |
+| Bump wait at the monitor port, with no check sent again, with one, and with four at once (five to eight are not reached, see known issues) | 32 and 3(L + 16) + 32 cycles, plus two wait states | 3 wait states; 48 and 208 wait states at 40 and 200 cycles of memory latency, with one and with four | `make test` (system: two_bumps_in_one_check, bump_wait_with_checks_sent_again) |
 | DONE after a stream of EPOCH_BUMPs of the shot-down enclave on every instance | 48 cycles after the last one completes | DONE came within the stream, 59 and 299 cycles before its end | `make test` (system: done_stream) |
 | Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles, also with walks running, with ownership checks in progress on every instance, in the L2-5 case with another enclave parked at its wrap, and for translations loaded into a response register in the bump cycle | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target, l2_5_check_across_shootdown, progress: shootdown_targets_with_walks, parked_wrap_lets_others_pass, top: rt4_shootdown_waits_for_loaded_translation) |
 | Walks while two monitors hand host pages out, nine mode pairs on four nodes | every walk finishes, none restarted | all finish, none restarted; worst walk 2,522 and 10,837 cycles, worst bump wait 105 and 413, worst DONE 118 and 436, at 40 and 200 cycles of memory latency | `make test` (progress: handout_storm_latency40, handout_storm_latency200) |
