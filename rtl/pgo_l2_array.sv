@@ -1,8 +1,8 @@
 // Set-associative array of 4 KiB and 64 KiB entries: 256 sets of four ways in one
-// dual-port RAM row, with valid bits, owner and requester enclaves, a 64 KiB marker
-// and the pseudo-LRU state in flops. Each port reads or writes one set a cycle; the
-// read entries come back in the next cycle with their flop fields attached, so a bump
-// or clear made in between is already seen in the valid bits.
+// dual-port RAM row that holds whole entries, enclaves included, with valid bits,
+// copies of the enclaves and 64 KiB markers for bump clears and set flags, and the
+// pseudo-LRU state in flops. Each port reads or writes one set a cycle, and the read
+// entries come back in the next cycle with the valid bits of that cycle.
 
 module pgo_l2_array
   import pgo_pkg::*;
@@ -85,17 +85,13 @@ module pgo_l2_array
       .b_rdata_o (row_rdata[1])
   );
 
-  // Read results with flop fields of the set read in the previous cycle
+  // Read results with the valid bits of the set read in the previous cycle
   always_comb begin
     for (int port = 0; port < L2_PORTS; port++) begin
       port_set_o[port]   = read_set_q[port];
       port_valid_o[port] = valid_q[read_set_q[port]];
       for (int way = 0; way < L2_WAYS; way++) begin
-        port_entry_o[port][way] = unpack_record(
-          row_rdata[port][way*L2_RECORD_W+:L2_RECORD_W],
-          enclave_q[read_set_q[port]][way],
-          owner_q[read_set_q[port]][way]
-        );
+        port_entry_o[port][way] = unpack_record(row_rdata[port][way*L2_RECORD_W+:L2_RECORD_W]);
       end
     end
   end

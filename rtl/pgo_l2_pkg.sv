@@ -38,32 +38,34 @@ package pgo_l2_pkg;
     logic [DTLB_SLOTS-1:0] dtlb_slots;
   } mq_entry_t;
 
-  // Entry fields kept in the SRAM; valid, owner and requester enclave stay in flops
+  // Entry as the RAM row holds it, enclaves included; the valid bit stays in flops
   typedef struct packed {
-    logic [VPN_W-1:0]  vpn;
-    page_size_e        size;
-    page_size_e        s1_size;
-    logic              virt;
-    logic              s1_bare;
-    logic              g_bare;
-    logic [ASID_W-1:0] asid;
-    logic              is_global;
-    logic [VMID_W-1:0] vmid;
-    logic [PPN_W-1:0]  ppn;
-    logic              s1_read;
-    logic              s1_write;
-    logic              s1_execute;
-    logic              s1_user;
-    logic              s1_dirty;
-    logic              g_read;
-    logic              g_write;
-    logic              g_execute;
-    logic              g_dirty;
-    pbmt_e             pbmt;
-    logic              owned;
-    own_state_e        own_state;
-    own_rights_t       rights;
-    logic [KEY_W-1:0]  key;
+    logic [VPN_W-1:0]     vpn;
+    page_size_e           size;
+    page_size_e           s1_size;
+    logic [ENCLAVE_W-1:0] enclave;
+    logic                 virt;
+    logic                 s1_bare;
+    logic                 g_bare;
+    logic [ASID_W-1:0]    asid;
+    logic                 is_global;
+    logic [VMID_W-1:0]    vmid;
+    logic [PPN_W-1:0]     ppn;
+    logic                 s1_read;
+    logic                 s1_write;
+    logic                 s1_execute;
+    logic                 s1_user;
+    logic                 s1_dirty;
+    logic                 g_read;
+    logic                 g_write;
+    logic                 g_execute;
+    logic                 g_dirty;
+    pbmt_e                pbmt;
+    logic [ENCLAVE_W-1:0] owner;
+    logic                 owned;
+    own_state_e           own_state;
+    own_rights_t          rights;
+    logic [KEY_W-1:0]     key;
   } l2_fields_t;
 
   localparam int unsigned L2_FIELDS_W = $bits(l2_fields_t);
@@ -74,8 +76,8 @@ package pgo_l2_pkg;
     l2_fields_t          fields;
   } l2_record_t;
 
-  // Enclave and owner are dropped here, and the padding and payload fields are
-  // ignored by the comparisons below; Verilator would flag those unused bits.
+  // The comparisons below ignore the padding and the payload fields, which lint
+  // would flag as unused bits
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic l2_record_t pack_record(tlb_entry_t entry);
     l2_record_t record;
@@ -83,6 +85,7 @@ package pgo_l2_pkg;
     record.fields.vpn        = entry.vpn;
     record.fields.size       = entry.size;
     record.fields.s1_size    = entry.s1_size;
+    record.fields.enclave    = entry.enclave;
     record.fields.virt       = entry.virt;
     record.fields.s1_bare    = entry.s1_bare;
     record.fields.g_bare     = entry.g_bare;
@@ -100,6 +103,7 @@ package pgo_l2_pkg;
     record.fields.g_execute  = entry.g_execute;
     record.fields.g_dirty    = entry.g_dirty;
     record.fields.pbmt       = entry.pbmt;
+    record.fields.owner      = entry.owner;
     record.fields.owned      = entry.owned;
     record.fields.own_state  = entry.own_state;
     record.fields.rights     = entry.rights;
@@ -107,13 +111,12 @@ package pgo_l2_pkg;
     return record;
   endfunction
 
-  function automatic tlb_entry_t unpack_record(l2_record_t record, logic [ENCLAVE_W-1:0] enclave,
-                                               logic [ENCLAVE_W-1:0] owner);
+  function automatic tlb_entry_t unpack_record(l2_record_t record);
     tlb_entry_t entry;
     entry.vpn        = record.fields.vpn;
     entry.size       = record.fields.size;
     entry.s1_size    = record.fields.s1_size;
-    entry.enclave    = enclave;
+    entry.enclave    = record.fields.enclave;
     entry.virt       = record.fields.virt;
     entry.s1_bare    = record.fields.s1_bare;
     entry.g_bare     = record.fields.g_bare;
@@ -131,7 +134,7 @@ package pgo_l2_pkg;
     entry.g_execute  = record.fields.g_execute;
     entry.g_dirty    = record.fields.g_dirty;
     entry.pbmt       = record.fields.pbmt;
-    entry.owner      = owner;
+    entry.owner      = record.fields.owner;
     entry.owned      = record.fields.owned;
     entry.own_state  = record.fields.own_state;
     entry.rights     = record.fields.rights;
