@@ -1,46 +1,48 @@
-// Set-associative array of 4 KiB and 64 KiB entries: 256 sets of four ways in one
-// dual-port RAM row that holds whole entries, enclaves included, with valid bits,
-// copies of the enclaves and 64 KiB markers for bump clears and set flags, and the
-// pseudo-LRU state in flops. Each port reads or writes one set a cycle, and the read
-// entries come back in the next cycle with the valid bits of that cycle.
+// Set-associative array of 4 KiB and 64 KiB entries: 256 sets of four ways in one dual-port
+// RAM row that holds whole entries, enclaves included. Valid bits, copies of the enclaves and
+// 64 KiB markers for bump clears and set flags, and the pseudo-LRU state stay in flops. In the
+// address cycle each port's four valid bits are read from the registered set of every source,
+// picked by the grant's port select and registered, so that the read data meets no flop read.
 
 module pgo_l2_array
   import pgo_pkg::*;
   import pgo_l2_pkg::*;
 (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // RAM ports
-    input  logic       [   L2_PORTS-1:0]               port_enable_i,
-    input  logic       [   L2_PORTS-1:0]               port_write_i,
-    input  logic       [   L2_PORTS-1:0][L2_SET_W-1:0] port_set_i,
-    input  logic       [   L2_PORTS-1:0][ L2_WAYS-1:0] port_ways_i,
-    input  tlb_entry_t [   L2_PORTS-1:0]               port_entry_i,
+    input  logic       [   L2_PORTS-1:0]                 port_enable_i,
+    input  logic       [   L2_PORTS-1:0]                 port_write_i,
+    input  logic       [   L2_PORTS-1:0][  L2_SET_W-1:0] port_set_i,
+    input  logic       [   L2_PORTS-1:0][   L2_WAYS-1:0] port_ways_i,
+    input  tlb_entry_t [   L2_PORTS-1:0]                 port_entry_i,
+    // Registered set of every source of a port, and the one-hot source of each port
+    input  logic       [ L2_SOURCES-1:0][  L2_SET_W-1:0] source_set_i,
+    input  logic       [   L2_PORTS-1:0][L2_SOURCES-1:0] port_source_i,
     // A write made in a cycle with a bump or invalidation installs nothing
-    input  logic                                       write_stale_i,
-    // Read results, one cycle after the read
-    output logic       [   L2_PORTS-1:0][L2_SET_W-1:0] port_set_o,
-    output logic       [   L2_PORTS-1:0][ L2_WAYS-1:0] port_valid_o,
-    output tlb_entry_t [   L2_PORTS-1:0][ L2_WAYS-1:0] port_entry_o,
+    input  logic                                         write_stale_i,
+    // Read results and valid copies, one cycle after the read
+    output logic       [   L2_PORTS-1:0][  L2_SET_W-1:0] port_set_o,
+    output logic       [   L2_PORTS-1:0][   L2_WAYS-1:0] port_valid_o,
+    output tlb_entry_t [   L2_PORTS-1:0][   L2_WAYS-1:0] port_entry_o,
     // 64 KiB markers of the sets that the channels would probe
-    input  logic       [L2_CHANNELS-1:0][L2_SET_W-1:0] flag_set_i,
+    input  logic       [L2_CHANNELS-1:0][  L2_SET_W-1:0] flag_set_i,
     // A 64 KiB fill on its way, whose set reads as flagged ahead of its write
-    input  logic                                       pending_large_i,
-    input  logic       [   L2_SET_W-1:0]               pending_set_i,
-    output logic       [L2_CHANNELS-1:0]               flag_o,
-    // Fill slot of one set
-    input  logic       [   L2_SET_W-1:0]               query_set_i,
-    output logic       [    L2_WAYS-1:0]               query_valid_o,
-    output logic       [   L2_WAY_W-1:0]               query_victim_o,
+    input  logic                                         pending_large_i,
+    input  logic       [   L2_SET_W-1:0]                 pending_set_i,
+    output logic       [L2_CHANNELS-1:0]                 flag_o,
+    // Replacement victim of the fill's set
+    input  logic       [   L2_SET_W-1:0]                 query_set_i,
+    output logic       [   L2_WAY_W-1:0]                 query_victim_o,
     // Replacement updates, applied in the next cycle
-    input  logic       [   L2_LANES-1:0]               touch_valid_i,
-    input  logic       [   L2_LANES-1:0][L2_SET_W-1:0] touch_set_i,
-    input  logic       [   L2_LANES-1:0][L2_WAY_W-1:0] touch_way_i,
+    input  logic       [   L2_LANES-1:0]                 touch_valid_i,
+    input  logic       [   L2_LANES-1:0][  L2_SET_W-1:0] touch_set_i,
+    input  logic       [   L2_LANES-1:0][  L2_WAY_W-1:0] touch_way_i,
     // Clears
-    input  logic                                       bump_valid_i,
-    input  bump_t                                      bump_i,
-    input  logic                                       flush_i,
-    input  logic       [   L2_PORTS-1:0][ L2_WAYS-1:0] sweep_clear_i
+    input  logic                                         bump_valid_i,
+    input  bump_t                                        bump_i,
+    input  logic                                         flush_i,
+    input  logic       [   L2_PORTS-1:0][   L2_WAYS-1:0] sweep_clear_i
 );
 
   logic [ L2_SETS-1:0][ L2_WAYS-1:0]                valid_q;
@@ -85,11 +87,10 @@ module pgo_l2_array
       .b_rdata_o (row_rdata[1])
   );
 
-  // Read results with the valid bits of the set read in the previous cycle
+  // Read data straight from the RAM row
   always_comb begin
     for (int port = 0; port < L2_PORTS; port++) begin
-      port_set_o[port]   = read_set_q[port];
-      port_valid_o[port] = valid_q[read_set_q[port]];
+      port_set_o[port] = read_set_q[port];
       for (int way = 0; way < L2_WAYS; way++) begin
         port_entry_o[port][way] = unpack_record(row_rdata[port][way*L2_RECORD_W+:L2_RECORD_W]);
       end
@@ -111,9 +112,9 @@ module pgo_l2_array
   // Writes reach the flop fields one cycle after the RAM. The write enable comes
   // from the port grant late in its cycle, which leaves no time to decode it into
   // every set. A read of the written set can start in the next cycle at the
-  // earliest and sees the flops in its own next cycle. The 64 KiB marker is set
-  // while a 64 KiB fill is on its way instead, so that requests taken from the
-  // cycle after its pick already ask for the second probe.
+  // earliest, and its valid copy takes the written way as invalid. The 64 KiB
+  // marker is set while a 64 KiB fill is on its way instead, so that requests
+  // taken from the cycle after its pick already ask for the second probe.
   logic [L2_PORTS-1:0]                written_q;
   logic                               written_stale_q;
   logic [L2_PORTS-1:0][ L2_SET_W-1:0] written_set_q;
@@ -165,9 +166,49 @@ module pgo_l2_array
     end
   end
 
-  // Fill slot
-  assign query_valid_o  = valid_q[query_set_i];
   assign query_victim_o = plru_victim(plru_q[query_set_i]);
+
+  // Valid copies. Every source reads the valid bits of its own set, and the clears of this
+  // cycle are applied before the port select, so that only the select follows the grant. A
+  // way written in the previous cycle reads as invalid, because the flops take that write
+  // only now and the copy takes clears, never a write.
+  logic [L2_SOURCES-1:0][L2_WAYS-1:0] source_valid;
+  logic [  L2_PORTS-1:0][L2_WAYS-1:0] copy_next;
+  logic [  L2_PORTS-1:0][L2_WAYS-1:0] copy_q;
+
+  always_comb begin
+    for (int source = 0; source < L2_SOURCES; source++) begin
+      source_valid[source] = valid_q[source_set_i[source]];
+      for (int port = 0; port < L2_PORTS; port++) begin
+        if (written_q[port] && (written_set_q[port] == source_set_i[source])) begin
+          source_valid[source][written_way_q[port]] = 1'b0;
+        end
+        if (read_set_q[port] == source_set_i[source]) begin
+          source_valid[source] = source_valid[source] & ~sweep_clear_i[port];
+        end
+      end
+      if (flush_i) begin
+        source_valid[source] = '0;
+      end
+    end
+    for (int port = 0; port < L2_PORTS; port++) begin
+      copy_next[port] = '0;
+      for (int source = 0; source < L2_SOURCES; source++) begin
+        copy_next[port] = copy_next[port]
+            | (source_valid[source] & {L2_WAYS{port_source_i[port][source]}});
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_q <= '0;
+    end else begin
+      copy_q <= copy_next;
+    end
+  end
+
+  assign port_valid_o = copy_q;
 
   // Flop fields of the previous cycle's writes
   logic [L2_SETS-1:0][L2_WAYS-1:0]                large_next;

@@ -1,7 +1,9 @@
 // SRAM side of the second-level TLB, laid out as one part. It holds the channels and the port
 // grant, the fill's port registers, the sweep, the macros with their flop fields, the way
 // compare and the registered SRAM outcome of each lane. Every macro pin comes from a register
-// through the grant's port select, and the outcome leaves through registers.
+// through the grant's port select, each port's valid bits are registered beside the macros'
+// address registers, and the read data reaches the outcome registers through the compare and
+// the pick alone.
 
 module pgo_l2_sram
   import pgo_pkg::*;
@@ -64,7 +66,6 @@ module pgo_l2_sram
   tlb_entry_t  [   L2_PORTS-1:0][   L2_WAYS-1:0] read_entry;
   logic        [L2_CHANNELS-1:0][  L2_SET_W-1:0] flag_set;
   logic        [L2_CHANNELS-1:0]                 flag;
-  logic        [    L2_WAYS-1:0]                 query_valid;
   logic        [   L2_WAY_W-1:0]                 query_victim;
   logic        [   L2_LANES-1:0]                 touch_valid;
   logic        [   L2_LANES-1:0][  L2_SET_W-1:0] touch_set;
@@ -92,6 +93,7 @@ module pgo_l2_sram
   logic        [   L2_SET_W-1:0]                 fill_set_q;
   logic        [     PORT_W-1:0]                 fill_port_q;
   logic        [    L2_WAYS-1:0]                 fill_ways_q;
+  logic        [   L2_WAY_W-1:0]                 fill_victim_q;
   logic        [   L2_SET_W-1:0]                 fill_set_next;
   logic                                          fill_pick;
   logic                                          fill_direct;
@@ -158,7 +160,8 @@ module pgo_l2_sram
   end
 
   // Fill compare: the way that holds the same page and context, else a free way, else the
-  // pseudo-LRU victim, decided from the read data and registered with the record
+  // pseudo-LRU victim read with the set, decided from the read data and the port's valid copy
+  // and registered with the record
   logic [L2_WAYS-1:0] fill_same;
   logic [L2_WAYS-1:0] fill_ways;
 
@@ -168,9 +171,9 @@ module pgo_l2_sram
       fill_same[way] = read_valid[fill_port_q][way] &&
           same_page_context(read_entry[fill_port_q][way], fill_entry_q);
     end
-    way_pick = query_victim;
+    way_pick = fill_victim_q;
     for (int way = L2_WAYS - 1; way >= 0; way--) begin
-      if (!query_valid[way]) begin
+      if (!read_valid[fill_port_q][way]) begin
         way_pick = L2_WAY_W'(way);
       end
     end
@@ -222,7 +225,8 @@ module pgo_l2_sram
       fill_entry_q <= fill_new;
     end
     if ((fill_state_q == FILL_READ) && fill_grant) begin
-      fill_port_q <= fill_port;
+      fill_port_q   <= fill_port;
+      fill_victim_q <= query_victim;
     end
     if (fill_state_q == FILL_COMPARE) begin
       fill_ways_q <= fill_ways;
@@ -269,6 +273,8 @@ module pgo_l2_sram
       .port_set_i     (array_set),
       .port_ways_i    (array_ways),
       .port_entry_i   (array_entry),
+      .source_set_i   (source_set),
+      .port_source_i  (port_source),
       .write_stale_i  (stale),
       .port_set_o     (read_set),
       .port_valid_o   (read_valid),
@@ -278,7 +284,6 @@ module pgo_l2_sram
       .pending_large_i(fill_large_pending),
       .pending_set_i  (fill_set_q),
       .query_set_i    (fill_set_q),
-      .query_valid_o  (query_valid),
       .query_victim_o (query_victim),
       .touch_valid_i  (touch_valid),
       .touch_set_i    (touch_set),
@@ -309,7 +314,7 @@ module pgo_l2_sram
   );
 
   // Compare cycle: tag match per way against the page and context of the lane that owns the
-  // port, with entries that a running probe or sweep covers masked
+  // port, under the port's valid copy, with entries that a running probe or sweep covers masked
   logic [L2_PORTS-1:0][L2_WAYS-1:0] port_hit;
 
   always_comb begin
