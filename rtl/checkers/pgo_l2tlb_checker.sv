@@ -56,6 +56,10 @@ module pgo_l2tlb_checker
     input logic            [        L2_PORTS-1:0][L2_SET_W-1:0] array_set,
     input logic            [        L2_PORTS-1:0][ L2_WAYS-1:0] array_ways,
     input tlb_entry_t      [        L2_PORTS-1:0]               array_entry,
+    input logic            [        L2_PORTS-1:0][ L2_WAYS-1:0] array_copy,
+    input logic            [        L2_LANES-1:0]               lane_large,
+    input logic            [        L2_LANES-1:0]               lane_stale,
+    input logic                                                 bump_valid,
     input logic            [         L2_SETS-1:0][ L2_WAYS-1:0] array_valid,
     input logic            [L2_SUPER_ENTRIES-1:0]               super_valid,
     input tlb_entry_t      [L2_SUPER_ENTRIES-1:0]               super_entry
@@ -486,6 +490,114 @@ module pgo_l2tlb_checker
   sram_no_duplicate :
   assert property (settled_q |-> !set_duplicate);
 
+  // Reference of the SRAM lookups. A port that reads set S in address cycle a compares in a+1
+  // with the valid flops as they stand in a+1, which hold the clears of a, less every way
+  // written in a-1, whose valid bit the flops take only in a. A bump in a leaves its ways valid
+  // in the port's copy, but every lookup of that cycle is stale.
+  logic [L2_PORTS-1:0]               read_port_q;
+  logic [L2_PORTS-1:0][L2_SET_W-1:0] read_port_set_q;
+  logic                              bump_q;
+  logic [L2_PORTS-1:0]               write_recent_q;
+  logic [L2_PORTS-1:0][L2_SET_W-1:0] write_recent_set_q;
+  logic [L2_PORTS-1:0][ L2_WAYS-1:0] write_recent_ways_q;
+  logic [L2_PORTS-1:0]               write_older_q;
+  logic [L2_PORTS-1:0][L2_SET_W-1:0] write_older_set_q;
+  logic [L2_PORTS-1:0][ L2_WAYS-1:0] write_older_ways_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_port_q    <= '0;
+      bump_q         <= 1'b0;
+      write_recent_q <= '0;
+      write_older_q  <= '0;
+    end else begin
+      read_port_q    <= array_enable & ~array_write;
+      bump_q         <= bump_valid;
+      write_recent_q <= array_enable & array_write;
+      write_older_q  <= write_recent_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_port_set_q     <= array_set;
+    write_recent_set_q  <= array_set;
+    write_recent_ways_q <= array_ways;
+    write_older_set_q   <= write_recent_set_q;
+    write_older_ways_q  <= write_recent_ways_q;
+  end
+
+  function automatic logic [L2_WAYS-1:0] reference_valid(logic [L2_SET_W-1:0] set);
+    logic [L2_WAYS-1:0] valid;
+    valid = array_valid[set];
+    for (int port = 0; port < L2_PORTS; port++) begin
+      if (write_older_q[port] && (write_older_set_q[port] == set)) begin
+        valid = valid & ~write_older_ways_q[port];
+      end
+    end
+    return valid;
+  endfunction
+
+  // The assertions sample a signal, since a function called in one reads the array as it
+  // stands after the clock edge
+  logic [L2_PORTS-1:0][L2_WAYS-1:0] copy_reference;
+
+  always_comb begin
+    for (int port = 0; port < L2_PORTS; port++) begin
+      copy_reference[port] = reference_valid(read_port_set_q[port]);
+    end
+  end
+
+  for (genvar port = 0; port < L2_PORTS; port++) begin : gen_copy
+    sram_copy_keeps_valid :
+    assert property (read_port_q[port] |-> (copy_reference[port] & ~array_copy[port]) == '0);
+
+    sram_copy_no_write_forwarded :
+    assert property (read_port_q[port] && !bump_q
+                     |-> (array_copy[port] & ~copy_reference[port]) == '0);
+  end
+
+  // Lane hit: the 4 KiB probe's ways in order, then the 64 KiB probe's, each under the reference
+  // valid bits and the running probe's or sweep's mask, with the entry as it was written. A
+  // force-walk lane never hits.
+  logic       [L2_LANES-1:0] sram_expect_hit;
+  tlb_entry_t [L2_LANES-1:0] sram_expect_entry;
+
+  always_comb begin
+    for (int lane = 0; lane < L2_LANES; lane++) begin
+      logic [L2_SET_W-1:0] set;
+      logic [ L2_WAYS-1:0] valid;
+      sram_expect_hit[lane]   = 1'b0;
+      sram_expect_entry[lane] = '0;
+      for (int probe = 1; probe >= 0; probe--) begin
+        set   = lane_req[lane].vpn[4*probe+:L2_SET_W];
+        valid = reference_valid(set);
+        if (lane_req[lane].force_walk || ((probe == 1) && !lane_large[lane])) begin
+          valid = '0;
+        end
+        for (int way = L2_WAYS - 1; way >= 0; way--) begin
+          if (valid[way] && entry_match(
+                  shadow_q[set][way], lane_req[lane].vpn, lane_req[lane].ctx
+              ) && !(block_valid && inval_match(
+                  shadow_q[set][way], block_inval
+              ))) begin
+            sram_expect_hit[lane]   = 1'b1;
+            sram_expect_entry[lane] = shadow_q[set][way];
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < L2_LANES; lane++) begin : gen_sram_search
+    sram_search_hit :
+    assert property (lane_valid[lane] && !lane_stale[lane]
+                     |-> lane_hit[lane] == sram_expect_hit[lane]);
+
+    sram_search_entry :
+    assert property (lane_valid[lane] && !lane_stale[lane] && sram_expect_hit[lane]
+                     |-> lane_entry[lane] == sram_expect_entry[lane]);
+  end
+
   // Superpage array: no two valid entries with one page and context
   logic super_duplicate;
 
@@ -583,6 +695,10 @@ bind pgo_l2tlb pgo_l2tlb_checker u_pgo_l2tlb_checker (
     .array_set              (u_sram.array_set),
     .array_ways             (u_sram.array_ways),
     .array_entry            (u_sram.array_entry),
+    .array_copy             (u_sram.read_valid),
+    .lane_large             (u_sram.lane_large),
+    .lane_stale             (u_sram.lane_stale_o),
+    .bump_valid             (epoch_bump_valid_i),
     .array_valid            (u_sram.u_array.valid_q),
     .super_valid            (u_super.valid_q),
     .super_entry            (u_super.entry_q)
