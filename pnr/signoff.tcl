@@ -67,5 +67,90 @@ foreach category [$block getMarkerCategories] {
 }
 puts $signoff_file "drc_violations $markers"
 
+# Maximum slew, capacitance and fanout at each corner
+# Each check keeps its own list of violating pins beside the figures.
+foreach corner $::env(CORNERS) {
+  foreach check {max_slew max_capacitance max_fanout} {
+    set check_file $::env(REPORTS_DIR)/signoff_${check}_${corner}.rpt
+    report_check_types -$check -violators -corner $corner -max_count 1000000 > $check_file
+    set violations 0
+    set stream [open $check_file r]
+    foreach line [split [read $stream] "\n"] {
+      if { [string match "*(VIOLATED)" [string trim $line]] } {
+        incr violations
+      }
+    }
+    close $stream
+    puts $signoff_file "${check}_violations $corner $violations"
+  }
+}
+
+# Clock insertion delay over every register, at each corner
+# The latency report gives the earliest and the latest arrival of the rising
+# edge at a register clock pin. A unit without registers has no such line.
+set registers [llength [all_registers -clock_pins]]
+puts $signoff_file "registers $registers"
+foreach corner $::env(CORNERS) {
+  set latency_file $::env(REPORTS_DIR)/signoff_latency_${corner}.rpt
+  report_clock_latency -corner $corner -digits 4 > $latency_file
+  set stream [open $latency_file r]
+  set found 0
+  set edge ""
+  foreach line [split [read $stream] "\n"] {
+    if { [regexp {^(rise|fall) -> } $line -> edge] } {
+      continue
+    }
+    if { $edge == "rise" && [regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency$} $line -> early late] } {
+      puts $signoff_file "clock_latency $corner $early $late"
+      set found 1
+      break
+    }
+  }
+  close $stream
+  if { !$found && $registers > 0 } {
+    puts $signoff_file "clock_latency $corner missing"
+  }
+}
+
+# Constraints as applied, for the cut budgets between parts
+write_sdc -no_timestamp $::env(REPORTS_DIR)/signoff.sdc
+
+# Clock offset applied at a port timed against a reference pin
+# For one input port of each reference pin, the arrival at the port less its
+# input delay is the clock arrival that the constraints took at that pin, the
+# latest for setup and the earliest for hold.
+proc port_arrival { path_end } {
+  return [[[$path_end path] start_path] arrival]
+}
+
+set stream [open $::env(REPORTS_DIR)/signoff.sdc r]
+set references {}
+foreach line [split [read $stream] "\n"] {
+  if { [regexp {^set_input_delay (-?[0-9.]+) .*-(max|min) .*-reference_pin \[get_pins \{([^\}]+)\}\] \[get_ports \{([^\} ]+)} $line -> delay min_max pin port] } {
+    if { ![dict exists $references $pin $min_max] } {
+      dict set references $pin $min_max [list $port $delay]
+    }
+  }
+}
+close $stream
+dict for {pin sample} $references {
+  foreach corner $::env(CORNERS) {
+    foreach min_max {max min} {
+      if { ![dict exists $sample $min_max] } {
+        puts $signoff_file "reference_offset $pin $corner $min_max missing"
+        continue
+      }
+      lassign [dict get $sample $min_max] port delay
+      set path_end [lindex [find_timing_paths -from [get_ports $port] -corner $corner -path_delay $min_max] 0]
+      if { $path_end == "" } {
+        puts $signoff_file "reference_offset $pin $corner $min_max missing"
+        continue
+      }
+      set offset [expr { [port_arrival $path_end] * 1e9 - $delay }]
+      puts $signoff_file [format "reference_offset %s %s %s %.4f %s" $pin $corner $min_max $offset $port]
+    }
+  }
+}
+
 puts $signoff_file "end"
 close $signoff_file
