@@ -309,18 +309,63 @@ boundary 2.50 axi_fault_write_ready
 # ports and the receiving side's. A signal between two parts passes
 # through the rest on its way, and we give the rest 0.5 ns for those
 # buffers and routes, so such a signal has two lines. A signal that goes
-# straight out of the L2 keeps the L2's own budget above. A part's register
-# output counts as valid 2.0 ns in, like a unit's, because the clock tree
-# of the larger parts alone takes about 1.0 ns to reach the register.
+# straight out of the L2 keeps the L2's own budget above.
+#
+# A part laid out alone has a clock tree of its own, which the L2's tree
+# would balance against the other parts' when they are put together. So a
+# part times its cut ports against its own clock, by giving every cut delay
+# relative to the clock pin of one of its registers (-reference_pin). The
+# timer then adds that pin's propagated clock arrival to the port's delay,
+# at each corner and for setup and hold alike, so the delay is always the
+# one of the layout being signed off and we need no margin for an assumed
+# value. We take the register with the first name, because the part's tree
+# balances all of its registers and the timer still times each path from
+# its own register. The rest of the L2 has no register and no tree, so its
+# side of every cut stays on the ideal clock, which a signal passing
+# through it cancels out.
+#
+# What the parts' own timing cannot see is the skew that the L2's tree
+# leaves between the reference registers of two parts. We bound it by
+# 0.10 ns, and the layout report checks the bound from the parts' measured
+# insertion delays. The bound and the margin go into the uncertainty of
+# every cut whose receiving side is a part, as a later setup arrival and an
+# earlier hold arrival at that side. The timer already subtracts the
+# clock's own uncertainty on both sides of the cut, so the driving side's
+# share (the time at the cut) and the receiving side's share (the rest of
+# the period after its own uncertainty) add up to exactly one period less
+# that cut's uncertainty. A register output of a part counts as valid
+# 2.0 ns after the part's own clock, like a unit's.
+set cut_margin 0.00
+set cut_skew_bound 0.10
+set cut_extra [expr {$cut_margin + $cut_skew_bound}]
+
+set cut_reference {}
+set register_clocks {}
+foreach pin [all_registers -clock_pins] {
+  set name [get_full_name $pin]
+  if {[string match */CLK $name]} {
+    lappend register_clocks $name
+  }
+}
+if {[llength $register_clocks] > 0} {
+  set cut_reference [list -reference_pin [get_pins [lindex [lsort $register_clocks] 0]]]
+}
+
 proc cut_budget {arrival outputs inputs} {
-  global path_time
+  global path_time cut_reference cut_extra
   set driving [get_ports -quiet $outputs]
   if {[llength $driving] > 0} {
-    set_output_delay -max [expr {$path_time - $arrival}] -clock clk_i $driving
+    set_output_delay -max [expr {$path_time - $arrival}] -clock clk_i {*}$cut_reference $driving
+    set_output_delay -min -0.10 -clock clk_i {*}$cut_reference $driving
   }
   set receiving [get_ports -quiet $inputs]
   if {[llength $receiving] > 0} {
-    set_input_delay -max $arrival -clock clk_i $receiving
+    if {[llength $cut_reference] > 0} {
+      set_input_delay -max [expr {$arrival + $cut_extra}] -clock clk_i {*}$cut_reference $receiving
+      set_input_delay -min [expr {0.20 - $cut_extra}] -clock clk_i {*}$cut_reference $receiving
+    } else {
+      set_input_delay -max $arrival -clock clk_i $receiving
+    }
   }
 }
 set rest_passage 0.50
@@ -383,5 +428,10 @@ cut_budget [expr {7.50 + $rest_passage}] to_u_answer_fill_release_i fill_release
 # Bumps and invalidations
 # The broadcast reaches every part straight from the L2's ports, and the
 # SRAM side's invalidation ready is a sweep register that the L2 also
-# drives out.
-cut_budget $register_broadcast {} {bump_valid_i bump_i inval_i inval_ready_i}
+# drives out. Both come in on the L2's own budgets, which the driving
+# units and the SRAM side's ready port keep on the ideal clock, so these
+# part inputs stay on it too.
+set broadcast_inputs [get_ports -quiet {bump_valid_i bump_i inval_i inval_ready_i}]
+if {[llength $broadcast_inputs] > 0} {
+  set_input_delay -max $register_broadcast -clock clk_i $broadcast_inputs
+}
