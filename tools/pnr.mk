@@ -64,7 +64,8 @@ pnr-synth-%:
 		> $(call pnr_unit_dir,$*)/synth/synth.log 2>&1 || \
 		{ grep -E '^(ERROR|Error)' $(call pnr_unit_dir,$*)/synth/synth.log | head; \
 		echo "pnr $*: synthesis failed, see $(call pnr_unit_dir,$*)/synth/synth.log"; exit 1; }
-	@if grep -q 'SDC-002' $(call pnr_unit_dir,$*)/synth/synth.log; then grep 'SDC-002' $(call pnr_unit_dir,$*)/synth/synth.log; \
+	@if grep 'SDC-002' $(call pnr_unit_dir,$*)/synth/synth.log | grep -qv -- '$(sdc_reference_note)'; then \
+		grep 'SDC-002' $(call pnr_unit_dir,$*)/synth/synth.log | grep -v -- '$(sdc_reference_note)'; \
 		echo "pnr $*: a constraint was not applied in synthesis"; exit 1; fi
 	@if [ -n "$(call pnr_boxes,$*)" ]; then \
 		$(PYTHON) pnr/carve.py cut $(addprefix --box ,$(call pnr_boxes,$*)) --rtl $(call pnr_box_sources,$*) \
