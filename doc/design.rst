@@ -560,7 +560,9 @@ cycle in a.
      - no effect
      - no effect
    * - reset
-     - valid bits, picks and the fill are cleared, and the lookup is lost
+     - valid bits, lanes and the fill are cleared, and the lookup is lost.
+       The picks keep their value but are read only under the valid bits
+       and the lane's valid bit.
      - as in a
      - as in a
 
