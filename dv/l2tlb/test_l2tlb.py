@@ -233,6 +233,7 @@ class Harness:
         self.epoch_busy_cycles = set()         # cycles in which no bump may take effect
         self.bump_after_results = False        # hold a bump, as the epoch unit does, while a walk result is in flight
         self.grant_cycles = set()
+        self.release_pending = False
 
     # Scenario interface
     def slot(self, dtlb, index):
@@ -253,7 +254,9 @@ class Harness:
         self.errors.append(f"cycle {self.cycle}: {message}")
         self.dut._log.error("cycle %d: %s", self.cycle, message)
 
-    async def reset(self, start_clock=True):
+    async def reset(self, start_clock=True, release_in_step=False):
+        """Hold reset for three clock edges. With release_in_step the next step releases it, so
+        that a request offered then is offered in the first cycle after the reset."""
         if start_clock:
             cocotb.start_soon(Clock(self.dut.clk_i, 10, unit="ns").start())
         else:
@@ -271,6 +274,9 @@ class Harness:
         dut.sdn_inval_i.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk_i)
+        if release_in_step:
+            self.release_pending = True
+            return
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
 
@@ -297,6 +303,9 @@ class Harness:
         dut = self.dut
         await FallingEdge(dut.clk_i)
         self.cycle += 1
+        if self.release_pending:
+            dut.rst_ni.value = 1
+            self.release_pending = False
 
         # Channels: itlb slots on channel 0, dtlb slots on channels 1 and 2, woken slots first
         for channel in range(3):
@@ -3367,3 +3376,576 @@ async def flag_window_64k_miss(dut):
     assert len(reached) == len(channels), \
         f"only {len(reached)} of {len(channels)} waiting lookups were addressed after the write: {reached}"
     h.summary()
+
+
+# Lookup-cycle cases: clears, resets and fills that meet a lookup of the same set or entry, with
+# its address cycle in a, its compare cycle in a+1 and its answer cycle in a+2
+# A lone SRAM fill whose walk completes in c reads in c+1, compares in c+2 and writes in c+3, a
+# cycle later when a lookup of its set waits in a channel in c+3. The valid flops take the write
+# a cycle after the RAM, so a lookup addressed in w+1 finds the written way invalid.
+SRAM_WRITE_AFTER_COMPLETION = 3
+SRAM_FIRST_VISIBLE = 2
+# sfence.vma of every address space with V clear: no address, ASID or VMID, so the SRAM array
+# clears its valid bits at once instead of probing or sweeping
+FLUSH = {"virt": 0, "g_stage": 0, "addr_valid": 0, "vpn": 0, "asid_valid": 0, "asid": 0,
+         "vmid_valid": 0, "vmid": 0}
+LOOKUP_CYCLES = ("address", "compare", "answer")
+SIZE_LABELS = {PageSize.SIZE_4K: "4 KiB", PageSize.SIZE_64K: "64 KiB", PageSize.SIZE_2M: "2 MiB",
+               PageSize.SIZE_1G: "1 GiB", PageSize.SIZE_512G: "512 GiB"}
+
+
+def answer_of(h, slot, mark):
+    """The first lookup answer of a slot after a trace mark, or None."""
+    return next((item for item in h.trace[mark:] if item.slot == slot.key), None)
+
+
+def sram_write_cycle(completion, lookup_address):
+    """Write cycle of a lone SRAM fill beside one lookup of its set."""
+    write = completion + SRAM_WRITE_AFTER_COMPLETION
+    return write + 1 if lookup_address == write else write
+
+
+def set_vpn(unique, set_small):
+    """A 4 KiB page number whose 4 KiB probe reads set_small and whose 64 KiB probe reads a set
+    that holds no 64 KiB entry in these tests (VPN[11:8] is zero)."""
+    return (unique << 16) | set_small
+
+
+def expect_entry(problems, label, item, kind, entry=None):
+    """Compare a lookup's answer with the kind expected and, for a hit, with the one entry that it
+    may return, its owner and key index named apart."""
+    if item.kind != kind:
+        problems.append(f"{label}: answered {item.kind}, expected {kind}")
+    elif kind == "hit" and entry is not None and entry_key(item.entry) != entry_key(entry):
+        problems.append(f"{label}: hit owner {item.entry['owner']} key {item.entry['key']} "
+                        f"ppn {item.entry['ppn']:#x}, expected owner {entry['owner']} key "
+                        f"{entry['key']} ppn {entry['ppn']:#x}")
+
+
+@cocotb.test()
+async def sram_fill_visibility(dut):
+    """A lone SRAM fill of a 4 KiB or 64 KiB page whose walk completes in c, with one lookup of
+    the page addressed in one of c+1 to c+7, on channel 0 or 2. The fill writes in c+3, or in c+4
+    when the lookup waits in its channel in c+3. Every lookup addressed up to the cycle after the
+    write misses, the written way being invalid in that cycle, and every later one hits the
+    filled entry."""
+    h = Harness(dut, 331)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    ctx = CONTEXTS[0]
+    problems = []
+    reached = []
+    number = 0
+    for size in (PageSize.SIZE_4K, PageSize.SIZE_64K):
+        for channel in (0, 2):
+            for offset in range(1, 8):
+                number += 1
+                if size == PageSize.SIZE_4K:
+                    vpn = set_vpn(number, number + 1)
+                else:
+                    # The page's 4 KiB probe reads its 64 KiB set S, so it sees the entry
+                    # whatever the set's flag
+                    large_set = 0x11 * (number % 15 + 1)
+                    vpn = ((0x100 + number) << 12) | (large_set << 4) | (large_set & 0xF)
+                h.tables.force_size(ctx, vpn, size, size)
+                completion = await complete_at(h, vpn, ctx, 2)
+                filled = h.tables.walk(vpn, ctx)["entry"]
+                slot = slots_for(h, [channel])[0]
+                address = completion + offset
+                label = f"{SIZE_LABELS[size]} page, lookup on channel {channel} addressed in c+{offset}"
+                mark = len(h.trace)
+                await offer_plan(h, {address - 1: [(slot, vpn, ctx, False, channel)]}, address - 1)
+                h.walk_delay = (200, 200)
+                await h.run(4)
+                await h.settle()
+                h.walk_delay = (20, 20)
+                if not any(cycle == completion and walk_vpn == vpn for cycle, walk_vpn, _ in h.completion_cycles):
+                    problems.append(f"{label}: the walk did not complete in c")
+                    continue
+                item = answer_of(h, slot, mark)
+                if item is None or item.grant != address:
+                    problems.append(f"{label}: addressed in {None if item is None else item.grant - completion}")
+                    continue
+                write = sram_write_cycle(completion, address)
+                visible = address >= write + SRAM_FIRST_VISIBLE
+                expect_entry(problems, label, item, "hit" if visible else "queued", filled)
+                reached.append((SIZE_LABELS[size], offset, address - write, item.lane))
+    dut._log.info("(size, address cycle from c, from the write, lane) reached: %s", reached)
+    assert len(reached) == number, f"{number - len(reached)} lookups missed their cycle"
+    assert not problems, f"{len(problems)} problems: {problems}"
+    h.summary()
+
+
+async def fill_full_set(h, pages, owner):
+    """Fill the pages of one set one at a time, each owned by owner, so that the set's replacement
+    state follows the same history for every set."""
+    for vpn, ctx in pages:
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+        h.tables.force_owner(ctx, vpn, owner)
+    await fill_pages(h, pages)
+    await h.run(8)
+
+
+async def replaced_way(h, pages, ctx):
+    """Which of the set's pages a fill evicts: fill the four, then a fifth page of the set, and
+    look the four up with every walk ending in a fault, which installs nothing."""
+    await fill_full_set(h, pages, 7)
+    newcomer = (set_vpn(0x7FF, pages[0][0] & 0xFF), ctx)
+    await fill_full_set(h, [newcomer], 5)
+    h.tables.fault_all = True
+    missed = await probe(h, pages)
+    h.tables.fault_all = False
+    assert len(missed) == 1, f"the fill into a full set evicted {len(missed)} of its four pages"
+    return pages.index(missed[0])
+
+
+@cocotb.test()
+async def fill_and_lookup_same_set(dut):
+    """An SRAM fill whose walk completes in c meets one lookup of its set on the other port,
+    addressed in one of c+1 to c+5, so that the write comes two or one cycles after the address
+    cycle, is held out of it by the waiting lookup, or comes one or two cycles before it. The fill
+    either rewrites a remapped page in its own way or replaces another page of a full set, and
+    owner and key change with it. A lookup of the old translation hits it, with its own owner and
+    key, while the write comes after its address cycle, and misses after that. A lookup of the new
+    one hits from two cycles after the write. No answer joins the fields of two entries."""
+    h = Harness(dut, 332)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    ctx = CONTEXTS[0]
+    number = 0
+
+    def next_set():
+        nonlocal number
+        number += 1
+        set_small = 0x40 + number
+        return set_small, [(set_vpn(0x100 * number + way, set_small), ctx) for way in range(4)]
+
+    # The way that a fill takes in a full set filled in order
+    _, calibration = next_set()
+    victim_way = await replaced_way(h, calibration, ctx)
+    dut._log.info("a fill into a full set replaces the page filled %d-th", victim_way)
+
+    problems = []
+    reached = set()
+    for case, watched in (("remapped", "page"), ("replaced", "old page"), ("replaced", "new page")):
+        for channel in (0, 2):
+            for offset in range(1, 6):
+                set_small, pages = next_set()
+                h.tables.fault_all = False
+                await fill_full_set(h, pages, 7)
+                if case == "remapped":
+                    vpn = pages[victim_way][0]
+                    old = h.tables.walk(vpn, ctx)["entry"]
+                    h.tables.remap(ctx, vpn)
+                    h.tables.force_owner(ctx, vpn, 5)
+                    fill_vpn, old_vpn = vpn, vpn
+                else:
+                    old_vpn = pages[victim_way][0]
+                    old = h.tables.walk(old_vpn, ctx)["entry"]
+                    fill_vpn = set_vpn(0x100 * number + 0x80, set_small)
+                    h.tables.force_size(ctx, fill_vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+                    h.tables.force_owner(ctx, fill_vpn, 5)
+                new = h.tables.walk(fill_vpn, ctx)["entry"]
+                assert (old["owner"], new["owner"]) == (7, 5)
+                completion = await complete_at(h, fill_vpn, ctx, 2, force=case == "remapped")
+                # Later walks end in a fault, so that a missed page is not filled again over
+                # another way before the probe below
+                h.tables.fault_all = True
+
+                # The watched lookup, and for the held write a second lookup of the new page
+                # addressed in the cycle after the write that it moves
+                address = completion + offset
+                write = sram_write_cycle(completion, address)
+                look_vpn = old_vpn if watched == "old page" else fill_vpn
+                slot, spare = slots_for(h, [channel, 1])
+                plan = {address - 1: [(slot, look_vpn, ctx, False, channel)]}
+                follower = None
+                if write != completion + SRAM_WRITE_AFTER_COMPLETION:
+                    follower = spare
+                    plan[write] = [(follower, fill_vpn, ctx, False, 1)]
+                label = f"{case} {watched} on channel {channel}, addressed in c+{offset}, write in a{write - address:+d}"
+                mark = len(h.trace)
+                h.walk_delay = (200, 200)
+                await offer_plan(h, plan, address + 4)
+                await h.settle()
+                h.walk_delay = (20, 20)
+                item = answer_of(h, slot, mark)
+                if item is None or item.grant != address:
+                    problems.append(f"{label}: addressed in c{'' if item is None else f'{item.grant - completion:+d}'}")
+                    continue
+
+                # Which translation each address cycle may return
+                if case == "remapped":
+                    if address < write:
+                        expect_entry(problems, label, item, "hit", old)
+                    elif address == write + 1:
+                        expect_entry(problems, label, item, "queued")
+                    else:
+                        expect_entry(problems, label, item, "hit", new)
+                elif watched == "old page":
+                    expect_entry(problems, label, item, "hit" if address < write else "queued", old)
+                else:
+                    visible = address >= write + SRAM_FIRST_VISIBLE
+                    expect_entry(problems, label, item, "hit" if visible else "queued", new)
+                if follower is not None:
+                    after = answer_of(h, follower, mark)
+                    if after is None or after.grant != write + 1:
+                        problems.append(f"{label}: the lookup after the write was addressed in "
+                                        f"{None if after is None else after.grant - write}")
+                    else:
+                        expect_entry(problems, f"{label}, lookup of the new page in w+1", after, "queued")
+
+                # The fill took the way of the old page and nothing else
+                if case == "replaced":
+                    missed = await probe(h, pages)
+                    if [vpn for vpn, _ in missed] != [old_vpn]:
+                        problems.append(f"{label}: the fill evicted {[hex(vpn) for vpn, _ in missed]}, "
+                                        f"not the watched {old_vpn:#x}")
+                        continue
+                reached.add((case, watched, write - address))
+                dut._log.info("%s: %s on lane %d", label, item.kind, item.lane)
+    wanted = {(case, watched, distance) for case, watched in (("remapped", "page"), ("replaced", "old page"),
+                                                              ("replaced", "new page"))
+              for distance in (2, 1, -1, -2)}
+    assert not problems, f"{len(problems)} problems: {problems}"
+    assert reached == wanted, f"(case, watched, write from the address cycle) never reached: {sorted(wanted - reached)}"
+    h.summary()
+
+
+def clear_cases(h, pages, watched):
+    """Events that clear the watched page: a bump of its owner, a flush, an address fence of the
+    page and an ASID sweep of its address space, each with the set's pages that it covers."""
+    vpn, ctx = watched
+    base = dict(FLUSH, virt=int(ctx.virt), vmid_valid=int(ctx.virt), vmid=ctx.vmid)
+    owner = h.tables.walk(vpn, ctx)["entry"]["owner"]
+    events = (("bump", "bump", owner), ("flush", "inval", FLUSH),
+              ("address fence", "inval", dict(base, addr_valid=1, vpn=vpn)),
+              ("ASID sweep", "inval", dict(base, asid_valid=1, asid=ctx.asid)))
+    cases = []
+    for name, kind, value in events:
+        covered = set()
+        for page in pages:
+            entry = h.tables.walk(*page)["entry"]
+            if bump_covers_entry(entry, value) if kind == "bump" else inval_covers_entry(entry, value):
+                covered.add(page)
+        assert watched in covered
+        cases.append((name, kind, value, covered))
+    return cases
+
+
+@cocotb.test()
+async def clear_in_lookup_cycles(dut):
+    """One set holds pages of two owners, two address spaces and both V. A lookup of a page meets a
+    bump of its owner, a flush, an address fence of the page or an ASID sweep of its address space
+    in its address, compare or answer cycle, on channel 0 or 1, while channel 2 looks the set's
+    pages up every cycle. The watched lookup is stale, no lookup addressed after the event hits a
+    page that the event clears, one of them addressed in the cycle right after it, and the pages
+    that a bump, a fence or a sweep does not cover still hit."""
+    h = Harness(dut, 334)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    set_small = 0x5A
+    owners = (5, 1, 5, 2)
+    contexts = (CONTEXTS[0], CONTEXTS[0], CONTEXTS[2], CONTEXTS[1])
+    pages = []
+    for way, (ctx, owner) in enumerate(zip(contexts, owners)):
+        vpn = set_vpn(0x10 + way, set_small)
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+        h.tables.force_owner(ctx, vpn, owner)
+        if h.tables.walk(vpn, ctx)["entry"]["is_global"]:
+            h.tables.invert_global(ctx, vpn)
+        pages.append((vpn, ctx))
+    await make_resident(h, pages)
+    watched = pages[0]
+    problems = []
+    reached = set()
+    for name, kind, value, covered in clear_cases(h, pages, watched):
+        others = [page for page in pages if page not in covered]
+        for offset, cycle_name in enumerate(LOOKUP_CYCLES):
+            for channel in (0, 1):
+                label = f"{name} in the {cycle_name} cycle, lookup on channel {channel}"
+                h.walk_delay = (6, 12)
+                for page in pages:
+                    await make_hit(h, *page)
+
+                # The set's pages on channel 2 from a+1, a page that the event covers in the
+                # cycles right after it
+                start = h.cycle + 1
+                address = start + 1
+                event = address + offset
+                order = [others[0] if others else pages[1]] * offset + sorted(covered, key=pages.index) + others
+                order += pages
+                slot = slots_for(h, [channel])[0]
+                mark = len(h.trace)
+                h.walk_delay = (200, 200)
+                streams = Streams(h)
+                streams.add(2, order, start + 1, start + 1 + len(order))
+                h.request(slot.dtlb, slot.index, *watched, channel=channel)
+                await streams.run_until(start + len(order) + 2,
+                                        lambda cycle, event=event: cycle == event and offer_event(h, kind, value))
+                await h.settle()
+                await quiet_fences(h)
+
+                taken = event_cycle(h, kind, event)
+                first = answer_of(h, slot, mark)
+                if taken != event or first is None or first.grant != address:
+                    problems.append(f"{label}: event in {taken}, lookup addressed in "
+                                    f"{None if first is None else first.grant}, expected {event} and {address}")
+                    continue
+                if first.kind != "dropped":
+                    problems.append(f"{label}: the watched lookup answered {first.kind}, not stale")
+                after = [item for item in h.trace[mark:] if item.slot != slot.key and item.grant > event
+                         and item.kind != "dropped"]
+                for item in after:
+                    page = (item.vpn, item.ctx)
+                    where = f"{label}: page {pages.index(page)} addressed in e+{item.grant - event}"
+                    if page in covered and item.kind == "hit":
+                        problems.append(f"{where} hit a cleared entry (owner {item.entry['owner']})")
+                    elif page not in covered and name != "flush" and item.kind != "hit":
+                        problems.append(f"{where} answered {item.kind} although the event does not cover it")
+                if not any(item.grant == event + 1 and (item.vpn, item.ctx) in covered for item in after):
+                    problems.append(f"{label}: no lookup of a cleared page was addressed in the cycle after it")
+                    continue
+                reached.add((name, offset, channel))
+    dut._log.info("(event, cycle of the lookup, channel) reached: %d of %d", len(reached), 4 * 3 * 2)
+    assert not problems, f"{len(problems)} problems: {problems}"
+    assert len(reached) == 4 * 3 * 2
+    h.summary()
+
+
+RESET_PAGE_SIZES = (PageSize.SIZE_4K, PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M,
+                    PageSize.SIZE_1G, PageSize.SIZE_512G)
+L2_OUTPUT_VALIDS = ("l2_tlb_compare_valid_o", "l2_tlb_lookup_valid_o", "l2_tlb_announce_valid_o",
+                    "l2_tlb_walk_valid_o", "l2_tlb_wake_valid_o", "l2_ptw_walk_valid_o")
+
+
+@cocotb.test()
+async def lookup_first_cycle_after_reset(dut):
+    """Pages of every size are resident, one of them in a set flagged for 64 KiB entries, and the
+    three channels look them up every cycle while a walk's fill is in its steps. A reset then
+    comes with lookups in their compare and answer cycles. No output is valid in reset, nothing is
+    answered, walked or filled from before it, and lookups of every page, offered on all three
+    channels from the first cycle after it, all miss. Once walked again the pages hit."""
+    h = Harness(dut, 335)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(335)
+    ctx = CONTEXTS[0]
+    used = set()
+    pages = []
+    fills = []
+    for size in RESET_PAGE_SIZES:
+        vpn, page_fills = plan_page(h, rng, ctx, size, size == PageSize.SIZE_4K and not fills, used)
+        pages.append((vpn, ctx))
+        fills += page_fills
+    await make_resident(h, fills)
+    pages = fills
+    late, _ = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
+    completion = await complete_at(h, late, ctx, 3)
+
+    # The fill's read in c+1 and compare in c+2, and the reset from c+2
+    streams = Streams(h)
+    for channel in range(3):
+        streams.add(channel, pages[channel::3] or pages, completion - 3, completion + 2)
+    await streams.run_until(completion + 1)
+    in_answer = [slot.key for slot in h.itlb + h.dtlb if slot.state == "sent" and slot.address_cycle == h.cycle - 1]
+    in_compare = [slot.key for slot in h.itlb + h.dtlb if slot.state == "sent" and slot.accept_cycle == h.cycle - 1
+                  and slot.address_cycle is None]
+    assert any(cycle == completion for cycle, _, _ in h.completion_cycles), "the walk did not complete in c"
+    assert in_answer, "no lookup was in its answer cycle at the reset"
+    dut._log.info("reset in cycle %d: slots %s in their answer cycle, %s taken for the next", h.cycle + 1,
+                  in_answer, in_compare)
+
+    after = Harness(dut, 336, tables=h.tables)
+    await after.reset(start_clock=False, release_in_step=True)
+    await ReadOnly()
+    valid = {name: str(getattr(dut, name).value) for name in L2_OUTPUT_VALIDS}
+    shown = {name: bits for name, bits in valid.items() if bits.strip("0")}
+    assert not shown, f"outputs valid in reset: {shown}"
+
+    # Three lookups offered in the first cycle after the reset, the rest one a cycle after them
+    targets = pages + [(late, ctx)]
+    first = []
+    for channel, (vpn, page_ctx) in enumerate(targets[:3]):
+        slot = slots_for(after, [channel])[0]
+        after.request(slot.dtlb, slot.index, vpn, page_ctx, channel=channel)
+        first.append(slot)
+    after.walk_delay = (20, 40)
+    await after.step()
+    problems = []
+    taken = [slot.accept_cycle for slot in first]
+    if taken != [1, 1, 1]:
+        problems.append(f"lookups offered in the first cycle after the reset were taken in cycles {taken}, "
+                        f"with ready {int(dut.l2_tlb_req_ready_o.value):03b} in the first")
+    for number, (vpn, page_ctx) in enumerate(targets[3:]):
+        channel = number % 3
+        pool = after.itlb if channel == 0 else after.dtlb
+        await after.run(200, until=lambda pool=pool: any(slot.state == "idle" for slot in pool))
+        slot = slots_for(after, [channel])[0]
+        after.request(slot.dtlb, slot.index, vpn, page_ctx, channel=channel)
+        await after.step()
+    await after.settle()
+    kinds = [(item.vpn, item.kind) for item in after.trace]
+    hits = [(hex(vpn), kind) for vpn, kind in kinds if kind == "hit"]
+    if hits:
+        problems.append(f"lookups after the reset hit: {hits}")
+    if len({item.vpn for item in after.trace}) != len(targets):
+        problems.append(f"not every page was looked up: {kinds}")
+    earliest = min(slot.accept_cycle or after.cycle for slot in first)
+    addressed = min(item.grant for item in after.trace)
+    if addressed != earliest + 1:
+        problems.append(f"the first lookup was addressed in cycle {addressed}, not in the cycle after {earliest}")
+
+    # The L2 works after the reset
+    after.tables.fault_all = True
+    await after.run(20)
+    missed = await probe(after, targets)
+    if missed:
+        problems.append(f"{len(missed)} pages missed once walked again after the reset")
+    assert not problems, f"{len(problems)} problems: {problems}"
+    after.summary()
+    h.summary()
+
+
+async def superpage_stream(dut, watched, first_run=False, second=None):
+    """Replay the full superpage array with its fill completing in c, and look pages up every cycle:
+    watched maps a channel to (page, first offer, last offer) with the offers counted from c, and
+    the page None stands for the filled page. With second, another superpage walk completes in
+    c+1. Gives the harness, the resident pages, the filled page and c."""
+    h, resident, new, completion = await fill_replay(dut, first_run)
+    if second is not None:
+        completion += 20
+        await walk_due_at(h, *new, completion)
+        h.tables.fault_all = False
+        h.tables.force_size(second[1], second[0], PageSize.SIZE_2M, PageSize.SIZE_2M)
+        h.walk_delay = (1000, 1000)
+        h.request(0, 1, *second)
+        await h.run(2)
+        await walk_due_at(h, *second, completion + 1)
+        assert h.cycle < completion - 1, "the second walk was taken too late"
+        h.tables.fault_all = True
+        h.walk_delay = (2, 2)
+    streams = Streams(h)
+    for channel, (page, start, stop) in watched.items():
+        streams.add(channel, [new if page is None else page], completion + start, completion + stop)
+    await streams.run_until(completion + max(stop for _, _, stop in watched.values()) + 2)
+    await h.settle()
+    return h, resident, new, completion
+
+
+async def superpage_victim(dut):
+    """The page that the replayed superpage fill evicts, from a replay with no lookups around it."""
+    h, resident, _, completion = await fill_replay(dut, first_run=True)
+    await h.run(completion + 10 - h.cycle)
+    victims = await probe(h, resident)
+    assert len(victims) == 1, f"the fill evicted {len(victims)} pages"
+    h.summary()
+    return victims[0]
+
+
+def every_cycle(problems, items, first, last, label):
+    granted = {item.grant for item in items}
+    gaps = [cycle for cycle in range(first, last + 1) if cycle not in granted]
+    if gaps:
+        problems.append(f"{label}: no lookup addressed in cycles {gaps} of {first} to {last}")
+
+
+def offsets_by_kind(items, completion):
+    return " ".join(f"c{item.grant - completion:+d}{item.kind[0]}{item.lane}" for item in items)
+
+
+@cocotb.test()
+async def super_fill_steps(dut):
+    """A superpage fill whose walk completes in c is picked in c+1 and compares, chooses and writes
+    one step a cycle, so the filled page is first seen by a lookup addressed in c+4 and the page
+    that it replaces last hits from c+3. A second superpage fill whose walk completes in c+1 waits
+    until the first has left its steps, is picked in c+5 and is first seen in c+8. The pages are
+    looked up in every cycle."""
+    victim = await superpage_victim(dut)
+    problems = []
+
+    # One fill, the filled page on channel 1 and the evicted one on channel 0
+    h, resident, new, completion = await superpage_stream(dut, {1: (None, -1, 10), 0: (victim, 1, 4)})
+    news = lookups_by_grant(h, *new, completion + 1, completion + 11)
+    olds = lookups_by_grant(h, *victim, completion + 2, completion + 5)
+    every_cycle(problems, news, completion + 1, completion + 8, "filled page")
+    every_cycle(problems, olds, completion + 2, completion + 4, "evicted page")
+    filled = h.tables.walk(*new)["entry"]
+    old = h.tables.walk(*victim)["entry"]
+    for item in news:
+        expect_entry(problems, f"filled page addressed in c{item.grant - completion:+d}", item,
+                     "hit" if item.grant >= completion + 4 else "queued", filled)
+    for item in olds:
+        expect_entry(problems, f"evicted page addressed in c{item.grant - completion:+d}", item,
+                     "hit" if item.grant <= completion + 3 else "queued", old)
+    evicted = await probe(h, resident)
+    if evicted != [victim]:
+        problems.append(f"the fill evicted {[hex(vpn) for vpn, _ in evicted]} beside the lookups")
+    dut._log.info("one fill: filled page %s; evicted page %s", offsets_by_kind(news, completion),
+                  offsets_by_kind(olds, completion))
+    h.summary()
+
+    # Two fills one after the other
+    second = (0x5A5A5 << 9 | 0x33, CONTEXTS[2])
+    # Two fills one after the other, each page looked up around the cycle that shows it. Every miss
+    # holds a slot until its walk ends, so the streams are kept short.
+    h, _, new, completion = await superpage_stream(dut, {1: (None, 1, 7), 0: (second, 5, 9)}, second=second)
+    news = lookups_by_grant(h, *new, completion + 2, completion + 8)
+    seconds = lookups_by_grant(h, *second, completion + 6, completion + 10)
+    every_cycle(problems, news, completion + 2, completion + 7, "first filled page")
+    every_cycle(problems, seconds, completion + 6, completion + 9, "second filled page")
+    if not any(cycle == completion + 1 and vpn == second[0] for cycle, vpn, _ in h.completion_cycles):
+        problems.append("the second walk did not complete in c+1")
+    for items, first_seen, page, name in ((news, completion + 4, new, "first"),
+                                          (seconds, completion + 8, second, "second")):
+        entry = h.tables.walk(*page)["entry"]
+        for item in items:
+            expect_entry(problems, f"{name} filled page addressed in c{item.grant - completion:+d}", item,
+                         "hit" if item.grant >= first_seen else "queued", entry)
+    dut._log.info("two fills: first page %s; second page %s", offsets_by_kind(news, completion),
+                  offsets_by_kind(seconds, completion))
+    h.summary()
+    assert not problems, f"{len(problems)} problems: {problems}"
+
+
+@cocotb.test()
+async def super_fill_victim_in_lookup(dut):
+    """A superpage fill into the full array whose walk completes in c, so that it is picked in p =
+    c+1 and written in p+3, replaces the entry that a lookup matches. That lookup is addressed in
+    one of p to p+4, alone or beside a lookup of the filled page in the same cycle. Up to p+2 it
+    hits the old entry, with its own owner and key, and from p+3 it misses, while the filled page
+    misses up to p+2 and hits the filled entry from p+3. The fill evicts that entry in every run."""
+    victim = await superpage_victim(dut)
+    problems = []
+    reached = set()
+    lanes = set()
+    for offset in range(5):
+        for beside in (False, True):
+            watched = {2 if beside else 1: (victim, offset, offset + 1)}
+            if beside:
+                watched[1] = (None, offset, offset + 1)
+            h, resident, new, completion = await superpage_stream(dut, watched)
+            pick = completion + 1
+            address = pick + offset
+            label = f"victim addressed in p+{offset}{' beside the filled page' if beside else ''}"
+            olds = lookups_by_grant(h, *victim, address, address + 1)
+            news = lookups_by_grant(h, *new, address, address + 1)
+            if len(olds) != 1 or (beside and len(news) != 1):
+                problems.append(f"{label}: lookups addressed in p+{offset}: {len(olds)} of the victim, "
+                                f"{len(news)} of the filled page")
+                continue
+            expect_entry(problems, label, olds[0], "hit" if offset <= 2 else "queued", h.tables.walk(*victim)["entry"])
+            if beside:
+                expect_entry(problems, f"{label}, filled page", news[0], "hit" if offset >= 3 else "queued",
+                             h.tables.walk(*new)["entry"])
+            evicted = await probe(h, resident)
+            if evicted != [victim]:
+                problems.append(f"{label}: the fill evicted {[hex(vpn) for vpn, _ in evicted]}, not the looked-up entry")
+                continue
+            reached.add(offset)
+            lanes.add(olds[0].lane)
+            dut._log.info("%s: %s on lane %d", label, olds[0].kind, olds[0].lane)
+            h.summary()
+    assert not problems, f"{len(problems)} problems: {problems}"
+    assert reached == set(range(5)), f"steps never reached: {sorted(set(range(5)) - reached)}"
+    assert lanes == {0, 1}, f"the victim's lookup was seen on lanes {lanes} only"
