@@ -1719,13 +1719,13 @@ async def step_until_completion(h, limit=400):
     raise AssertionError("no walk completion")
 
 
-# A superpage fill is picked in the cycle after its completion and written two cycles later.
-SUPER_WRITE_AFTER_COMPLETION = 3
+# A superpage fill is picked in the cycle after its completion and written three cycles later.
+SUPER_WRITE_AFTER_COMPLETION = 4
 
 
 async def grant_in_write_cycle(h, requests):
     """From the cycle before a completion, offer the requests so that they are taken in the fill's
-    compare cycle, and check that they are granted in its write cycle."""
+    choice cycle, and check that they are granted in its write cycle."""
     write = h.cycle + 1 + SUPER_WRITE_AFTER_COMPLETION
     await h.run(SUPER_WRITE_AFTER_COMPLETION - 1)
     for key, vpn, ctx in requests:
@@ -1733,7 +1733,7 @@ async def grant_in_write_cycle(h, requests):
     await h.step()
     ready = int(h.dut.l2_tlb_req_ready_o.value)
     taken = [h.slot(*key).accept_cycle == h.cycle for key, _, _ in requests]
-    assert all(taken), f"requests not taken in the compare cycle: ready {ready:03b}"
+    assert all(taken), f"requests not taken in the choice cycle: ready {ready:03b}"
     await h.run(2)
     granted = [h.slot(*key).address_cycle == write for key, _, _ in requests]
     assert all(granted), "requests not granted in the write cycle"
@@ -2446,7 +2446,8 @@ async def stale_marks_every_cycle(dut):
     h.summary()
 
 
-# Superpage fill pipeline: pick in p, compare in p+1, write at the end of p+2
+# Superpage fill pipeline: pick in p, compare in p+1, choice in p+2, write at the end of p+3
+SUPER_WRITE_AFTER_PICK = 3
 async def fill_replay(dut, first_run=False):
     """Reset, fill the superpage array and hold one more walk that completes in a known cycle, as
     superpage_victim_race does, with short walks for the misses that follow."""
@@ -2470,7 +2471,7 @@ def check_every_cycle(items, first, last, label):
 
 async def calibrate_fill(dut):
     """Look the new page up every cycle around its completion and give the address cycle from which
-    it hits, which the table makes the write cycle p+2, and the page that the fill evicted."""
+    it hits, which the table makes the write cycle p+3, and the page that the fill evicted."""
     h, resident, new, completion = await fill_replay(dut, first_run=True)
     streams = Streams(h)
     streams.add(1, [new], completion - 2, completion + 14)
@@ -2481,22 +2482,23 @@ async def calibrate_fill(dut):
     hits = [item.grant for item in items if item.kind == "hit"]
     assert hits, "the filled page never hit"
     switch = hits[0]
-    assert switch >= completion + 2, \
+    assert switch >= completion + 1 + SUPER_WRITE_AFTER_PICK, \
         f"the filled page hit in {switch}, before a pick after its completion in {completion}"
     late = [item.grant - switch for item in items if item.grant > switch and item.kind != "hit"]
     assert not late, f"the filled page missed at {late} cycles after its first hit"
     victims = await probe(h, resident)
     assert len(victims) == 1, f"the fill evicted {len(victims)} pages"
     h.summary()
-    dut._log.info("completion in %d, first hit addressed in %d, so the pick was in %d", completion, switch, switch - 2)
-    return completion, switch - 2, victims[0], new
+    pick = switch - SUPER_WRITE_AFTER_PICK
+    dut._log.info("completion in %d, first hit addressed in %d, so the pick was in %d", completion, switch, pick)
+    return completion, pick, victims[0], new
 
 
 @cocotb.test()
 async def superpage_fill_cycle_table(dut):
     """The filled page and the page that the fill evicts are looked up in every cycle around a superpage
-    fill, on either lane: the filled page hits from the write cycle p+2 on, and the evicted page hits up
-    to p+1 and misses from p+2 on."""
+    fill, on either lane: the filled page hits from the write cycle p+3 on, and the evicted page hits up
+    to p+2 and misses from p+3 on."""
     completion, pick, victim, _ = await calibrate_fill(dut)
     lanes = set()
     for new_channel, victim_channel in ((1, 0), (2, 0), (1, 2)):
@@ -2504,12 +2506,12 @@ async def superpage_fill_cycle_table(dut):
         h, resident, new, again = await fill_replay(dut)
         assert again == completion, "the replay did not repeat the calibration"
 
-        # Lookups of the evicted page addressed from p+1, which the victim choice of p+1 does not see
-        # The filled page from the completion on and the evicted page for three cycles, few enough
-        # misses that neither stream runs out of slots
+        # Lookups of the evicted page addressed from p+1, whose hits the victim choice of p+2 does not
+        # see. The filled page from the completion on and the evicted page for four cycles, few
+        # enough misses that neither stream runs out of slots.
         streams = Streams(h)
         streams.add(new_channel, [new], completion, completion + 14)
-        streams.add(victim_channel, [victim], pick, pick + 3)
+        streams.add(victim_channel, [victim], pick, pick + 4)
         await streams.run_until(completion + 16)
         await h.settle()
         evicted = await probe(h, resident)
@@ -2517,17 +2519,18 @@ async def superpage_fill_cycle_table(dut):
 
         news = lookups_by_grant(h, *new, completion - 1, completion + 15)
         olds = lookups_by_grant(h, *victim, pick, pick + 8)
-        check_every_cycle(news, max(pick, completion + 1), pick + 4, label)
-        check_every_cycle(olds, pick + 1, pick + 3, label)
+        write = pick + SUPER_WRITE_AFTER_PICK
+        check_every_cycle(news, max(pick, completion + 1), write + 2, label)
+        check_every_cycle(olds, pick + 1, write + 1, label)
         wrong = [f"filled page addressed in p{item.grant - pick:+d} {item.kind}" for item in news
-                 if (item.kind == "hit") != (item.grant >= pick + 2)]
+                 if (item.kind == "hit") != (item.grant >= write)]
         wrong += [f"evicted page addressed in p{item.grant - pick:+d} {item.kind}" for item in olds
-                  if (item.kind == "hit") != (item.grant <= pick + 1)]
+                  if (item.kind == "hit") != (item.grant < write)]
         assert not wrong, f"{label}: {wrong}"
-        lanes |= {(item.lane, "filled") for item in news if pick + 1 <= item.grant <= pick + 2}
-        lanes |= {(item.lane, "evicted") for item in olds if pick + 1 <= item.grant <= pick + 2}
+        lanes |= {(item.lane, "filled") for item in news if write - 1 <= item.grant <= write}
+        lanes |= {(item.lane, "evicted") for item in olds if write - 1 <= item.grant <= write}
         h.summary()
-    dut._log.info("pick p = completion %+d; (lane, page) seen at p+1 and p+2: %s", pick - completion, sorted(lanes))
+    dut._log.info("pick p = completion %+d; (lane, page) seen at p+2 and p+3: %s", pick - completion, sorted(lanes))
     assert {lane for lane, _ in lanes} == {0, 1}, f"lookups at the switch only on lanes {lanes}"
 
 
@@ -2545,11 +2548,13 @@ async def superpage_fill_events(dut):
               ("bump of another enclave", "bump", 5, False),
               ("fence of its ASID", "inval", base, True),
               ("fence of another ASID", "inval", dict(base, asid=ctx.asid ^ 0x40), False))
-    steps = {pick - 1: "waiting", pick: "pick", pick + 1: "compare", pick + 2: "write", pick + 3: "after the write"}
+    write = pick + SUPER_WRITE_AFTER_PICK
+    steps = {pick - 1: "waiting", pick: "pick", pick + 1: "compare", pick + 2: "choice", write: "write",
+             write + 1: "after the write"}
     table = []
     placed = set()
     for name, kind, value, covers in events:
-        for offered in range(completion + 1, pick + 4):
+        for offered in range(completion + 1, write + 2):
             h, _, new, again = await fill_replay(dut)
             assert again == completion, "the replay did not repeat the calibration"
             h.bump_after_results = True
@@ -2561,32 +2566,32 @@ async def superpage_fill_events(dut):
             event = event_cycle(h, kind, offered)
             label = f"{name} in p{event - pick:+d} ({steps.get(event, 'later')})"
             items = lookups_by_grant(h, vpn, ctx, completion - 1, completion + 17)
-            check_every_cycle(items, max(pick - 1, completion - 1), pick + 5, label)
+            check_every_cycle(items, max(pick - 1, completion - 1), write + 3, label)
             placed.add((name, event - pick))
 
             # Up to the write cycle the event drops the fill, after it a covering one clears the entry
-            written = event > pick + 2
+            written = event > write
             wrong = []
             for item in items:
                 stale = (kind == "bump" or covers) and item.grant <= event <= item.grant + 2
-                present = written and item.grant >= pick + 2 and not (covers and item.grant > event)
+                present = written and item.grant >= write and not (covers and item.grant > event)
                 if stale != (item.kind == "dropped"):
                     wrong.append(f"p{item.grant - pick:+d} {item.kind}")
                 elif not stale and (item.kind == "hit") != present:
                     wrong.append(f"p{item.grant - pick:+d} {item.kind}")
             assert not wrong, f"{label}: {wrong}"
             table.append(f"{label}: " + " ".join(f"p{item.grant - pick:+d}{item.kind[0]}{item.lane}" for item in items
-                                                 if pick - 1 <= item.grant <= pick + 6))
+                                                 if pick - 1 <= item.grant <= write + 4))
             h.summary()
     for line in table:
         dut._log.info("%s", line)
     for name, _, _, _ in events:
         dut._log.info("%s placed in p%s", name, ", p".join(f"{offset:+d}" for _, offset in sorted(
             item for item in placed if item[0] == name)))
-    missing = [(name, offset) for name, kind, _, _ in events if kind == "inval" for offset in (0, 1, 2, 3)
-               if (name, offset) not in placed]
+    missing = [(name, offset) for name, kind, _, _ in events if kind == "inval"
+               for offset in range(SUPER_WRITE_AFTER_PICK + 2) if (name, offset) not in placed]
     assert not missing, f"invalidations never taken in these cycles of the fill: {missing}"
-    assert any(name.startswith("bump") and offset <= 2 for name, offset in placed), \
+    assert any(name.startswith("bump") and offset <= SUPER_WRITE_AFTER_PICK for name, offset in placed), \
         "no bump fell in a cycle of the fill up to its write"
 
 
@@ -3248,10 +3253,12 @@ async def offer_plan(h, plan, stop):
 async def flag_window_64k_miss(dut):
     """A 64 KiB fill of page P into set S is picked in its walk's completion cycle c and written in c+3,
     while a lookup of another 4 KiB page of P, taken at the end of c+1 with the flag of S clear, waits in
-    its channel behind force-walk lookups that take both lanes and no port. It is addressed in c+4, after
-    the write, which a lookup of P that probes S shows by hitting in the same cycle. It may hit or miss
-    and walk, a lookup of P taken after c+1 hits, no lookup returns a wrong entry, and afterwards the set
-    holds exactly one entry of P."""
+    its channel behind force-walk lookups that take both lanes and no port. It is addressed in c+4, the
+    cycle after the write, which a lookup of P that probes S shows by hitting in c+5. The written way
+    reads as invalid in c+4, so the waiting lookup misses and walks, a lookup of P taken after c+1 and
+    addressed in c+5 hits, no lookup returns a wrong entry, and afterwards the set holds exactly one
+    entry of P. The channel holds the waiting lookup no later than c+4, so no lookup with a clear flag
+    is addressed two or more cycles after the write here."""
     h = Harness(dut, 313)
     await h.reset()
     h.tables.fault_share = 0.0
@@ -3313,7 +3320,7 @@ async def flag_window_64k_miss(dut):
                 completion + 1: [(slots[1], waiting, ctx, False, channel)],
                 completion + 2: [(slots[4], forced[2], ctx, True, next_channel),
                                  (slots[5], forced[3], ctx, True, last_channel)],
-                completion + 3: [(slots[6], direct, ctx, False, next_channel),
+                completion + 4: [(slots[6], direct, ctx, False, next_channel),
                                  (slots[7], late, ctx, False, last_channel)]}
         mark = len(h.trace)
         await offer_plan(h, plan, completion + 12)
@@ -3330,8 +3337,8 @@ async def flag_window_64k_miss(dut):
 
         # The waiting lookup read a clear flag, because the fill was picked in c or later and sets it
         # from two cycles after its pick. The write comes three cycles after the pick at the earliest,
-        # so a hit of the direct page addressed in c+4 puts the write in c+3, and it came before the
-        # waiting lookup's address cycle when the direct page was addressed no later.
+        # and a lookup that probes S hits from two cycles after the write, so a hit of the direct page
+        # addressed in c+5 puts the write in c+3, the cycle before the waiting lookup's address cycle.
         lookup = lookups["waiting"]
         witness = lookups["direct"]
         assert lookup.taken == completion + 1, \
@@ -3339,8 +3346,10 @@ async def flag_window_64k_miss(dut):
         assert lookups["late"].taken >= completion + 2, f"{label}: the late lookup was taken before c+2"
         assert lookup.kind in ("hit", "queued"), f"{label}: the waiting lookup answered {lookup.kind}"
         outcomes.append(lookup.kind)
-        if witness.kind == "hit" and witness.grant <= lookup.grant:
+        if witness.kind == "hit" and witness.grant == lookup.grant + 1 == completion + 5:
             reached.append((set_large, lookup.grant - completion, lookup.kind))
+            assert lookup.kind == "queued", \
+                f"{label}: the waiting lookup hit in the cycle after the write, when the written way reads as invalid"
 
         # A lookup taken after the flag is set and addressed after the write needs both probes and hits
         if witness.kind == "hit" and lookups["late"].grant >= witness.grant:
