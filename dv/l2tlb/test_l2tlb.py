@@ -2599,8 +2599,8 @@ async def superpage_fill_events(dut):
 async def flag_stale_64k(dut):
     """A 64 KiB entry is written while lookups of other 4 KiB pages of its page, whose 64 KiB probe set
     is the entry's, wait in their channels. Each lookup hits or misses and walks, one taken at the end of
-    the cycle before the write or later and addressed after it hits, and after the walks' fills the set
-    holds exactly one entry of the page."""
+    the write cycle or later and addressed two cycles after it or later hits, and after the walks' fills
+    the set holds exactly one entry of the page."""
     h = Harness(dut, 306)
     await h.reset()
     h.tables.fault_share = 0.0
@@ -2616,7 +2616,7 @@ async def flag_stale_64k(dut):
         other_start = (1, 4, 7, 10, 13)[number % 5]
         label = f"set {set_large:#04x}, direct lookups on channel {direct_channel}, others from {other_start:+d}"
 
-        # Page P in set S. The direct page's 4 KiB probe reads S, so it sees the entry from w+1 on
+        # Page P in set S. The direct page's 4 KiB probe reads S, so it sees the entry from w+2 on
         # whatever the flag, while the other pages of P read S only with the flag set.
         base = (rng.randrange(1 << 20) << 12) | (set_large << 4)
         h.tables.force_size(ctx, base, PageSize.SIZE_64K, PageSize.SIZE_64K)
@@ -2653,17 +2653,17 @@ async def flag_stale_64k(dut):
                       last_miss, first_hit, " ".join(f"{item.taken}/{item.grant}{item.kind[0]}" for item in items
                                                      if item.vpn != direct and item.grant <= first_hit + 4))
 
-        # So w + 1 <= first_hit and last_miss <= w. The fill was picked in p <= w - 3 and the flag reads
-        # 1 from p+2, so a lookup taken at the end of w-1 or later and addressed after w hits, one
-        # addressed in w or earlier cannot see the entry, and one taken by p+1 and addressed after w
-        # may do either.
+        # The written way reads as invalid in w+1, so w + 2 <= first_hit and last_miss <= w + 1. The
+        # fill was picked in p <= w - 3 and the flag reads 1 from p+2, so a lookup taken at the end of w
+        # or later and addressed from w+2 on hits, one addressed in w+1 or earlier cannot see the
+        # entry, and one taken by p+1 and addressed from w+2 on may do either.
         for item in items:
             assert item.kind in ("hit", "queued", "full"), f"{label}: a lookup answered {item.kind}"
             if item.vpn == direct:
                 continue
             if item.taken >= first_hit - 2 and item.grant >= first_hit and item.kind != "hit":
                 raise AssertionError(f"{label}: a lookup taken at the end of {item.taken} and addressed in "
-                                     f"{item.grant}, after the write at {first_hit - 1} or earlier, answered {item.kind}")
+                                     f"{item.grant}, after the write at {first_hit - 2} or earlier, answered {item.kind}")
             if item.grant <= last_miss and item.kind == "hit":
                 raise AssertionError(f"{label}: a lookup addressed in {item.grant}, before the write, hit")
             if item.taken <= last_miss and item.grant >= first_hit:
@@ -3516,7 +3516,10 @@ async def fill_and_lookup_same_set(dut):
     either rewrites a remapped page in its own way or replaces another page of a full set, and
     owner and key change with it. A lookup of the old translation hits it, with its own owner and
     key, while the write comes after its address cycle, and misses after that. A lookup of the new
-    one hits from two cycles after the write. No answer joins the fields of two entries."""
+    one hits from two cycles after the write. No answer joins the fields of two entries. Then a bump
+    of the new owner, a flush or an ASID sweep comes in one of the cycles from the one before a lone
+    fill's write to two after it, the cycle in which the valid flops take the write included, and
+    the filled page misses after it."""
     h = Harness(dut, 332)
     await h.reset()
     h.tables.fault_share = 0.0
@@ -3613,12 +3616,65 @@ async def fill_and_lookup_same_set(dut):
                         continue
                 reached.add((case, watched, write - address))
                 dut._log.info("%s: %s on lane %d", label, item.kind, item.lane)
+
+    # A clear from the cycle before the write to two after it, the flop cycle w+1 included, leaves
+    # the filled page nothing to hit. With no clear the page hits from w+2, which places w.
+    sweep = dict(FLUSH, asid_valid=1, asid=ctx.asid)
+    for name, kind, value in (("none", None, None), ("bump of the new owner", "bump", 5), ("flush", "inval", FLUSH),
+                              ("ASID sweep", "inval", sweep)):
+        for distance in (-1, 0, 1, 2) if kind else (None,):
+            set_small, _ = next_set()
+            h.tables.fault_all = False
+            fill_vpn = set_vpn(0x100 * number + 0x80, set_small)
+            h.tables.force_size(ctx, fill_vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+            h.tables.force_owner(ctx, fill_vpn, 5)
+            if h.tables.walk(fill_vpn, ctx)["entry"]["is_global"]:
+                h.tables.invert_global(ctx, fill_vpn)
+            await quiet_fences(h)
+            completion = await complete_at(h, fill_vpn, ctx, 2)
+            h.tables.fault_all = True
+            write = completion + SRAM_WRITE_AFTER_COMPLETION
+            label = f"{name} in w{distance:+d}" if kind else "no clear"
+            first, second = slots_for(h, [1, 2])
+            address = write + SRAM_FIRST_VISIBLE + (2 if kind else 0)
+            plan = {address - 1: [(first, fill_vpn, ctx, False, 1)]}
+            mark = len(h.trace)
+            if kind is not None:
+                await offer_plan(h, plan, write + distance - 1)
+                offer_event(h, kind, value)
+            await offer_plan(h, plan, address + 4)
+            await h.settle()
+            await quiet_fences(h)
+            item = answer_of(h, first, mark)
+            if kind is not None and event_cycle(h, kind, write + distance) != write + distance:
+                problems.append(f"{label}: the clear was not taken in its cycle")
+                continue
+            if item is None or item.grant != address:
+                problems.append(f"{label}: the lookup was addressed in {None if item is None else item.grant - write}")
+                continue
+            expect_entry(problems, f"{label}, lookup addressed in w+{address - write}", item,
+                         "queued" if kind else "hit", h.tables.walk(fill_vpn, ctx)["entry"])
+            if kind is not None:
+                h.request(second.dtlb, second.index, fill_vpn, ctx, channel=2)
+                await h.settle()
+                late = answer_of(h, second, mark)
+                expect_entry(problems, f"{label}, lookup once the clear is done", late, "queued")
+                reached.add(("clear", name, distance))
+    h.tables.fault_all = False
+
     wanted = {(case, watched, distance) for case, watched in (("remapped", "page"), ("replaced", "old page"),
                                                               ("replaced", "new page"))
               for distance in (2, 1, -1, -2)}
+    wanted |= {("clear", name, distance) for name in ("bump of the new owner", "flush", "ASID sweep")
+               for distance in (-1, 0, 1, 2)}
+    if reached != wanted:
+        problems.append(f"cases never reached: {sorted(wanted - reached)}")
     assert not problems, f"{len(problems)} problems: {problems}"
-    assert reached == wanted, f"(case, watched, write from the address cycle) never reached: {sorted(wanted - reached)}"
     h.summary()
+
+
+# Lookups of the cleared pages after each clear, more cycles than an address probe runs
+COVERED_TURNS = 6
 
 
 def clear_cases(h, pages, watched):
@@ -3647,9 +3703,11 @@ async def clear_in_lookup_cycles(dut):
     """One set holds pages of two owners, two address spaces and both V. A lookup of a page meets a
     bump of its owner, a flush, an address fence of the page or an ASID sweep of its address space
     in its address, compare or answer cycle, on channel 0 or 1, while channel 2 looks the set's
-    pages up every cycle. The watched lookup is stale, no lookup addressed after the event hits a
-    page that the event clears, one of them addressed in the cycle right after it, and the pages
-    that a bump, a fence or a sweep does not cover still hit."""
+    pages up every cycle. The watched lookup is stale. No lookup addressed after the event hits a
+    page that the event clears, with cleared pages addressed in every cycle from the one after it
+    to two after the probe of an address fence ends, and the pages that a bump, a fence or a sweep
+    does not cover still hit. A flush covers every page of the set but the one with V set, which
+    it may leave or clear."""
     h = Harness(dut, 334)
     await h.reset()
     h.tables.fault_share = 0.0
@@ -3677,16 +3735,22 @@ async def clear_in_lookup_cycles(dut):
                 for page in pages:
                     await make_hit(h, *page)
 
-                # The set's pages on channel 2 from a+1, a page that the event covers in the
-                # cycles right after it
+                # The set's pages on channel 2 from a+1, the pages that the event covers up to six
+                # cycles after it, which hold an address probe's last compare cycle
                 start = h.cycle + 1
                 address = start + 1
                 event = address + offset
-                order = [others[0] if others else pages[1]] * offset + sorted(covered, key=pages.index) + others
-                order += pages
+                # The lookups before it are of cleared pages too, because the stale ones among them
+                # are offered again in those cycles
+                cleared = sorted(covered, key=pages.index)
+                order = [cleared[turn % len(cleared)] for turn in range(offset + COVERED_TURNS)] + others
                 slot = slots_for(h, [channel])[0]
                 mark = len(h.trace)
-                h.walk_delay = (200, 200)
+                busy = h.busy_cycles
+                # A cleared page's walk ends in a fault at once, which frees its slots and installs
+                # nothing, so the page stays cleared
+                h.tables.fault_all = True
+                h.walk_delay = (2, 2)
                 streams = Streams(h)
                 streams.add(2, order, start + 1, start + 1 + len(order))
                 h.request(slot.dtlb, slot.index, *watched, channel=channel)
@@ -3694,6 +3758,8 @@ async def clear_in_lookup_cycles(dut):
                                         lambda cycle, event=event: cycle == event and offer_event(h, kind, value))
                 await h.settle()
                 await quiet_fences(h)
+                h.tables.fault_all = False
+                busy = h.busy_cycles - busy
 
                 taken = event_cycle(h, kind, event)
                 first = answer_of(h, slot, mark)
@@ -3712,8 +3778,13 @@ async def clear_in_lookup_cycles(dut):
                         problems.append(f"{where} hit a cleared entry (owner {item.entry['owner']})")
                     elif page not in covered and name != "flush" and item.kind != "hit":
                         problems.append(f"{where} answered {item.kind} although the event does not cover it")
-                if not any(item.grant == event + 1 and (item.vpn, item.ctx) in covered for item in after):
-                    problems.append(f"{label}: no lookup of a cleared page was addressed in the cycle after it")
+
+                # A cleared page in every cycle from the one after the event to two after the probe
+                watch = COVERED_TURNS if name != "address fence" else max(COVERED_TURNS, busy + 2)
+                seen = {item.grant - event for item in after if (item.vpn, item.ctx) in covered}
+                gaps = [step for step in range(1, watch + 1) if step not in seen]
+                if gaps:
+                    problems.append(f"{label}: no cleared page addressed in e+{gaps} (busy {busy} cycles)")
                     continue
                 reached.add((name, offset, channel))
     dut._log.info("(event, cycle of the lookup, channel) reached: %d of %d", len(reached), 4 * 3 * 2)
