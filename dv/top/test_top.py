@@ -5,9 +5,11 @@ import cocotb
 from model import (FREE, Access, CsrSelect, FaultKind, FenceKind, GMode, OwnState, PageSize, Priv,
                    S1Mode, make_pte, owned_by, translate)
 from model import Request as ModelRequest
+from model.constants import L2Status
+from model.packing import L2_LOOKUP_RESP, L2_SLOT, WALK_RESP, unpack, width
 
 import tb_regs as regs
-from tb_bench import AXI_DECERR, AXI_SLVERR
+from tb_bench import AXI_DECERR, AXI_SLVERR, as_int
 from tb_env import SIZE_BYTES, Env
 from tb_types import NODES, PORTS, RING_EMPTY, RING_MSG
 
@@ -3575,5 +3577,428 @@ async def fill_pending_across_shootdown(dut):
                             f"{load.describe()} and {after.describe()}")
     require(env, seen and min(seen) <= 1 and max(seen) >= 6,
             f"the bumps fell only {sorted(seen)} cycles from the walk's answer")
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+# Lookup-cycle cases of the L2 through the core ports
+# The block shows no L2 lookup at its ports, so the tests watch the L2's own ports inside
+# pgo_top, under the names of the design notes' L2 to L1 interface. A lookup's address cycle
+# is the cycle before its compare cycle there.
+L2_WATCHED = ("l2_tlb_compare_valid", "l2_tlb_compare", "l2_tlb_lookup_valid", "l2_tlb_lookup_resp",
+              "epoch_bump_valid", "sdn_inval_valid", "l2_sdn_inval_ready", "ptw_l2_walk_valid",
+              "ptw_l2_walk_resp")
+L2_LANES = 2
+MB1 = 1 << 20
+# A lone SRAM fill whose walk completes in c writes in c+3, a cycle later when a lookup of its set
+# waits in a channel in c+3, and its way reads as valid from w+2. A superpage fill is picked in
+# c+1 and written in c+4, so a lookup addressed in c+4 is the first to see it.
+SRAM_WRITE_AFTER_COMPLETION = 3
+SRAM_FIRST_VISIBLE = 2
+SUPER_WRITE_AFTER_COMPLETION = 4
+
+
+class L2Watch:
+    """Lookups, answers, clears and walk completions at one instance's L2 ports, by cycle."""
+
+    def __init__(self, env, node):
+        self.env = env
+        mmu = env.dut.g_node[node].u_mmu
+        missing = [name for name in L2_WATCHED if not hasattr(mmu, name)]
+        if missing:
+            env.bench.fail(f"node {node}: the L2 ports {missing} are not found inside pgo_top")
+        self.handles = {name: getattr(mmu, name) for name in L2_WATCHED}
+        self.compares = []
+        self.answers = []
+        self.bumps = []
+        self.invals = []
+        self.completions = []
+        env.bench.sample_hooks.append(self.sample)
+
+    def read(self, name):
+        value = as_int(self.handles[name].value)
+        if value is None:
+            self.env.bench.fail(f"unknown bits on the L2 port {name}")
+        return value
+
+    def sample(self, cycle):
+        compare_valid = self.read("l2_tlb_compare_valid")
+        lookup_valid = self.read("l2_tlb_lookup_valid")
+        slot_w, resp_w = width(L2_SLOT), width(L2_LOOKUP_RESP)
+        for lane in range(L2_LANES):
+            if compare_valid >> lane & 1:
+                slot = unpack(L2_SLOT, self.read("l2_tlb_compare") >> (lane * slot_w))
+                self.compares.append((cycle, lane, slot["dtlb"], slot["slot"]))
+            if lookup_valid >> lane & 1:
+                word = (self.read("l2_tlb_lookup_resp") >> (lane * resp_w)) & ((1 << resp_w) - 1)
+                resp = unpack(L2_LOOKUP_RESP, word)
+                self.answers.append((cycle, lane, resp["dtlb"], resp["slot"], L2Status(resp["status"]),
+                                     resp["entry"]))
+        if self.read("epoch_bump_valid"):
+            self.bumps.append(cycle)
+        if self.read("sdn_inval_valid") and self.read("l2_sdn_inval_ready"):
+            self.invals.append(cycle)
+        if self.read("ptw_l2_walk_valid"):
+            resp = unpack(WALK_RESP, self.read("ptw_l2_walk_resp"))
+            self.completions.append((cycle, resp["result"]["entry"]["vpn"]))
+
+    def lookup(self, dtlb, after):
+        """Address cycle, lane, status and entry of the first lookup of one TLB compared after a
+        cycle, or None."""
+        compare = next((item for item in self.compares if item[0] > after and item[2] == dtlb), None)
+        if compare is None:
+            return None
+        cycle, lane, _, slot = compare
+        answer = next((item for item in self.answers if item[0] == cycle + 1 and item[1] == lane
+                       and item[2:4] == (dtlb, slot)), None)
+        if answer is None:
+            self.env.bench.fail(f"the lookup compared in {cycle} on lane {lane} was not answered in the next cycle")
+        return cycle - 1, lane, answer[4], answer[5]
+
+    def completion(self, vpn, after):
+        return next((cycle for cycle, seen in self.completions if cycle > after and seen == vpn), None)
+
+    def event(self, kind, after):
+        return next((cycle for cycle in (self.bumps if kind == "bump" else self.invals) if cycle >= after), None)
+
+
+def same_set_pages(env, space, owner, key, set_index, count, base, state=OwnState.PRIVATE):
+    """(va, pa) of 4 KiB pages on fresh frames whose 4 KiB probes read one SRAM set, VPN[11:8]
+    apart, so that no lookup of them needs the 64 KiB probe."""
+    pages = []
+    for index in range(count):
+        pa = env.data()
+        env.own_page(pa, KB4, owner, key=key, state=state, uniform=False)
+        va = base + index * MB1 + (set_index << 12)
+        space.map(va, pa, PageSize.SIZE_4K, "rwx")
+        pages.append((va, pa))
+    return pages
+
+
+def l2_entry_is(entry, va, pa, owner, key, size=PageSize.SIZE_4K):
+    """The L2's answer entry is the translation of va to pa, with that owner and key index."""
+    shift = 9 if size == PageSize.SIZE_2M else 0
+    return (entry["vpn"] >> shift == va >> (12 + shift) and entry["ppn"] >> shift == pa >> (12 + shift)
+            and entry["owner"] == owner and entry["key"] == key)
+
+
+async def event_delay(env, watch, node, kind, issue_event):
+    """Cycles from an event's issue to its cycle at the L2, with nothing in flight."""
+    bench = env.bench
+    await bench.drain()
+    issue = bench.cycle + 4
+    task = cocotb.start_soon(issue_event(issue))
+    await bench.wait_for(lambda: watch.event(kind, issue) is not None, 400, f"the calibration {kind} at the L2")
+    await task
+    await bench.drain()
+    return watch.event(kind, issue) - issue
+
+
+async def fence_at(env, node, issue, **kwargs):
+    """sfence.vma presented at the core's fence port in a given cycle, waited for until done."""
+    await env.bench.until(issue - 1)
+    fence = env.fence(node, FenceKind.SFENCE_VMA, **kwargs)
+    await env.bench.wait_event(fence["done"], 3000, f"node {node} fence")
+
+
+@cocotb.test()
+async def lc1_clear_in_lookup_cycles(dut):
+    env = await begin(dut, 161, watchdog=200000)
+    node = 2
+    enclave, new_owner = 5, 9
+    bench = env.bench
+    core = bench.cores[node]
+    watch = L2Watch(env, node)
+    space = enclave_space(env, enclave, asid=41)
+    await env.select(node, space)
+
+    # Four pages of enclave 5 in one SRAM set, walked through the instruction TLB, so that loads
+    # miss in the data TLB and hit in the L2. A load's lookup meets a bump of enclave 5 after its
+    # pages were given to enclave 9, a flush after all four were remapped, or an address fence
+    # of the first page after it was remapped, in each cycle from the one before the lookup's
+    # address cycle to the one after its answer cycle. Loads of the other pages follow the
+    # event. The first load's lookup is stale when the event falls in its address, compare or
+    # answer cycle, and every load whose lookup comes after the event gets the new outcome: a
+    # fault once the pages are enclave 9's, or the new frame. The model checks every answer's
+    # frame, key index and epoch tag. The placement is read at the L2's ports.
+    warm = same_set_pages(env, space, enclave, enclave, 0xFF, 1, 0x2_F000_0000)
+    await env.flush_ownership()
+    await translated(env, node, FETCH, warm[0][0])
+    delays = {
+        "bump": await event_delay(env, watch, node, "bump", lambda issue: timed_bump(env, node, 11, issue)),
+        "flush": await event_delay(env, watch, node, "inval", lambda issue: fence_at(env, node, issue)),
+        "address fence": await event_delay(env, watch, node, "inval",
+                                           lambda issue: fence_at(env, node, issue, addr=warm[0][0])),
+    }
+    dut._log.info("cycles from the event's issue to the L2: %s", delays)
+    problems = []
+    seen = {name: set() for name in delays}
+    number = 0
+    for name in delays:
+        kind = "bump" if name == "bump" else "inval"
+        for offset in (-1, 0, 1, 2, 3):
+            number += 1
+            pages = same_set_pages(env, space, enclave, enclave, number, 4, 0x2_0000_0000 + number * (1 << 24))
+            await env.flush_ownership()
+            for va, _ in pages:
+                await translated(env, node, FETCH, va)
+            await bench.drain()
+            new = {}
+            if name == "bump":
+                for _, pa in pages:
+                    env.own_page(pa, KB4, new_owner, key=new_owner, uniform=False)
+            else:
+                for va, _ in pages if name == "flush" else pages[:1]:
+                    new[va] = env.data()
+                    env.own_page(new[va], KB4, enclave, key=enclave, uniform=False)
+                    space.map(va, new[va], PageSize.SIZE_4K, "rwx")
+            await env.flush_ownership()
+            await bench.drain()
+
+            event = bench.cycle + 30
+            issue = event - delays[name]
+            first = core.load(pages[0][0] + 0x10, at_cycle=event - offset - 1)
+            followers = [core.load(va + 0x18, at_cycle=event + 1 + step)
+                         for step, (va, _) in enumerate(pages[1:])] if name != "address fence" else []
+            if name == "bump":
+                task = cocotb.start_soon(timed_bump(env, node, enclave, issue))
+            else:
+                task = cocotb.start_soon(fence_at(env, node, issue, addr=None if name == "flush" else pages[0][0]))
+            await answered_all(env, [first] + followers)
+            await task
+            await bench.drain()
+
+            taken = watch.event(kind, issue)
+            lookup = watch.lookup(1, first.accept_cycle)
+            label = f"{name} planned in t+{offset + 1} of the load accepted in t"
+            if taken is None or lookup is None:
+                problems.append(f"{label}: event at {taken}, lookup {lookup}")
+                continue
+            address, lane, status, _ = lookup
+            where = taken - address
+            seen[name].add(where)
+            label = f"{name} in a{where:+d} of the lookup on lane {lane}"
+            if (status == L2Status.STALE) != (0 <= where <= 2):
+                problems.append(f"{label}: the L2 answered {status.name}")
+            for request, va in [(first, pages[0][0])] + list(zip(followers, [va for va, _ in pages[1:]])):
+                after = request is not first or where <= 2
+                if name == "bump":
+                    wrong = request.fault != after
+                else:
+                    wanted = new[va] if after else dict(pages)[va]
+                    wrong = request.fault or request.resp["paddr"] >> 12 != wanted >> 12
+                if wrong:
+                    problems.append(f"{label}: expected the {'new' if after else 'old'} outcome, got "
+                                    f"{request.describe()}")
+            dut._log.info("%s: %s", label, first.describe())
+    for name, where in seen.items():
+        if not {0, 1, 2} <= where:
+            problems.append(f"{name}: the lookup's address, compare or answer cycle never met it, only a{sorted(where)}")
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def lc3_fill_lookup_same_set(dut):
+    env = await begin(dut, 162, watchdog=200000)
+    node = 3
+    requester, new_owner = 7, 5
+    bench = env.bench
+    core = bench.cores[node]
+    watch = L2Watch(env, node)
+    space = enclave_space(env, requester, asid=43)
+    await env.select(node, space)
+
+    # One SRAM set holds four pages of enclave 7, loaded through the data TLB, and a load of a
+    # fifth page of the set, enclave 5's and shared with enclave 7, walks and fills it over the
+    # way that the set's replacement picks. A fetch, which misses in the instruction TLB, looks
+    # up the replaced page or the new one in one of the five cycles after the walk's completion
+    # c, so that the fill's write falls two or one cycles after the lookup's address cycle, is
+    # held out of it by the waiting lookup, or falls one or two cycles before it. The replaced
+    # page hits with enclave 7's owner and key while the write comes after its address cycle and
+    # misses after it. The new page hits from two cycles after the write, and its fetch is then
+    # refused by ownership, since enclave 5 shares it without execute. The replaced page is
+    # unmapped first, so that its own walk faults and fills nothing. The model checks every
+    # answer at the core, and the test checks the L2's answer at its ports.
+    async def set_up(number):
+        base = 0x2_0000_0000 + number * (1 << 24)
+        olds = same_set_pages(env, space, requester, requester, number, 4, base)
+        new = same_set_pages(env, space, new_owner, new_owner, number, 1, base + 4 * MB1,
+                             state=OwnState.SHARED_WRITE)[0]
+        await env.flush_ownership()
+        for va, _ in olds:
+            await translated(env, node, LOAD, va)
+        # The new page's ownership word may share a cached word with the others', so the cache
+        # is flushed to give its walk the same reads in every round
+        await env.flush_ownership()
+        await bench.drain()
+        return olds, new
+
+    async def fetch_status(va):
+        request = await access(env, node, FETCH, va)
+        lookup = watch.lookup(0, request.accept_cycle)
+        return lookup[2] if lookup else None
+
+    # Which way a fill into the full set replaces, and the cycles from a load's acceptance to its
+    # walk's completion at the L2
+    olds, new = await set_up(1)
+    load = await translated(env, node, LOAD, new[0] + 0x20)
+    delay = watch.completion(new[0] >> 12, load.accept_cycle) - load.accept_cycle
+    for va, _ in olds:
+        space.stage1.unmap(va, PageSize.SIZE_4K)
+    statuses = [await fetch_status(va + 0x8) for va, _ in olds]
+    require(env, statuses.count(L2Status.QUEUED) == 1 and statuses.count(L2Status.HIT) == 3,
+            f"fetches of the four pages after the fill answered {statuses} at the L2")
+    victim = statuses.index(L2Status.QUEUED)
+    dut._log.info("the fill replaced the page loaded %d-th; completion %d cycles after the load", victim, delay)
+
+    problems = []
+    seen = set()
+    number = 1
+    for watched in ("replaced page", "new page"):
+        for _ in range(10):
+            missing = [offset for offset in range(1, 6) if (watched, offset) not in seen]
+            if not missing:
+                break
+            offset = missing[0]
+            number += 1
+            olds, new = await set_up(number)
+            space.stage1.unmap(olds[victim][0], PageSize.SIZE_4K)
+            target = olds[victim] if watched == "replaced page" else new
+            start = bench.cycle + 10
+            load = core.load(new[0] + 0x20, at_cycle=start)
+            fetch = core.fetch(target[0] + 0x30, at_cycle=start + delay + offset - 1)
+            await answered_all(env, [load, fetch])
+            await bench.drain()
+            completion = watch.completion(new[0] >> 12, start - 1)
+            lookup = watch.lookup(0, fetch.accept_cycle)
+            if completion is None or lookup is None:
+                problems.append(f"{watched} from c+{offset}: completion {completion}, lookup {lookup}")
+                continue
+            delay = completion - load.accept_cycle
+            address, lane, status, entry = lookup
+            write = completion + SRAM_WRITE_AFTER_COMPLETION
+            write += address == write
+            seen.add((watched, address - completion))
+            label = f"{watched} addressed in c{address - completion:+d}, write in a{write - address:+d}"
+            if watched == "replaced page":
+                hit = address < write
+                owner = requester
+            else:
+                hit = address >= write + SRAM_FIRST_VISIBLE
+                owner = new_owner
+            if status != (L2Status.HIT if hit else L2Status.QUEUED):
+                problems.append(f"{label}: the L2 answered {status.name}")
+            elif hit and not l2_entry_is(entry, target[0], target[1], owner, owner):
+                problems.append(f"{label}: the L2 answered owner {entry['owner']} key {entry['key']} "
+                                f"frame {entry['ppn']:#x}")
+
+            # The other three pages still hit, so the fill took the replaced page's way
+            others = [await fetch_status(va + 0x8) for index, (va, _) in enumerate(olds) if index != victim]
+            if others != [L2Status.HIT] * 3:
+                problems.append(f"{label}: the set's other pages answered {others} after the fill")
+            dut._log.info("%s: %s on lane %d, %s", label, status.name, lane, fetch.describe())
+    wanted = {(watched, offset) for watched in ("replaced page", "new page") for offset in range(1, 6)}
+    if not wanted <= seen:
+        problems.append(f"(page, address cycle from c) never reached: {sorted(wanted - seen)}")
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def lc2_super_fill_victim(dut):
+    env = await begin(dut, 163, watchdog=300000)
+    node = 1
+    requester, other = 7, 5
+    bench = env.bench
+    core = bench.cores[node]
+    watch = L2Watch(env, node)
+    space = enclave_space(env, requester, asid=45)
+    await env.select(node, space)
+
+    # Sixty-four 2 MiB pages of enclave 7 are loaded one at a time into the empty superpage
+    # array, which fills it in index order and leaves only the last entry marked used. Each fill
+    # of a 2 MiB page of enclave 5, shared with enclave 7, then replaces the first entry not
+    # used since. A fetch of that entry's page, which misses in the instruction TLB, is
+    # addressed in one of the fill's steps p to p+4, p being the cycle after the walk's
+    # completion. Up to p+2 it hits with enclave 7's owner and key, and from the write in p+3 it
+    # misses. The page is unmapped first, so that its own walk faults and fills nothing. A fetch
+    # of the next page then hits, which shows that the fill took the fetched page's entry, and
+    # marks that page used, so that the next fill replaces the one after it. The model checks
+    # every answer at the core, and the test checks the L2's answer at its ports.
+    supers = []
+    for index in range(64):
+        pa = env.data(PageSize.SIZE_2M)
+        env.own_page(pa, MB2, requester, key=requester)
+        va = 0x3_0000_0000 + index * MB2
+        space.map(va, pa, PageSize.SIZE_2M, "rwx")
+        supers.append((va, pa))
+    news = []
+    for index in range(12):
+        pa = env.data(PageSize.SIZE_2M)
+        env.own_page(pa, MB2, other, key=other, state=OwnState.SHARED_WRITE)
+        va = 0x3_4000_0000 + index * MB2
+        space.map(va, pa, PageSize.SIZE_2M, "rwx")
+        news.append((va, pa))
+    await env.flush_ownership()
+    for va, _ in supers:
+        await translated(env, node, LOAD, va + 0x40)
+    await bench.drain()
+
+    async def fetch_status(va):
+        request = await access(env, node, FETCH, va)
+        lookup = watch.lookup(0, request.accept_cycle)
+        return lookup[2] if lookup else None
+
+    # The first two fills replace the first two pages, and the second gives the cycles from a
+    # load's acceptance to its walk's completion at the L2
+    for index in range(2):
+        space.stage1.unmap(supers[index][0], PageSize.SIZE_2M)
+        load = await translated(env, node, LOAD, news[index][0] + 0x20)
+        delay = watch.completion(news[index][0] >> 12, load.accept_cycle) - load.accept_cycle
+    statuses = [await fetch_status(va + 0x80) for va, _ in supers[:2]]
+    require(env, statuses == [L2Status.QUEUED] * 2, f"the first two pages answered {statuses} after two fills")
+
+    problems = []
+    seen = set()
+    victim = 2
+    for new_va, _ in news[2:]:
+        missing = sorted(set(range(5)) - seen)
+        if not missing or victim + 1 >= len(supers):
+            break
+        offset = missing[0]
+        va, pa = supers[victim]
+        space.stage1.unmap(va, PageSize.SIZE_2M)
+        start = bench.cycle + 10
+        load = core.load(new_va + 0x20, at_cycle=start)
+        fetch = core.fetch(va + 0x100, at_cycle=start + delay + offset)
+        await answered_all(env, [load, fetch])
+        await bench.drain()
+        completion = watch.completion(new_va >> 12, start - 1)
+        lookup = watch.lookup(0, fetch.accept_cycle)
+        if completion is None or lookup is None:
+            problems.append(f"page {victim} from p+{offset}: completion {completion}, lookup {lookup}")
+            break
+        delay = completion - load.accept_cycle
+        address, lane, status, entry = lookup
+        pick = completion + 1
+        step = address - pick
+        seen.add(step)
+        label = f"page {victim} addressed in p{step:+d}"
+        hit = address < completion + SUPER_WRITE_AFTER_COMPLETION
+        if status != (L2Status.HIT if hit else L2Status.QUEUED):
+            problems.append(f"{label}: the L2 answered {status.name}")
+        elif hit and not l2_entry_is(entry, va, pa, requester, requester, PageSize.SIZE_2M):
+            problems.append(f"{label}: the L2 answered owner {entry['owner']} key {entry['key']} "
+                            f"frame {entry['ppn']:#x}")
+        following = await fetch_status(supers[victim + 1][0] + 0x80)
+        if following != L2Status.HIT:
+            problems.append(f"{label}: page {victim + 1} answered {following} after the fill, so the fill "
+                            f"did not take the fetched page's entry")
+            break
+        dut._log.info("%s: %s on lane %d, %s", label, status.name, lane, fetch.describe())
+        victim += 2
+    if not set(range(5)) <= seen:
+        problems.append(f"fill steps never met by the lookup: p+{sorted(set(range(5)) - seen)}")
     require(env, not problems, "; ".join(problems))
     await env.finish()
