@@ -1347,6 +1347,9 @@ async def full_array(h, first_run):
         pages.append((vpn, ctx))
     resident, new = pages[:64], pages[64]
     await fill_batch(h, resident)
+    # Superpage fills go one at a time through their four steps, so up to a miss queue of them
+    # may still wait for their writes once the walks have answered
+    await h.run(MISS_QUEUE_DEPTH * (SUPER_WRITE_AFTER_PICK + 1) + 8)
     h.tables.fault_all = True
     missed = await probe(h, resident)
     assert not missed, f"{len(missed)} of 64 superpages missed after filling, so the array is not full"
@@ -2595,6 +2598,11 @@ async def superpage_fill_events(dut):
         "no bump fell in a cycle of the fill up to its write"
 
 
+# A rewrite of an entry makes its way miss in the cycle after the write, which a lookup of the
+# written set in a channel can hold back until the next hold cycle
+REFILL_MISS_WINDOW = 16
+
+
 @cocotb.test()
 async def flag_stale_64k(dut):
     """A 64 KiB entry is written while lookups of other 4 KiB pages of its page, whose 64 KiB probe set
@@ -2646,7 +2654,13 @@ async def flag_stale_64k(dut):
         first_hit = hits[0]
         last_miss = max((item.grant for item in directs if item.kind != "hit" and item.grant < first_hit),
                         default=completion)
-        late = [item.grant for item in directs if item.grant > first_hit and item.kind != "hit"]
+        # A later walk of P rewrites its entry, and the rewritten way reads as invalid in the
+        # cycle after that write, which comes a few cycles after the walk's completion
+        refills = [cycle for cycle, vpn, walk_ctx in h.completion_cycles
+                   if vpn // 16 == base // 16 and walk_ctx == ctx and cycle > completion]
+        late = [item.grant for item in directs if item.grant > first_hit and item.kind != "hit"
+                and not any(item.grant - REFILL_MISS_WINDOW <= cycle <= item.grant - SRAM_WRITE_AFTER_COMPLETION - 1
+                            for cycle in refills)]
         assert not late, f"{label}: the direct page missed in {late} after hitting in {first_hit}"
 
         dut._log.info("%s: completion in %d, direct misses to %d and hits from %d, others %s", label, completion,
