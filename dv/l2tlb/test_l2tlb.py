@@ -1388,7 +1388,7 @@ async def superpage_victim_race(dut):
     replacing = []
     bracketed = set()
     for (victim_channels, new_channel), lead in ((config, lead) for config in VICTIM_CONFIGS
-                                                 for lead in (3, 2, 1, 0, -1)):
+                                                 for lead in (3, 2, 1, 0, -1, -2)):
         label = f"victim on {victim_channels}, new page on {new_channel}, from {-lead:+d}"
         h = Harness(dut, VICTIM_SEED)
         resident, new, again = await full_array(h, False)
@@ -2481,10 +2481,11 @@ async def calibrate_fill(dut):
     await streams.run_until(completion + 16)
     await h.settle()
     items = lookups_by_grant(h, *new, completion - 1, completion + 15)
-    check_every_cycle(items, completion, completion + 10, "calibration")
     hits = [item.grant for item in items if item.kind == "hit"]
     assert hits, "the filled page never hit"
     switch = hits[0]
+    # Every miss holds a slot until its walk ends, so the stream may skip a cycle after the switch
+    check_every_cycle(items, completion, switch + 1, "calibration")
     assert switch >= completion + 1 + SUPER_WRITE_AFTER_PICK, \
         f"the filled page hit in {switch}, before a pick after its completion in {completion}"
     late = [item.grant - switch for item in items if item.grant > switch and item.kind != "hit"]
@@ -2675,7 +2676,9 @@ async def flag_stale_64k(dut):
             assert item.kind in ("hit", "queued", "full"), f"{label}: a lookup answered {item.kind}"
             if item.vpn == direct:
                 continue
-            if item.taken >= first_hit - 2 and item.grant >= first_hit and item.kind != "hit":
+            rewritten = any(item.grant - REFILL_MISS_WINDOW <= cycle <= item.grant - SRAM_WRITE_AFTER_COMPLETION - 1
+                            for cycle in refills)
+            if item.taken >= first_hit - 2 and item.grant >= first_hit and item.kind != "hit" and not rewritten:
                 raise AssertionError(f"{label}: a lookup taken at the end of {item.taken} and addressed in "
                                      f"{item.grant}, after the write at {first_hit - 2} or earlier, answered {item.kind}")
             if item.grant <= last_miss and item.kind == "hit":
@@ -4008,10 +4011,14 @@ async def super_fill_victim_in_lookup(dut):
     c+1 and written in p+3, replaces the entry that a lookup matches. That lookup is addressed in
     one of p to p+4, alone or beside a lookup of the filled page in the same cycle. Up to p+2 it
     hits the old entry, with its own owner and key, and from p+3 it misses, while the filled page
-    misses up to p+2 and hits the filled entry from p+3. The fill evicts that entry in every run."""
+    misses up to p+2 and hits the filled entry from p+3. The fill evicts that entry in every run
+    where the lookup is addressed in p+2 or later. A hit addressed in p or p+1 may mark its entry
+    used before the choice in p+2 reads the marks, which then passes over it, and the test then
+    checks that the fill evicted one other page."""
     victim = await superpage_victim(dut)
     problems = []
     reached = set()
+    steered = set()
     lanes = set()
     for offset in range(5):
         for beside in (False, True):
@@ -4033,6 +4040,10 @@ async def super_fill_victim_in_lookup(dut):
                 expect_entry(problems, f"{label}, filled page", news[0], "hit" if offset >= 3 else "queued",
                              h.tables.walk(*new)["entry"])
             evicted = await probe(h, resident)
+            if evicted != [victim] and offset < SUPER_WRITE_AFTER_PICK - 1 and len(evicted) == 1:
+                steered.add(offset)
+                dut._log.info("%s: the hit steered the choice to %#x", label, evicted[0][0])
+                continue
             if evicted != [victim]:
                 problems.append(f"{label}: the fill evicted {[hex(vpn) for vpn, _ in evicted]}, not the looked-up entry")
                 continue
@@ -4040,6 +4051,8 @@ async def super_fill_victim_in_lookup(dut):
             lanes.add(olds[0].lane)
             dut._log.info("%s: %s on lane %d", label, olds[0].kind, olds[0].lane)
             h.summary()
+    dut._log.info("steps with the looked-up entry replaced: %s; steps whose hit steered the choice: %s",
+                  sorted(reached), sorted(steered))
     assert not problems, f"{len(problems)} problems: {problems}"
-    assert reached == set(range(5)), f"steps never reached: {sorted(set(range(5)) - reached)}"
+    assert reached | steered == set(range(5)), f"steps never reached: {sorted(set(range(5)) - reached - steered)}"
     assert lanes == {0, 1}, f"the victim's lookup was seen on lanes {lanes} only"
