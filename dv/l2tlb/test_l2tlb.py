@@ -2511,10 +2511,10 @@ async def superpage_fill_cycle_table(dut):
         assert again == completion, "the replay did not repeat the calibration"
 
         # Lookups of the evicted page addressed from p+1, whose hits the victim choice of p+2 does not
-        # see. The filled page from the completion on and the evicted page for four cycles, few
-        # enough misses that neither stream runs out of slots.
+        # see. The filled page from p+1 on and the evicted page for four cycles, few enough misses
+        # that neither stream runs out of slots.
         streams = Streams(h)
-        streams.add(new_channel, [new], completion, completion + 14)
+        streams.add(new_channel, [new], pick, completion + 14)
         streams.add(victim_channel, [victim], pick, pick + 4)
         await streams.run_until(completion + 16)
         await h.settle()
@@ -2524,7 +2524,7 @@ async def superpage_fill_cycle_table(dut):
         news = lookups_by_grant(h, *new, completion - 1, completion + 15)
         olds = lookups_by_grant(h, *victim, pick, pick + 8)
         write = pick + SUPER_WRITE_AFTER_PICK
-        check_every_cycle(news, max(pick, completion + 1), write + 2, label)
+        check_every_cycle(news, pick + 1, write + 2, label)
         check_every_cycle(olds, pick + 1, write + 1, label)
         wrong = [f"filled page addressed in p{item.grant - pick:+d} {item.kind}" for item in news
                  if (item.kind == "hit") != (item.grant >= write)]
@@ -2562,15 +2562,16 @@ async def superpage_fill_events(dut):
             h, _, new, again = await fill_replay(dut)
             assert again == completion, "the replay did not repeat the calibration"
             h.bump_after_results = True
+            # The filled page from the pick on, few enough misses that the stream keeps its slots
             streams = Streams(h)
-            streams.add(1 + offered % 2, [new], completion - 2, completion + 16)
+            streams.add(1 + offered % 2, [new], pick - 1, completion + 16)
             await streams.run_until(completion + 18,
                                     lambda cycle: cycle == offered and offer_event(h, kind, value))
             await h.settle()
             event = event_cycle(h, kind, offered)
             label = f"{name} in p{event - pick:+d} ({steps.get(event, 'later')})"
             items = lookups_by_grant(h, vpn, ctx, completion - 1, completion + 17)
-            check_every_cycle(items, max(pick - 1, completion - 1), write + 3, label)
+            check_every_cycle(items, pick, write + 3, label)
             placed.add((name, event - pick))
 
             # Up to the write cycle the event drops the fill, after it a covering one clears the entry
