@@ -3924,8 +3924,9 @@ async def lc2_super_fill_victim(dut):
     # completion. Up to p+2 it hits with enclave 7's owner and key, and from the write in p+3 it
     # misses. The page is unmapped first, so that its own walk faults and fills nothing. A fetch
     # of the next page then hits, which shows that the fill took the fetched page's entry, and
-    # marks that page used, so that the next fill replaces the one after it. The model checks
-    # every answer at the core, and the test checks the L2's answer at its ports.
+    # marks that page used, so that the next fill replaces the one after it. A fetch addressed in
+    # p or p+1 may instead steer the fill to the next page. The model checks every answer at the
+    # core, and the test checks the L2's answer at its ports.
     supers = []
     for index in range(64):
         pa = env.data(PageSize.SIZE_2M)
@@ -3961,14 +3962,17 @@ async def lc2_super_fill_victim(dut):
 
     problems = []
     seen = set()
+    steered = set()
     victim = 2
     for new_va, _ in news[2:]:
-        missing = sorted(set(range(5)) - seen)
+        missing = sorted(set(range(5)) - seen - steered)
         if not missing or victim + 1 >= len(supers):
             break
         offset = missing[0]
         va, pa = supers[victim]
+        following_va = supers[victim + 1][0]
         space.stage1.unmap(va, PageSize.SIZE_2M)
+        space.stage1.unmap(following_va, PageSize.SIZE_2M)
         start = bench.cycle + 10
         load = core.load(new_va + 0x20, at_cycle=start)
         fetch = core.fetch(va + 0x100, at_cycle=start + delay + offset)
@@ -3983,7 +3987,6 @@ async def lc2_super_fill_victim(dut):
         address, lane, status, entry = lookup
         pick = completion + 1
         step = address - pick
-        seen.add(step)
         label = f"page {victim} addressed in p{step:+d}"
         hit = address < completion + SUPER_WRITE_AFTER_COMPLETION
         if status != (L2Status.HIT if hit else L2Status.QUEUED):
@@ -3991,14 +3994,25 @@ async def lc2_super_fill_victim(dut):
         elif hit and not l2_entry_is(entry, va, pa, requester, requester, PageSize.SIZE_2M):
             problems.append(f"{label}: the L2 answered owner {entry['owner']} key {entry['key']} "
                             f"frame {entry['ppn']:#x}")
-        following = await fetch_status(supers[victim + 1][0] + 0x80)
-        if following != L2Status.HIT:
+
+        # A hit before the choice in p+2 may mark its entry used first, and the fill then takes the
+        # next page's entry. Either way the next fill replaces the page after that one, because
+        # the next page is unmapped too and its walk fills nothing.
+        following = await fetch_status(following_va + 0x80)
+        if following == L2Status.QUEUED and hit and step < SUPER_WRITE_AFTER_COMPLETION - 2:
+            steered.add(step)
+            dut._log.info("%s: the hit steered the fill to page %d", label, victim + 1)
+        elif following != L2Status.HIT:
             problems.append(f"{label}: page {victim + 1} answered {following} after the fill, so the fill "
                             f"did not take the fetched page's entry")
             break
+        else:
+            seen.add(step)
         dut._log.info("%s: %s on lane %d, %s", label, status.name, lane, fetch.describe())
         victim += 2
-    if not set(range(5)) <= seen:
-        problems.append(f"fill steps never met by the lookup: p+{sorted(set(range(5)) - seen)}")
+    dut._log.info("steps with the fetched page replaced: %s; steps whose hit steered the fill: %s",
+                  sorted(seen), sorted(steered))
+    if not set(range(5)) <= seen | steered or not set(range(2, 5)) <= seen:
+        problems.append(f"fill steps never met by the lookup of the replaced page: p+{sorted(set(range(5)) - seen)}")
     require(env, not problems, "; ".join(problems))
     await env.finish()
