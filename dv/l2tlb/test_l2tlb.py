@@ -233,6 +233,7 @@ class Harness:
         self.epoch_busy_cycles = set()         # cycles in which no bump may take effect
         self.bump_after_results = False        # hold a bump, as the epoch unit does, while a walk result is in flight
         self.grant_cycles = set()
+        self.release_pending = False
 
     # Scenario interface
     def slot(self, dtlb, index):
@@ -253,7 +254,9 @@ class Harness:
         self.errors.append(f"cycle {self.cycle}: {message}")
         self.dut._log.error("cycle %d: %s", self.cycle, message)
 
-    async def reset(self, start_clock=True):
+    async def reset(self, start_clock=True, release_in_step=False):
+        """Hold reset for three clock edges. With release_in_step the next step releases it, so
+        that a request offered then is offered in the first cycle after the reset."""
         if start_clock:
             cocotb.start_soon(Clock(self.dut.clk_i, 10, unit="ns").start())
         else:
@@ -271,6 +274,9 @@ class Harness:
         dut.sdn_inval_i.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk_i)
+        if release_in_step:
+            self.release_pending = True
+            return
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
 
@@ -297,6 +303,9 @@ class Harness:
         dut = self.dut
         await FallingEdge(dut.clk_i)
         self.cycle += 1
+        if self.release_pending:
+            dut.rst_ni.value = 1
+            self.release_pending = False
 
         # Channels: itlb slots on channel 0, dtlb slots on channels 1 and 2, woken slots first
         for channel in range(3):
@@ -1338,6 +1347,9 @@ async def full_array(h, first_run):
         pages.append((vpn, ctx))
     resident, new = pages[:64], pages[64]
     await fill_batch(h, resident)
+    # Superpage fills go one at a time through their four steps, so up to a miss queue of them
+    # may still wait for their writes once the walks have answered
+    await h.run(MISS_QUEUE_DEPTH * (SUPER_WRITE_AFTER_PICK + 1) + 8)
     h.tables.fault_all = True
     missed = await probe(h, resident)
     assert not missed, f"{len(missed)} of 64 superpages missed after filling, so the array is not full"
@@ -1376,7 +1388,7 @@ async def superpage_victim_race(dut):
     replacing = []
     bracketed = set()
     for (victim_channels, new_channel), lead in ((config, lead) for config in VICTIM_CONFIGS
-                                                 for lead in (3, 2, 1, 0, -1)):
+                                                 for lead in (3, 2, 1, 0, -1, -2)):
         label = f"victim on {victim_channels}, new page on {new_channel}, from {-lead:+d}"
         h = Harness(dut, VICTIM_SEED)
         resident, new, again = await full_array(h, False)
@@ -1710,13 +1722,13 @@ async def step_until_completion(h, limit=400):
     raise AssertionError("no walk completion")
 
 
-# A superpage fill is picked in the cycle after its completion and written two cycles later.
-SUPER_WRITE_AFTER_COMPLETION = 3
+# A superpage fill is picked in the cycle after its completion and written three cycles later.
+SUPER_WRITE_AFTER_COMPLETION = 4
 
 
 async def grant_in_write_cycle(h, requests):
     """From the cycle before a completion, offer the requests so that they are taken in the fill's
-    compare cycle, and check that they are granted in its write cycle."""
+    choice cycle, and check that they are granted in its write cycle."""
     write = h.cycle + 1 + SUPER_WRITE_AFTER_COMPLETION
     await h.run(SUPER_WRITE_AFTER_COMPLETION - 1)
     for key, vpn, ctx in requests:
@@ -1724,7 +1736,7 @@ async def grant_in_write_cycle(h, requests):
     await h.step()
     ready = int(h.dut.l2_tlb_req_ready_o.value)
     taken = [h.slot(*key).accept_cycle == h.cycle for key, _, _ in requests]
-    assert all(taken), f"requests not taken in the compare cycle: ready {ready:03b}"
+    assert all(taken), f"requests not taken in the choice cycle: ready {ready:03b}"
     await h.run(2)
     granted = [h.slot(*key).address_cycle == write for key, _, _ in requests]
     assert all(granted), "requests not granted in the write cycle"
@@ -2437,7 +2449,8 @@ async def stale_marks_every_cycle(dut):
     h.summary()
 
 
-# Superpage fill pipeline: pick in p, compare in p+1, write at the end of p+2
+# Superpage fill pipeline: pick in p, compare in p+1, choice in p+2, write at the end of p+3
+SUPER_WRITE_AFTER_PICK = 3
 async def fill_replay(dut, first_run=False):
     """Reset, fill the superpage array and hold one more walk that completes in a known cycle, as
     superpage_victim_race does, with short walks for the misses that follow."""
@@ -2461,33 +2474,35 @@ def check_every_cycle(items, first, last, label):
 
 async def calibrate_fill(dut):
     """Look the new page up every cycle around its completion and give the address cycle from which
-    it hits, which the table makes the write cycle p+2, and the page that the fill evicted."""
+    it hits, which the table makes the write cycle p+3, and the page that the fill evicted."""
     h, resident, new, completion = await fill_replay(dut, first_run=True)
     streams = Streams(h)
     streams.add(1, [new], completion - 2, completion + 14)
     await streams.run_until(completion + 16)
     await h.settle()
     items = lookups_by_grant(h, *new, completion - 1, completion + 15)
-    check_every_cycle(items, completion, completion + 10, "calibration")
     hits = [item.grant for item in items if item.kind == "hit"]
     assert hits, "the filled page never hit"
     switch = hits[0]
-    assert switch >= completion + 2, \
+    # Every miss holds a slot until its walk ends, so the stream may skip a cycle after the switch
+    check_every_cycle(items, completion, switch + 1, "calibration")
+    assert switch >= completion + 1 + SUPER_WRITE_AFTER_PICK, \
         f"the filled page hit in {switch}, before a pick after its completion in {completion}"
     late = [item.grant - switch for item in items if item.grant > switch and item.kind != "hit"]
     assert not late, f"the filled page missed at {late} cycles after its first hit"
     victims = await probe(h, resident)
     assert len(victims) == 1, f"the fill evicted {len(victims)} pages"
     h.summary()
-    dut._log.info("completion in %d, first hit addressed in %d, so the pick was in %d", completion, switch, switch - 2)
-    return completion, switch - 2, victims[0], new
+    pick = switch - SUPER_WRITE_AFTER_PICK
+    dut._log.info("completion in %d, first hit addressed in %d, so the pick was in %d", completion, switch, pick)
+    return completion, pick, victims[0], new
 
 
 @cocotb.test()
 async def superpage_fill_cycle_table(dut):
     """The filled page and the page that the fill evicts are looked up in every cycle around a superpage
-    fill, on either lane: the filled page hits from the write cycle p+2 on, and the evicted page hits up
-    to p+1 and misses from p+2 on."""
+    fill, on either lane: the filled page hits from the write cycle p+3 on, and the evicted page hits up
+    to p+2 and misses from p+3 on."""
     completion, pick, victim, _ = await calibrate_fill(dut)
     lanes = set()
     for new_channel, victim_channel in ((1, 0), (2, 0), (1, 2)):
@@ -2495,12 +2510,12 @@ async def superpage_fill_cycle_table(dut):
         h, resident, new, again = await fill_replay(dut)
         assert again == completion, "the replay did not repeat the calibration"
 
-        # Lookups of the evicted page addressed from p+1, which the victim choice of p+1 does not see
-        # The filled page from the completion on and the evicted page for three cycles, few enough
-        # misses that neither stream runs out of slots
+        # Lookups of the evicted page addressed from p+1, whose hits the victim choice of p+2 does not
+        # see. The filled page from p+1 on and the evicted page for four cycles, few enough misses
+        # that neither stream runs out of slots.
         streams = Streams(h)
-        streams.add(new_channel, [new], completion, completion + 14)
-        streams.add(victim_channel, [victim], pick, pick + 3)
+        streams.add(new_channel, [new], pick, completion + 14)
+        streams.add(victim_channel, [victim], pick, pick + 4)
         await streams.run_until(completion + 16)
         await h.settle()
         evicted = await probe(h, resident)
@@ -2508,17 +2523,18 @@ async def superpage_fill_cycle_table(dut):
 
         news = lookups_by_grant(h, *new, completion - 1, completion + 15)
         olds = lookups_by_grant(h, *victim, pick, pick + 8)
-        check_every_cycle(news, max(pick, completion + 1), pick + 4, label)
-        check_every_cycle(olds, pick + 1, pick + 3, label)
+        write = pick + SUPER_WRITE_AFTER_PICK
+        check_every_cycle(news, pick + 1, write + 2, label)
+        check_every_cycle(olds, pick + 1, write + 1, label)
         wrong = [f"filled page addressed in p{item.grant - pick:+d} {item.kind}" for item in news
-                 if (item.kind == "hit") != (item.grant >= pick + 2)]
+                 if (item.kind == "hit") != (item.grant >= write)]
         wrong += [f"evicted page addressed in p{item.grant - pick:+d} {item.kind}" for item in olds
-                  if (item.kind == "hit") != (item.grant <= pick + 1)]
+                  if (item.kind == "hit") != (item.grant < write)]
         assert not wrong, f"{label}: {wrong}"
-        lanes |= {(item.lane, "filled") for item in news if pick + 1 <= item.grant <= pick + 2}
-        lanes |= {(item.lane, "evicted") for item in olds if pick + 1 <= item.grant <= pick + 2}
+        lanes |= {(item.lane, "filled") for item in news if write - 1 <= item.grant <= write}
+        lanes |= {(item.lane, "evicted") for item in olds if write - 1 <= item.grant <= write}
         h.summary()
-    dut._log.info("pick p = completion %+d; (lane, page) seen at p+1 and p+2: %s", pick - completion, sorted(lanes))
+    dut._log.info("pick p = completion %+d; (lane, page) seen at p+2 and p+3: %s", pick - completion, sorted(lanes))
     assert {lane for lane, _ in lanes} == {0, 1}, f"lookups at the switch only on lanes {lanes}"
 
 
@@ -2536,57 +2552,65 @@ async def superpage_fill_events(dut):
               ("bump of another enclave", "bump", 5, False),
               ("fence of its ASID", "inval", base, True),
               ("fence of another ASID", "inval", dict(base, asid=ctx.asid ^ 0x40), False))
-    steps = {pick - 1: "waiting", pick: "pick", pick + 1: "compare", pick + 2: "write", pick + 3: "after the write"}
+    write = pick + SUPER_WRITE_AFTER_PICK
+    steps = {pick - 1: "waiting", pick: "pick", pick + 1: "compare", pick + 2: "choice", write: "write",
+             write + 1: "after the write"}
     table = []
     placed = set()
     for name, kind, value, covers in events:
-        for offered in range(completion + 1, pick + 4):
+        for offered in range(completion + 1, write + 2):
             h, _, new, again = await fill_replay(dut)
             assert again == completion, "the replay did not repeat the calibration"
             h.bump_after_results = True
+            # The filled page from the pick on, few enough misses that the stream keeps its slots
             streams = Streams(h)
-            streams.add(1 + offered % 2, [new], completion - 2, completion + 16)
+            streams.add(1 + offered % 2, [new], pick - 1, completion + 16)
             await streams.run_until(completion + 18,
                                     lambda cycle: cycle == offered and offer_event(h, kind, value))
             await h.settle()
             event = event_cycle(h, kind, offered)
             label = f"{name} in p{event - pick:+d} ({steps.get(event, 'later')})"
             items = lookups_by_grant(h, vpn, ctx, completion - 1, completion + 17)
-            check_every_cycle(items, max(pick - 1, completion - 1), pick + 5, label)
+            check_every_cycle(items, pick, write + 3, label)
             placed.add((name, event - pick))
 
             # Up to the write cycle the event drops the fill, after it a covering one clears the entry
-            written = event > pick + 2
+            written = event > write
             wrong = []
             for item in items:
                 stale = (kind == "bump" or covers) and item.grant <= event <= item.grant + 2
-                present = written and item.grant >= pick + 2 and not (covers and item.grant > event)
+                present = written and item.grant >= write and not (covers and item.grant > event)
                 if stale != (item.kind == "dropped"):
                     wrong.append(f"p{item.grant - pick:+d} {item.kind}")
                 elif not stale and (item.kind == "hit") != present:
                     wrong.append(f"p{item.grant - pick:+d} {item.kind}")
             assert not wrong, f"{label}: {wrong}"
             table.append(f"{label}: " + " ".join(f"p{item.grant - pick:+d}{item.kind[0]}{item.lane}" for item in items
-                                                 if pick - 1 <= item.grant <= pick + 6))
+                                                 if pick - 1 <= item.grant <= write + 4))
             h.summary()
     for line in table:
         dut._log.info("%s", line)
     for name, _, _, _ in events:
         dut._log.info("%s placed in p%s", name, ", p".join(f"{offset:+d}" for _, offset in sorted(
             item for item in placed if item[0] == name)))
-    missing = [(name, offset) for name, kind, _, _ in events if kind == "inval" for offset in (0, 1, 2, 3)
-               if (name, offset) not in placed]
+    missing = [(name, offset) for name, kind, _, _ in events if kind == "inval"
+               for offset in range(SUPER_WRITE_AFTER_PICK + 2) if (name, offset) not in placed]
     assert not missing, f"invalidations never taken in these cycles of the fill: {missing}"
-    assert any(name.startswith("bump") and offset <= 2 for name, offset in placed), \
+    assert any(name.startswith("bump") and offset <= SUPER_WRITE_AFTER_PICK for name, offset in placed), \
         "no bump fell in a cycle of the fill up to its write"
+
+
+# A rewrite of an entry makes its way miss in the cycle after the write, which a lookup of the
+# written set in a channel can hold back until the next hold cycle
+REFILL_MISS_WINDOW = 16
 
 
 @cocotb.test()
 async def flag_stale_64k(dut):
     """A 64 KiB entry is written while lookups of other 4 KiB pages of its page, whose 64 KiB probe set
     is the entry's, wait in their channels. Each lookup hits or misses and walks, one taken at the end of
-    the cycle before the write or later and addressed after it hits, and after the walks' fills the set
-    holds exactly one entry of the page."""
+    the write cycle or later and addressed two cycles after it or later hits, and after the walks' fills
+    the set holds exactly one entry of the page."""
     h = Harness(dut, 306)
     await h.reset()
     h.tables.fault_share = 0.0
@@ -2602,7 +2626,7 @@ async def flag_stale_64k(dut):
         other_start = (1, 4, 7, 10, 13)[number % 5]
         label = f"set {set_large:#04x}, direct lookups on channel {direct_channel}, others from {other_start:+d}"
 
-        # Page P in set S. The direct page's 4 KiB probe reads S, so it sees the entry from w+1 on
+        # Page P in set S. The direct page's 4 KiB probe reads S, so it sees the entry from w+2 on
         # whatever the flag, while the other pages of P read S only with the flag set.
         base = (rng.randrange(1 << 20) << 12) | (set_large << 4)
         h.tables.force_size(ctx, base, PageSize.SIZE_64K, PageSize.SIZE_64K)
@@ -2632,24 +2656,32 @@ async def flag_stale_64k(dut):
         first_hit = hits[0]
         last_miss = max((item.grant for item in directs if item.kind != "hit" and item.grant < first_hit),
                         default=completion)
-        late = [item.grant for item in directs if item.grant > first_hit and item.kind != "hit"]
+        # A later walk of P rewrites its entry, and the rewritten way reads as invalid in the
+        # cycle after that write, which comes a few cycles after the walk's completion
+        refills = [cycle for cycle, vpn, walk_ctx in h.completion_cycles
+                   if vpn // 16 == base // 16 and walk_ctx == ctx and cycle > completion]
+        late = [item.grant for item in directs if item.grant > first_hit and item.kind != "hit"
+                and not any(item.grant - REFILL_MISS_WINDOW <= cycle <= item.grant - SRAM_WRITE_AFTER_COMPLETION - 1
+                            for cycle in refills)]
         assert not late, f"{label}: the direct page missed in {late} after hitting in {first_hit}"
 
         dut._log.info("%s: completion in %d, direct misses to %d and hits from %d, others %s", label, completion,
                       last_miss, first_hit, " ".join(f"{item.taken}/{item.grant}{item.kind[0]}" for item in items
                                                      if item.vpn != direct and item.grant <= first_hit + 4))
 
-        # So w + 1 <= first_hit and last_miss <= w. The fill was picked in p <= w - 3 and the flag reads
-        # 1 from p+2, so a lookup taken at the end of w-1 or later and addressed after w hits, one
-        # addressed in w or earlier cannot see the entry, and one taken by p+1 and addressed after w
-        # may do either.
+        # The written way reads as invalid in w+1, so w + 2 <= first_hit and last_miss <= w + 1. The
+        # fill was picked in p <= w - 3 and the flag reads 1 from p+2, so a lookup taken at the end of w
+        # or later and addressed from w+2 on hits, one addressed in w+1 or earlier cannot see the
+        # entry, and one taken by p+1 and addressed from w+2 on may do either.
         for item in items:
             assert item.kind in ("hit", "queued", "full"), f"{label}: a lookup answered {item.kind}"
             if item.vpn == direct:
                 continue
-            if item.taken >= first_hit - 2 and item.grant >= first_hit and item.kind != "hit":
+            rewritten = any(item.grant - REFILL_MISS_WINDOW <= cycle <= item.grant - SRAM_WRITE_AFTER_COMPLETION - 1
+                            for cycle in refills)
+            if item.taken >= first_hit - 2 and item.grant >= first_hit and item.kind != "hit" and not rewritten:
                 raise AssertionError(f"{label}: a lookup taken at the end of {item.taken} and addressed in "
-                                     f"{item.grant}, after the write at {first_hit - 1} or earlier, answered {item.kind}")
+                                     f"{item.grant}, after the write at {first_hit - 2} or earlier, answered {item.kind}")
             if item.grant <= last_miss and item.kind == "hit":
                 raise AssertionError(f"{label}: a lookup addressed in {item.grant}, before the write, hit")
             if item.taken <= last_miss and item.grant >= first_hit:
@@ -3239,10 +3271,12 @@ async def offer_plan(h, plan, stop):
 async def flag_window_64k_miss(dut):
     """A 64 KiB fill of page P into set S is picked in its walk's completion cycle c and written in c+3,
     while a lookup of another 4 KiB page of P, taken at the end of c+1 with the flag of S clear, waits in
-    its channel behind force-walk lookups that take both lanes and no port. It is addressed in c+4, after
-    the write, which a lookup of P that probes S shows by hitting in the same cycle. It may hit or miss
-    and walk, a lookup of P taken after c+1 hits, no lookup returns a wrong entry, and afterwards the set
-    holds exactly one entry of P."""
+    its channel behind force-walk lookups that take both lanes and no port. It is addressed in c+4, the
+    cycle after the write, which a lookup of P that probes S shows by hitting in c+5. The written way
+    reads as invalid in c+4, so the waiting lookup misses and walks, a lookup of P taken after c+1 and
+    addressed in c+5 hits, no lookup returns a wrong entry, and afterwards the set holds exactly one
+    entry of P. The channel holds the waiting lookup no later than c+4, so no lookup with a clear flag
+    is addressed two or more cycles after the write here."""
     h = Harness(dut, 313)
     await h.reset()
     h.tables.fault_share = 0.0
@@ -3304,7 +3338,7 @@ async def flag_window_64k_miss(dut):
                 completion + 1: [(slots[1], waiting, ctx, False, channel)],
                 completion + 2: [(slots[4], forced[2], ctx, True, next_channel),
                                  (slots[5], forced[3], ctx, True, last_channel)],
-                completion + 3: [(slots[6], direct, ctx, False, next_channel),
+                completion + 4: [(slots[6], direct, ctx, False, next_channel),
                                  (slots[7], late, ctx, False, last_channel)]}
         mark = len(h.trace)
         await offer_plan(h, plan, completion + 12)
@@ -3321,8 +3355,8 @@ async def flag_window_64k_miss(dut):
 
         # The waiting lookup read a clear flag, because the fill was picked in c or later and sets it
         # from two cycles after its pick. The write comes three cycles after the pick at the earliest,
-        # so a hit of the direct page addressed in c+4 puts the write in c+3, and it came before the
-        # waiting lookup's address cycle when the direct page was addressed no later.
+        # and a lookup that probes S hits from two cycles after the write, so a hit of the direct page
+        # addressed in c+5 puts the write in c+3, the cycle before the waiting lookup's address cycle.
         lookup = lookups["waiting"]
         witness = lookups["direct"]
         assert lookup.taken == completion + 1, \
@@ -3330,8 +3364,10 @@ async def flag_window_64k_miss(dut):
         assert lookups["late"].taken >= completion + 2, f"{label}: the late lookup was taken before c+2"
         assert lookup.kind in ("hit", "queued"), f"{label}: the waiting lookup answered {lookup.kind}"
         outcomes.append(lookup.kind)
-        if witness.kind == "hit" and witness.grant <= lookup.grant:
+        if witness.kind == "hit" and witness.grant == lookup.grant + 1 == completion + 5:
             reached.append((set_large, lookup.grant - completion, lookup.kind))
+            assert lookup.kind == "queued", \
+                f"{label}: the waiting lookup hit in the cycle after the write, when the written way reads as invalid"
 
         # A lookup taken after the flag is set and addressed after the write needs both probes and hits
         if witness.kind == "hit" and lookups["late"].grant >= witness.grant:
@@ -3367,3 +3403,657 @@ async def flag_window_64k_miss(dut):
     assert len(reached) == len(channels), \
         f"only {len(reached)} of {len(channels)} waiting lookups were addressed after the write: {reached}"
     h.summary()
+
+
+# Lookup-cycle cases: clears, resets and fills that meet a lookup of the same set or entry, with
+# its address cycle in a, its compare cycle in a+1 and its answer cycle in a+2
+# A lone SRAM fill whose walk completes in c reads in c+1, compares in c+2 and writes in c+3, a
+# cycle later when a lookup of its set waits in a channel in c+3. The valid flops take the write
+# a cycle after the RAM, so a lookup addressed in w+1 finds the written way invalid.
+SRAM_WRITE_AFTER_COMPLETION = 3
+SRAM_FIRST_VISIBLE = 2
+# sfence.vma of every address space with V clear: no address, ASID or VMID, so the SRAM array
+# clears its valid bits at once instead of probing or sweeping
+FLUSH = {"virt": 0, "g_stage": 0, "addr_valid": 0, "vpn": 0, "asid_valid": 0, "asid": 0,
+         "vmid_valid": 0, "vmid": 0}
+LOOKUP_CYCLES = ("address", "compare", "answer")
+SIZE_LABELS = {PageSize.SIZE_4K: "4 KiB", PageSize.SIZE_64K: "64 KiB", PageSize.SIZE_2M: "2 MiB",
+               PageSize.SIZE_1G: "1 GiB", PageSize.SIZE_512G: "512 GiB"}
+
+
+def answer_of(h, slot, mark):
+    """The first lookup answer of a slot after a trace mark, or None."""
+    return next((item for item in h.trace[mark:] if item.slot == slot.key), None)
+
+
+def sram_write_cycle(completion, lookup_address):
+    """Write cycle of a lone SRAM fill beside one lookup of its set."""
+    write = completion + SRAM_WRITE_AFTER_COMPLETION
+    return write + 1 if lookup_address == write else write
+
+
+def set_vpn(unique, set_small):
+    """A 4 KiB page number whose 4 KiB probe reads set_small and whose 64 KiB probe reads a set
+    that holds no 64 KiB entry in these tests (VPN[11:8] is zero)."""
+    return (unique << 16) | set_small
+
+
+def expect_entry(problems, label, item, kind, entry=None):
+    """Compare a lookup's answer with the kind expected and, for a hit, with the one entry that it
+    may return, its owner and key index named apart."""
+    if item.kind != kind:
+        problems.append(f"{label}: answered {item.kind}, expected {kind}")
+    elif kind == "hit" and entry is not None and entry_key(item.entry) != entry_key(entry):
+        problems.append(f"{label}: hit owner {item.entry['owner']} key {item.entry['key']} "
+                        f"ppn {item.entry['ppn']:#x}, expected owner {entry['owner']} key "
+                        f"{entry['key']} ppn {entry['ppn']:#x}")
+
+
+@cocotb.test()
+async def sram_fill_visibility(dut):
+    """A lone SRAM fill of a 4 KiB or 64 KiB page whose walk completes in c, with one lookup of
+    the page addressed in one of c+1 to c+7, on channel 0 or 2. The fill writes in c+3, or in c+4
+    when the lookup waits in its channel in c+3. Every lookup addressed up to the cycle after the
+    write misses, the written way being invalid in that cycle, and every later one hits the
+    filled entry."""
+    h = Harness(dut, 331)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    ctx = CONTEXTS[0]
+    problems = []
+    reached = []
+    number = 0
+    for size in (PageSize.SIZE_4K, PageSize.SIZE_64K):
+        for channel in (0, 2):
+            for offset in range(1, 8):
+                number += 1
+                if size == PageSize.SIZE_4K:
+                    vpn = set_vpn(number, number + 1)
+                else:
+                    # The page's 4 KiB probe reads its 64 KiB set S, so it sees the entry
+                    # whatever the set's flag
+                    large_set = 0x11 * (number % 15 + 1)
+                    vpn = ((0x100 + number) << 12) | (large_set << 4) | (large_set & 0xF)
+                h.tables.force_size(ctx, vpn, size, size)
+                completion = await complete_at(h, vpn, ctx, 2)
+                filled = h.tables.walk(vpn, ctx)["entry"]
+                slot = slots_for(h, [channel])[0]
+                address = completion + offset
+                label = f"{SIZE_LABELS[size]} page, lookup on channel {channel} addressed in c+{offset}"
+                mark = len(h.trace)
+                await offer_plan(h, {address - 1: [(slot, vpn, ctx, False, channel)]}, address - 1)
+                h.walk_delay = (200, 200)
+                await h.run(4)
+                await h.settle()
+                h.walk_delay = (20, 20)
+                if not any(cycle == completion and walk_vpn == vpn for cycle, walk_vpn, _ in h.completion_cycles):
+                    problems.append(f"{label}: the walk did not complete in c")
+                    continue
+                item = answer_of(h, slot, mark)
+                if item is None or item.grant != address:
+                    problems.append(f"{label}: addressed in {None if item is None else item.grant - completion}")
+                    continue
+                write = sram_write_cycle(completion, address)
+                visible = address >= write + SRAM_FIRST_VISIBLE
+                expect_entry(problems, label, item, "hit" if visible else "queued", filled)
+                reached.append((SIZE_LABELS[size], offset, address - write, item.lane))
+    dut._log.info("(size, address cycle from c, from the write, lane) reached: %s", reached)
+    assert len(reached) == number, f"{number - len(reached)} lookups missed their cycle"
+    assert not problems, f"{len(problems)} problems: {problems}"
+    h.summary()
+
+
+async def fill_full_set(h, pages, owner):
+    """Fill the pages of one set one at a time, each owned by owner, so that the set's replacement
+    state follows the same history for every set."""
+    for vpn, ctx in pages:
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+        h.tables.force_owner(ctx, vpn, owner)
+    await fill_pages(h, pages)
+    await h.run(8)
+
+
+async def replaced_way(h, pages, ctx):
+    """Which of the set's pages a fill evicts: fill the four, then a fifth page of the set, and
+    look the four up with every walk ending in a fault, which installs nothing."""
+    await fill_full_set(h, pages, 7)
+    newcomer = (set_vpn(0x7FF, pages[0][0] & 0xFF), ctx)
+    await fill_full_set(h, [newcomer], 5)
+    h.tables.fault_all = True
+    missed = await probe(h, pages)
+    h.tables.fault_all = False
+    assert len(missed) == 1, f"the fill into a full set evicted {len(missed)} of its four pages"
+    return pages.index(missed[0])
+
+
+@cocotb.test()
+async def fill_and_lookup_same_set(dut):
+    """An SRAM fill whose walk completes in c meets one lookup of its set on the other port,
+    addressed in one of c+1 to c+5, so that the write comes two or one cycles after the address
+    cycle, is held out of it by the waiting lookup, or comes one or two cycles before it. The fill
+    either rewrites a remapped page in its own way or replaces another page of a full set, and
+    owner and key change with it. A lookup of the old translation hits it, with its own owner and
+    key, while the write comes after its address cycle, and misses after that. A lookup of the new
+    one hits from two cycles after the write. No answer joins the fields of two entries. Then a bump
+    of the new owner, a flush or an ASID sweep comes in one of the cycles from the one before a lone
+    fill's write to two after it, the cycle in which the valid flops take the write included, and
+    the filled page misses after it."""
+    h = Harness(dut, 332)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    ctx = CONTEXTS[0]
+    number = 0
+
+    def next_set():
+        nonlocal number
+        number += 1
+        set_small = 0x40 + number
+        return set_small, [(set_vpn(0x100 * number + way, set_small), ctx) for way in range(4)]
+
+    # The way that a fill takes in a full set filled in order
+    _, calibration = next_set()
+    victim_way = await replaced_way(h, calibration, ctx)
+    dut._log.info("a fill into a full set replaces the page filled %d-th", victim_way)
+
+    problems = []
+    reached = set()
+    for case, watched in (("remapped", "page"), ("replaced", "old page"), ("replaced", "new page")):
+        for channel in (0, 2):
+            for offset in range(1, 6):
+                set_small, pages = next_set()
+                h.tables.fault_all = False
+                await fill_full_set(h, pages, 7)
+                if case == "remapped":
+                    vpn = pages[victim_way][0]
+                    old = h.tables.walk(vpn, ctx)["entry"]
+                    h.tables.remap(ctx, vpn)
+                    h.tables.force_owner(ctx, vpn, 5)
+                    fill_vpn, old_vpn = vpn, vpn
+                else:
+                    old_vpn = pages[victim_way][0]
+                    old = h.tables.walk(old_vpn, ctx)["entry"]
+                    fill_vpn = set_vpn(0x100 * number + 0x80, set_small)
+                    h.tables.force_size(ctx, fill_vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+                    h.tables.force_owner(ctx, fill_vpn, 5)
+                new = h.tables.walk(fill_vpn, ctx)["entry"]
+                assert (old["owner"], new["owner"]) == (7, 5)
+                completion = await complete_at(h, fill_vpn, ctx, 2, force=case == "remapped")
+                # Later walks end in a fault, so that a missed page is not filled again over
+                # another way before the probe below
+                h.tables.fault_all = True
+
+                # The watched lookup, and for the held write a second lookup of the new page
+                # addressed in the cycle after the write that it moves
+                address = completion + offset
+                write = sram_write_cycle(completion, address)
+                look_vpn = old_vpn if watched == "old page" else fill_vpn
+                slot, spare = slots_for(h, [channel, 1])
+                plan = {address - 1: [(slot, look_vpn, ctx, False, channel)]}
+                follower = None
+                if write != completion + SRAM_WRITE_AFTER_COMPLETION:
+                    follower = spare
+                    plan[write] = [(follower, fill_vpn, ctx, False, 1)]
+                label = f"{case} {watched} on channel {channel}, addressed in c+{offset}, write in a{write - address:+d}"
+                mark = len(h.trace)
+                h.walk_delay = (200, 200)
+                await offer_plan(h, plan, address + 4)
+                await h.settle()
+                h.walk_delay = (20, 20)
+                item = answer_of(h, slot, mark)
+                if item is None or item.grant != address:
+                    problems.append(f"{label}: addressed in c{'' if item is None else f'{item.grant - completion:+d}'}")
+                    continue
+
+                # Which translation each address cycle may return
+                if case == "remapped":
+                    if address < write:
+                        expect_entry(problems, label, item, "hit", old)
+                    elif address == write + 1:
+                        expect_entry(problems, label, item, "queued")
+                    else:
+                        expect_entry(problems, label, item, "hit", new)
+                elif watched == "old page":
+                    expect_entry(problems, label, item, "hit" if address < write else "queued", old)
+                else:
+                    visible = address >= write + SRAM_FIRST_VISIBLE
+                    expect_entry(problems, label, item, "hit" if visible else "queued", new)
+                if follower is not None:
+                    after = answer_of(h, follower, mark)
+                    if after is None or after.grant != write + 1:
+                        problems.append(f"{label}: the lookup after the write was addressed in "
+                                        f"{None if after is None else after.grant - write}")
+                    else:
+                        expect_entry(problems, f"{label}, lookup of the new page in w+1", after, "queued")
+
+                # The fill took the way of the old page and nothing else
+                if case == "replaced":
+                    missed = await probe(h, pages)
+                    if [vpn for vpn, _ in missed] != [old_vpn]:
+                        problems.append(f"{label}: the fill evicted {[hex(vpn) for vpn, _ in missed]}, "
+                                        f"not the watched {old_vpn:#x}")
+                        continue
+                reached.add((case, watched, write - address))
+                dut._log.info("%s: %s on lane %d", label, item.kind, item.lane)
+
+    # A clear from the cycle before the write to two after it, the flop cycle w+1 included, leaves
+    # the filled page nothing to hit. With no clear the page hits from w+2, which places w.
+    sweep = dict(FLUSH, asid_valid=1, asid=ctx.asid)
+    for name, kind, value in (("none", None, None), ("bump of the new owner", "bump", 5), ("flush", "inval", FLUSH),
+                              ("ASID sweep", "inval", sweep)):
+        for distance in (-1, 0, 1, 2) if kind else (None,):
+            set_small, _ = next_set()
+            h.tables.fault_all = False
+            fill_vpn = set_vpn(0x100 * number + 0x80, set_small)
+            h.tables.force_size(ctx, fill_vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+            h.tables.force_owner(ctx, fill_vpn, 5)
+            if h.tables.walk(fill_vpn, ctx)["entry"]["is_global"]:
+                h.tables.invert_global(ctx, fill_vpn)
+            await quiet_fences(h)
+            completion = await complete_at(h, fill_vpn, ctx, 2)
+            h.tables.fault_all = True
+            write = completion + SRAM_WRITE_AFTER_COMPLETION
+            label = f"{name} in w{distance:+d}" if kind else "no clear"
+            first, second = slots_for(h, [1, 2])
+            address = write + SRAM_FIRST_VISIBLE + (2 if kind else 0)
+            plan = {address - 1: [(first, fill_vpn, ctx, False, 1)]}
+            mark = len(h.trace)
+            if kind is not None:
+                await offer_plan(h, plan, write + distance - 1)
+                offer_event(h, kind, value)
+            await offer_plan(h, plan, address + 4)
+            await h.settle()
+            await quiet_fences(h)
+            item = answer_of(h, first, mark)
+            if kind is not None and event_cycle(h, kind, write + distance) != write + distance:
+                problems.append(f"{label}: the clear was not taken in its cycle")
+                continue
+            if item is None or item.grant != address:
+                problems.append(f"{label}: the lookup was addressed in {None if item is None else item.grant - write}")
+                continue
+            expect_entry(problems, f"{label}, lookup addressed in w+{address - write}", item,
+                         "queued" if kind else "hit", h.tables.walk(fill_vpn, ctx)["entry"])
+            if kind is not None:
+                h.request(second.dtlb, second.index, fill_vpn, ctx, channel=2)
+                await h.settle()
+                late = answer_of(h, second, mark)
+                expect_entry(problems, f"{label}, lookup once the clear is done", late, "queued")
+                reached.add(("clear", name, distance))
+    h.tables.fault_all = False
+
+    wanted = {(case, watched, distance) for case, watched in (("remapped", "page"), ("replaced", "old page"),
+                                                              ("replaced", "new page"))
+              for distance in (2, 1, -1, -2)}
+    wanted |= {("clear", name, distance) for name in ("bump of the new owner", "flush", "ASID sweep")
+               for distance in (-1, 0, 1, 2)}
+    if reached != wanted:
+        problems.append(f"cases never reached: {sorted(wanted - reached)}")
+    assert not problems, f"{len(problems)} problems: {problems}"
+    h.summary()
+
+
+# Lookups of the cleared pages after each clear, more cycles than an address probe runs
+COVERED_TURNS = 6
+
+
+def clear_cases(h, pages, watched):
+    """Events that clear the watched page: a bump of its owner, a flush, an address fence of the
+    page and an ASID sweep of its address space, each with the set's pages that it covers."""
+    vpn, ctx = watched
+    base = dict(FLUSH, virt=int(ctx.virt), vmid_valid=int(ctx.virt), vmid=ctx.vmid)
+    owner = h.tables.walk(vpn, ctx)["entry"]["owner"]
+    events = (("bump", "bump", owner), ("flush", "inval", FLUSH),
+              ("address fence", "inval", dict(base, addr_valid=1, vpn=vpn)),
+              ("ASID sweep", "inval", dict(base, asid_valid=1, asid=ctx.asid)))
+    cases = []
+    for name, kind, value in events:
+        covered = set()
+        for page in pages:
+            entry = h.tables.walk(*page)["entry"]
+            if bump_covers_entry(entry, value) if kind == "bump" else inval_covers_entry(entry, value):
+                covered.add(page)
+        assert watched in covered
+        cases.append((name, kind, value, covered))
+    return cases
+
+
+@cocotb.test()
+async def clear_in_lookup_cycles(dut):
+    """One set holds pages of two owners, two address spaces and both V. A lookup of a page meets a
+    bump of its owner, a flush, an address fence of the page or an ASID sweep of its address space
+    in its address, compare or answer cycle, on channel 0 or 1, while channel 2 looks the set's
+    pages up every cycle. The watched lookup is stale. No lookup addressed after the event hits a
+    page that the event clears, with cleared pages addressed in every cycle from the one after it
+    to two after the probe of an address fence ends, and the pages that a bump, a fence or a sweep
+    does not cover still hit. A flush covers every page of the set but the one with V set, which
+    it may leave or clear."""
+    h = Harness(dut, 334)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    set_small = 0x5A
+    owners = (5, 1, 5, 2)
+    contexts = (CONTEXTS[0], CONTEXTS[0], CONTEXTS[2], CONTEXTS[1])
+    pages = []
+    for way, (ctx, owner) in enumerate(zip(contexts, owners)):
+        vpn = set_vpn(0x10 + way, set_small)
+        h.tables.force_size(ctx, vpn, PageSize.SIZE_4K, PageSize.SIZE_4K)
+        h.tables.force_owner(ctx, vpn, owner)
+        if h.tables.walk(vpn, ctx)["entry"]["is_global"]:
+            h.tables.invert_global(ctx, vpn)
+        pages.append((vpn, ctx))
+    await make_resident(h, pages)
+    watched = pages[0]
+    problems = []
+    reached = set()
+    for name, kind, value, covered in clear_cases(h, pages, watched):
+        others = [page for page in pages if page not in covered]
+        for offset, cycle_name in enumerate(LOOKUP_CYCLES):
+            for channel in (0, 1):
+                label = f"{name} in the {cycle_name} cycle, lookup on channel {channel}"
+                h.walk_delay = (6, 12)
+                for page in pages:
+                    await make_hit(h, *page)
+
+                # The set's pages on channel 2 from a+1, the pages that the event covers up to six
+                # cycles after it, which hold an address probe's last compare cycle
+                start = h.cycle + 1
+                address = start + 1
+                event = address + offset
+                # The lookups before it are of cleared pages too, because the stale ones among them
+                # are offered again in those cycles
+                cleared = sorted(covered, key=pages.index)
+                order = [cleared[turn % len(cleared)] for turn in range(offset + COVERED_TURNS)] + others
+                slot = slots_for(h, [channel])[0]
+                mark = len(h.trace)
+                busy = h.busy_cycles
+                # A cleared page's walk ends in a fault at once, which frees its slots and installs
+                # nothing, so the page stays cleared
+                h.tables.fault_all = True
+                h.walk_delay = (2, 2)
+                streams = Streams(h)
+                streams.add(2, order, start + 1, start + 1 + len(order))
+                h.request(slot.dtlb, slot.index, *watched, channel=channel)
+                await streams.run_until(start + len(order) + 2,
+                                        lambda cycle, event=event: cycle == event and offer_event(h, kind, value))
+                await h.settle()
+                await quiet_fences(h)
+                h.tables.fault_all = False
+                busy = h.busy_cycles - busy
+
+                taken = event_cycle(h, kind, event)
+                first = answer_of(h, slot, mark)
+                if taken != event or first is None or first.grant != address:
+                    problems.append(f"{label}: event in {taken}, lookup addressed in "
+                                    f"{None if first is None else first.grant}, expected {event} and {address}")
+                    continue
+                if first.kind != "dropped":
+                    problems.append(f"{label}: the watched lookup answered {first.kind}, not stale")
+                after = [item for item in h.trace[mark:] if item.slot != slot.key and item.grant > event
+                         and item.kind != "dropped"]
+                for item in after:
+                    page = (item.vpn, item.ctx)
+                    where = f"{label}: page {pages.index(page)} addressed in e+{item.grant - event}"
+                    if page in covered and item.kind == "hit":
+                        problems.append(f"{where} hit a cleared entry (owner {item.entry['owner']})")
+                    elif page not in covered and name != "flush" and item.kind != "hit":
+                        problems.append(f"{where} answered {item.kind} although the event does not cover it")
+
+                # A cleared page in every cycle from the one after the event to two after the probe
+                watch = COVERED_TURNS if name != "address fence" else max(COVERED_TURNS, busy + 2)
+                seen = {item.grant - event for item in after if (item.vpn, item.ctx) in covered}
+                gaps = [step for step in range(1, watch + 1) if step not in seen]
+                if gaps:
+                    problems.append(f"{label}: no cleared page addressed in e+{gaps} (busy {busy} cycles)")
+                    continue
+                reached.add((name, offset, channel))
+    dut._log.info("(event, cycle of the lookup, channel) reached: %d of %d", len(reached), 4 * 3 * 2)
+    assert not problems, f"{len(problems)} problems: {problems}"
+    assert len(reached) == 4 * 3 * 2
+    h.summary()
+
+
+RESET_PAGE_SIZES = (PageSize.SIZE_4K, PageSize.SIZE_4K, PageSize.SIZE_64K, PageSize.SIZE_2M,
+                    PageSize.SIZE_1G, PageSize.SIZE_512G)
+L2_OUTPUT_VALIDS = ("l2_tlb_compare_valid_o", "l2_tlb_lookup_valid_o", "l2_tlb_announce_valid_o",
+                    "l2_tlb_walk_valid_o", "l2_tlb_wake_valid_o", "l2_ptw_walk_valid_o")
+
+
+@cocotb.test()
+async def lookup_first_cycle_after_reset(dut):
+    """Pages of every size are resident, one of them in a set flagged for 64 KiB entries, and the
+    three channels look them up every cycle while a walk's fill is in its steps. A reset then
+    comes with lookups in their compare and answer cycles. No output is valid in reset, nothing is
+    answered, walked or filled from before it, and lookups of every page, offered on all three
+    channels from the first cycle after it, all miss. Once walked again the pages hit."""
+    h = Harness(dut, 335)
+    await h.reset()
+    h.tables.fault_share = 0.0
+    rng = random.Random(335)
+    ctx = CONTEXTS[0]
+    used = set()
+    pages = []
+    fills = []
+    for size in RESET_PAGE_SIZES:
+        vpn, page_fills = plan_page(h, rng, ctx, size, size == PageSize.SIZE_4K and not fills, used)
+        pages.append((vpn, ctx))
+        fills += page_fills
+    await make_resident(h, fills)
+    pages = fills
+    late, _ = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
+    completion = await complete_at(h, late, ctx, 3)
+
+    # The fill's read in c+1 and compare in c+2, and the reset from c+2
+    streams = Streams(h)
+    for channel in range(3):
+        streams.add(channel, pages[channel::3] or pages, completion - 3, completion + 2)
+    await streams.run_until(completion + 1)
+    in_answer = [slot.key for slot in h.itlb + h.dtlb if slot.state == "sent" and slot.address_cycle == h.cycle - 1]
+    in_compare = [slot.key for slot in h.itlb + h.dtlb if slot.state == "sent" and slot.accept_cycle == h.cycle - 1
+                  and slot.address_cycle is None]
+    assert any(cycle == completion for cycle, _, _ in h.completion_cycles), "the walk did not complete in c"
+    assert in_answer, "no lookup was in its answer cycle at the reset"
+    dut._log.info("reset in cycle %d: slots %s in their answer cycle, %s taken for the next", h.cycle + 1,
+                  in_answer, in_compare)
+
+    after = Harness(dut, 336, tables=h.tables)
+    await after.reset(start_clock=False, release_in_step=True)
+    await ReadOnly()
+    valid = {name: str(getattr(dut, name).value) for name in L2_OUTPUT_VALIDS}
+    shown = {name: bits for name, bits in valid.items() if bits.strip("0")}
+    assert not shown, f"outputs valid in reset: {shown}"
+
+    # Three lookups offered in the first cycle after the reset, the rest one a cycle after them
+    targets = pages + [(late, ctx)]
+    first = []
+    for channel, (vpn, page_ctx) in enumerate(targets[:3]):
+        slot = slots_for(after, [channel])[0]
+        after.request(slot.dtlb, slot.index, vpn, page_ctx, channel=channel)
+        first.append(slot)
+    after.walk_delay = (20, 40)
+    await after.step()
+    problems = []
+    taken = [slot.accept_cycle for slot in first]
+    if taken != [1, 1, 1]:
+        problems.append(f"lookups offered in the first cycle after the reset were taken in cycles {taken}, "
+                        f"with ready {int(dut.l2_tlb_req_ready_o.value):03b} in the first")
+    for number, (vpn, page_ctx) in enumerate(targets[3:]):
+        channel = number % 3
+        pool = after.itlb if channel == 0 else after.dtlb
+        await after.run(200, until=lambda pool=pool: any(slot.state == "idle" for slot in pool))
+        slot = slots_for(after, [channel])[0]
+        after.request(slot.dtlb, slot.index, vpn, page_ctx, channel=channel)
+        await after.step()
+    await after.settle()
+    kinds = [(item.vpn, item.kind) for item in after.trace]
+    hits = [(hex(vpn), kind) for vpn, kind in kinds if kind == "hit"]
+    if hits:
+        problems.append(f"lookups after the reset hit: {hits}")
+    if len({item.vpn for item in after.trace}) != len(targets):
+        problems.append(f"not every page was looked up: {kinds}")
+    earliest = min(slot.accept_cycle or after.cycle for slot in first)
+    addressed = min(item.grant for item in after.trace)
+    if addressed != earliest + 1:
+        problems.append(f"the first lookup was addressed in cycle {addressed}, not in the cycle after {earliest}")
+
+    # The L2 works after the reset
+    after.tables.fault_all = True
+    await after.run(20)
+    missed = await probe(after, targets)
+    if missed:
+        problems.append(f"{len(missed)} pages missed once walked again after the reset")
+    assert not problems, f"{len(problems)} problems: {problems}"
+    after.summary()
+    h.summary()
+
+
+async def superpage_stream(dut, watched, first_run=False, second=None):
+    """Replay the full superpage array with its fill completing in c, and look pages up every cycle:
+    watched maps a channel to (page, first offer, last offer) with the offers counted from c, and
+    the page None stands for the filled page. With second, another superpage walk completes in
+    c+1. Gives the harness, the resident pages, the filled page and c."""
+    h, resident, new, completion = await fill_replay(dut, first_run)
+    if second is not None:
+        completion += 20
+        await walk_due_at(h, *new, completion)
+        h.tables.fault_all = False
+        h.tables.force_size(second[1], second[0], PageSize.SIZE_2M, PageSize.SIZE_2M)
+        h.walk_delay = (1000, 1000)
+        h.request(0, 1, *second)
+        await h.run(2)
+        await walk_due_at(h, *second, completion + 1)
+        assert h.cycle < completion - 1, "the second walk was taken too late"
+        h.tables.fault_all = True
+        h.walk_delay = (2, 2)
+    streams = Streams(h)
+    for channel, (page, start, stop) in watched.items():
+        streams.add(channel, [new if page is None else page], completion + start, completion + stop)
+    await streams.run_until(completion + max(stop for _, _, stop in watched.values()) + 2)
+    await h.settle()
+    return h, resident, new, completion
+
+
+async def superpage_victim(dut):
+    """The page that the replayed superpage fill evicts, from a replay with no lookups around it."""
+    h, resident, _, completion = await fill_replay(dut, first_run=True)
+    await h.run(completion + 10 - h.cycle)
+    victims = await probe(h, resident)
+    assert len(victims) == 1, f"the fill evicted {len(victims)} pages"
+    h.summary()
+    return victims[0]
+
+
+def every_cycle(problems, items, first, last, label):
+    granted = {item.grant for item in items}
+    gaps = [cycle for cycle in range(first, last + 1) if cycle not in granted]
+    if gaps:
+        problems.append(f"{label}: no lookup addressed in cycles {gaps} of {first} to {last}")
+
+
+def offsets_by_kind(items, completion):
+    return " ".join(f"c{item.grant - completion:+d}{item.kind[0]}{item.lane}" for item in items)
+
+
+@cocotb.test()
+async def super_fill_steps(dut):
+    """A superpage fill whose walk completes in c is picked in c+1 and compares, chooses and writes
+    one step a cycle, so the filled page is first seen by a lookup addressed in c+4 and the page
+    that it replaces last hits from c+3. A second superpage fill whose walk completes in c+1 waits
+    until the first has left its steps, is picked in c+5 and is first seen in c+8. The pages are
+    looked up in every cycle."""
+    victim = await superpage_victim(dut)
+    problems = []
+
+    # One fill, the filled page on channel 1 and the evicted one on channel 0
+    h, resident, new, completion = await superpage_stream(dut, {1: (None, -1, 10), 0: (victim, 1, 4)})
+    news = lookups_by_grant(h, *new, completion + 1, completion + 11)
+    olds = lookups_by_grant(h, *victim, completion + 2, completion + 5)
+    every_cycle(problems, news, completion + 1, completion + 8, "filled page")
+    every_cycle(problems, olds, completion + 2, completion + 4, "evicted page")
+    filled = h.tables.walk(*new)["entry"]
+    old = h.tables.walk(*victim)["entry"]
+    for item in news:
+        expect_entry(problems, f"filled page addressed in c{item.grant - completion:+d}", item,
+                     "hit" if item.grant >= completion + 4 else "queued", filled)
+    for item in olds:
+        expect_entry(problems, f"evicted page addressed in c{item.grant - completion:+d}", item,
+                     "hit" if item.grant <= completion + 3 else "queued", old)
+    evicted = await probe(h, resident)
+    if evicted != [victim]:
+        problems.append(f"the fill evicted {[hex(vpn) for vpn, _ in evicted]} beside the lookups")
+    dut._log.info("one fill: filled page %s; evicted page %s", offsets_by_kind(news, completion),
+                  offsets_by_kind(olds, completion))
+    h.summary()
+
+    # Two fills one after the other
+    second = (0x5A5A5 << 9 | 0x33, CONTEXTS[2])
+    # Two fills one after the other, each page looked up around the cycle that shows it. Every miss
+    # holds a slot until its walk ends, so the streams are kept short.
+    h, _, new, completion = await superpage_stream(dut, {1: (None, 1, 7), 0: (second, 5, 9)}, second=second)
+    news = lookups_by_grant(h, *new, completion + 2, completion + 8)
+    seconds = lookups_by_grant(h, *second, completion + 6, completion + 10)
+    every_cycle(problems, news, completion + 2, completion + 7, "first filled page")
+    every_cycle(problems, seconds, completion + 6, completion + 9, "second filled page")
+    if not any(cycle == completion + 1 and vpn == second[0] for cycle, vpn, _ in h.completion_cycles):
+        problems.append("the second walk did not complete in c+1")
+    for items, first_seen, page, name in ((news, completion + 4, new, "first"),
+                                          (seconds, completion + 8, second, "second")):
+        entry = h.tables.walk(*page)["entry"]
+        for item in items:
+            expect_entry(problems, f"{name} filled page addressed in c{item.grant - completion:+d}", item,
+                         "hit" if item.grant >= first_seen else "queued", entry)
+    dut._log.info("two fills: first page %s; second page %s", offsets_by_kind(news, completion),
+                  offsets_by_kind(seconds, completion))
+    h.summary()
+    assert not problems, f"{len(problems)} problems: {problems}"
+
+
+@cocotb.test()
+async def super_fill_victim_in_lookup(dut):
+    """A superpage fill into the full array whose walk completes in c, so that it is picked in p =
+    c+1 and written in p+3, replaces the entry that a lookup matches. That lookup is addressed in
+    one of p to p+4, alone or beside a lookup of the filled page in the same cycle. Up to p+2 it
+    hits the old entry, with its own owner and key, and from p+3 it misses, while the filled page
+    misses up to p+2 and hits the filled entry from p+3. The fill evicts that entry in every run
+    where the lookup is addressed in p+2 or later. A hit addressed in p or p+1 may mark its entry
+    used before the choice in p+2 reads the marks, which then passes over it, and the test then
+    checks that the fill evicted one other page."""
+    victim = await superpage_victim(dut)
+    problems = []
+    reached = set()
+    steered = set()
+    lanes = set()
+    for offset in range(5):
+        for beside in (False, True):
+            watched = {2 if beside else 1: (victim, offset, offset + 1)}
+            if beside:
+                watched[1] = (None, offset, offset + 1)
+            h, resident, new, completion = await superpage_stream(dut, watched)
+            pick = completion + 1
+            address = pick + offset
+            label = f"victim addressed in p+{offset}{' beside the filled page' if beside else ''}"
+            olds = lookups_by_grant(h, *victim, address, address + 1)
+            news = lookups_by_grant(h, *new, address, address + 1)
+            if len(olds) != 1 or (beside and len(news) != 1):
+                problems.append(f"{label}: lookups addressed in p+{offset}: {len(olds)} of the victim, "
+                                f"{len(news)} of the filled page")
+                continue
+            expect_entry(problems, label, olds[0], "hit" if offset <= 2 else "queued", h.tables.walk(*victim)["entry"])
+            if beside:
+                expect_entry(problems, f"{label}, filled page", news[0], "hit" if offset >= 3 else "queued",
+                             h.tables.walk(*new)["entry"])
+            evicted = await probe(h, resident)
+            if evicted != [victim] and offset < SUPER_WRITE_AFTER_PICK - 1 and len(evicted) == 1:
+                steered.add(offset)
+                dut._log.info("%s: the hit steered the choice to %#x", label, evicted[0][0])
+                continue
+            if evicted != [victim]:
+                problems.append(f"{label}: the fill evicted {[hex(vpn) for vpn, _ in evicted]}, not the looked-up entry")
+                continue
+            reached.add(offset)
+            lanes.add(olds[0].lane)
+            dut._log.info("%s: %s on lane %d", label, olds[0].kind, olds[0].lane)
+            h.summary()
+    dut._log.info("steps with the looked-up entry replaced: %s; steps whose hit steered the choice: %s",
+                  sorted(reached), sorted(steered))
+    assert not problems, f"{len(problems)} problems: {problems}"
+    assert reached | steered == set(range(5)), f"steps never reached: {sorted(set(range(5)) - reached - steered)}"
+    assert lanes == {0, 1}, f"the victim's lookup was seen on lanes {lanes} only"
