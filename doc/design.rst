@@ -514,9 +514,10 @@ a+2.
      - as in a
 
 A stale lookup installs nothing, and its slot goes back to the L2 as before.
-The earliest lookup after reset has its request taken in the first cycle
-after reset and its address cycle in the second, and it finds every valid
-bit and copy clear.
+The channels' ready is low in reset and in the first cycle after it, as
+the core ports' ready is, so a request offered in the first cycle after
+reset is taken in the second and addressed in the third at the earliest,
+and it finds every valid bit and copy clear.
 
 The superpage array
 ~~~~~~~~~~~~~~~~~~~

@@ -234,6 +234,7 @@ class Harness:
         self.bump_after_results = False        # hold a bump, as the epoch unit does, while a walk result is in flight
         self.grant_cycles = set()
         self.release_pending = False
+        self.released_in = None
 
     # Scenario interface
     def slot(self, dtlb, index):
@@ -306,6 +307,7 @@ class Harness:
         if self.release_pending:
             dut.rst_ni.value = 1
             self.release_pending = False
+            self.released_in = self.cycle
 
         # Channels: itlb slots on channel 0, dtlb slots on channels 1 and 2, woken slots first
         for channel in range(3):
@@ -441,12 +443,13 @@ class Harness:
         if req is not None and walk_ready:
             self.take_walk(req)
 
-        # Ready from the held count alone, whatever this cycle's grant
+        # Ready from the held count alone, whatever this cycle's grant, and low in the first cycle
+        # after a reset
         for channel in range(3):
             held = self.held(channel)
             if held > CHANNEL_DEPTH:
                 self.fail(f"channel {channel} holds {held} requests")
-            if bool(ready >> channel & 1) != (held < CHANNEL_DEPTH):
+            if bool(ready >> channel & 1) != (held < CHANNEL_DEPTH and self.cycle != self.released_in):
                 self.fail(f"channel {channel} ready {ready >> channel & 1} while it holds {held} requests")
             if held == CHANNEL_DEPTH:
                 self.full_cycles[channel] += 1
@@ -3823,7 +3826,8 @@ async def lookup_first_cycle_after_reset(dut):
     three channels look them up every cycle while a walk's fill is in its steps. A reset then
     comes with lookups in their compare and answer cycles. No output is valid in reset, nothing is
     answered, walked or filled from before it, and lookups of every page, offered on all three
-    channels from the first cycle after it, all miss. Once walked again the pages hit."""
+    channels from the first cycle after it, are taken in the second, since the channels' ready is
+    low in the first, and all miss. Once walked again the pages hit."""
     h = Harness(dut, 335)
     await h.reset()
     h.tables.fault_share = 0.0
@@ -3871,10 +3875,11 @@ async def lookup_first_cycle_after_reset(dut):
     after.walk_delay = (20, 40)
     await after.step()
     problems = []
+    await after.step()
     taken = [slot.accept_cycle for slot in first]
-    if taken != [1, 1, 1]:
+    if taken != [2, 2, 2]:
         problems.append(f"lookups offered in the first cycle after the reset were taken in cycles {taken}, "
-                        f"with ready {int(dut.l2_tlb_req_ready_o.value):03b} in the first")
+                        f"where the channels take them in the second")
     for number, (vpn, page_ctx) in enumerate(targets[3:]):
         channel = number % 3
         pool = after.itlb if channel == 0 else after.dtlb
