@@ -56,7 +56,7 @@ module pgo_l2_issue
     NEEDS_TWO  = 2'd2
   } needs_e;
 
-  logic                                   running_q;
+  logic    [L2_CHANNELS-1:0]              ready_q;
   logic    [L2_CHANNELS-1:0][QUEUE_W-1:0] count_q;
   l2_req_t [L2_CHANNELS-1:0][  DEPTH-1:0] entry_q;
   needs_e  [L2_CHANNELS-1:0][  DEPTH-1:0] needs_q;
@@ -69,9 +69,11 @@ module pgo_l2_issue
   logic    [L2_CHANNELS-1:0]              head_valid;
 
   // Offers
+  // Ready is a register of its own, loaded from the next count, so that the port leaves a
+  // flop behind the part's long clock tree with no gate after it.
   always_comb begin
     for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-      l2_tlb_req_ready_o[channel] = running_q && (count_q[channel] < QUEUE_W'(DEPTH));
+      l2_tlb_req_ready_o[channel] = ready_q[channel];
       take[channel]               = tlb_l2_req_valid_i[channel] && l2_tlb_req_ready_o[channel];
       flag_set_o[channel]         = tlb_l2_req_i[channel].vpn[4+:L2_SET_W];
       head_valid[channel]         = count_q[channel] != '0;
@@ -138,14 +140,22 @@ module pgo_l2_issue
     end
   end
 
+  logic [L2_CHANNELS-1:0][QUEUE_W-1:0] count_next;
+
+  always_comb begin
+    for (int channel = 0; channel < L2_CHANNELS; channel++) begin
+      count_next[channel] = count_q[channel] + QUEUE_W'(take[channel]) - QUEUE_W'(grant[channel]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q <= 1'b0;
-      count_q   <= '0;
+      ready_q <= '0;
+      count_q <= '0;
     end else begin
-      running_q <= 1'b1;
       for (int channel = 0; channel < L2_CHANNELS; channel++) begin
-        count_q[channel] <= count_q[channel] + QUEUE_W'(take[channel]) - QUEUE_W'(grant[channel]);
+        ready_q[channel] <= count_next[channel] < QUEUE_W'(DEPTH);
+        count_q[channel] <= count_next[channel];
       end
     end
   end
