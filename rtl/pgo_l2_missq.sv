@@ -300,11 +300,11 @@ module pgo_l2_missq
         if (fill_release_i[index] || stale_i) begin
           fill_q[index] <= 1'b0;
         end
-        // A fill released in its completion cycle was taken straight from the walk result
+        // A completed walk's fill is ready from the next cycle
         if (completion && (completion_index == MQ_INDEX_W'(index))) begin
           state_q[index] <= MQ_DONE;
-          fill_q[index]  <= (ptw_l2_walk_resp_i.result.status == WALK_LEAF) && !stale_i
-              && !fill_release_i[index];
+          fill_q[index]  <= (ptw_l2_walk_resp_i.result.status == WALK_LEAF)
+              && !stale_i;
         end
         if (walk_taken && (walk_index == MQ_INDEX_W'(index))) begin
           state_q[index] <= MQ_WALK;

@@ -26,8 +26,6 @@ module pgo_l2_sram
     output logic       [        L2_LANES-1:0]                   hit_o,
     output tlb_entry_t [        L2_LANES-1:0]                   entry_o,
     // Walk results, and fills from the miss queue
-    input  logic                                                ptw_l2_walk_valid_i,
-    input  walk_resp_t                                          ptw_l2_walk_resp_i,
     input  logic       [MISS_QUEUE_DEPTH-1:0]                   fill_sram_i,
     input  tlb_entry_t [MISS_QUEUE_DEPTH-1:0]                   fill_entry_i,
     output logic       [MISS_QUEUE_DEPTH-1:0]                   fill_release_o,
@@ -96,7 +94,6 @@ module pgo_l2_sram
   logic        [   L2_WAY_W-1:0]                 fill_victim_q;
   logic        [   L2_SET_W-1:0]                 fill_set_next;
   logic                                          fill_pick;
-  logic                                          fill_direct;
   logic                                          fill_large_pending;
   tlb_entry_t                                    fill_new;
   logic        [ MQ_INDEX_W-1:0]                 fill_index;
@@ -133,11 +130,12 @@ module pgo_l2_sram
 
   // Fill pick. The ready fill in the lowest miss-queue entry is copied into the fill
   // registers and its entry freed, so that a fill waiting for a port holds no entry a walk
-  // could use. With none ready, a walk result of the SRAM's sizes is taken in its completion
-  // cycle, which saves the fill a cycle in the miss queue.
+  // could use. A walk result is never picked in its completion cycle, because its late
+  // arrival through the pick would reach the release, the fill registers and every channel's
+  // clash bit.
   always_comb begin
-    fill_index = ptw_l2_walk_resp_i.index;
-    fill_new   = ptw_l2_walk_resp_i.result.entry;
+    fill_index = '0;
+    fill_new   = fill_entry_i[0];
     for (int index = MISS_QUEUE_DEPTH - 1; index >= 0; index--) begin
       if (fill_sram_i[index]) begin
         fill_index = MQ_INDEX_W'(index);
@@ -146,10 +144,7 @@ module pgo_l2_sram
     end
   end
 
-  assign fill_direct = ptw_l2_walk_valid_i && (ptw_l2_walk_resp_i.result.status == WALK_LEAF)
-      && ((ptw_l2_walk_resp_i.result.entry.size == SIZE_4K)
-          || (ptw_l2_walk_resp_i.result.entry.size == SIZE_64K));
-  assign fill_pick = (fill_state_q == FILL_IDLE) && ((fill_sram_i != '0) || fill_direct) && !stale;
+  assign fill_pick = (fill_state_q == FILL_IDLE) && (fill_sram_i != '0) && !stale;
   assign fill_set_next = fill_pick ? set_of(fill_new.vpn[L2_SET_W+3:0], fill_new.size) : fill_set_q;
 
   always_comb begin

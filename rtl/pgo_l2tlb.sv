@@ -81,8 +81,6 @@ module pgo_l2tlb
       .lane_channel_o      (lane_channel),
       .hit_o               (sram_hit),
       .entry_o             (sram_entry),
-      .ptw_l2_walk_valid_i (ptw_l2_walk_valid_i),
-      .ptw_l2_walk_resp_i  (ptw_l2_walk_resp_i),
       .fill_sram_i         (fill_sram),
       .fill_entry_i        (fill_entry),
       .fill_release_o      (sram_release),
