@@ -352,8 +352,8 @@ overwrites it, so the set then holds one entry of that page. For example, a
 103, while a load of P taken at the end of cycle 99 with a clear flag waits
 in its channel. It is granted in 105 with the 4 KiB probe only, misses,
 walks P again, and its fill rewrites the same way of set 0x3c. A lone miss
-whose walk completes in cycle c is picked in c, so every request taken from
-the end of c+2 on sees the flag.
+whose walk completes in cycle c is picked in c+1, so every request taken
+from the end of c+3 on sees the flag.
 
 Fills and sweeps
 ~~~~~~~~~~~~~~~~
@@ -377,12 +377,13 @@ miss-queue entry. An SRAM fill goes through four steps, each from registers.
 1. Pick. When no SRAM fill is in the later steps, the miss queue's first
    ready SRAM fill is picked, its entry and set registered, and its
    miss-queue entry freed, so a fill waiting for a port holds no entry that
-   a walk could use. When none is ready, a walk result of 4 KiB or 64 KiB is
-   picked straight from the walker in its completion cycle c, and never
-   becomes ready in the miss queue. A lone SRAM fill thus reads in c+1,
-   compares in c+2 and writes in c+3 when the ports are free. A lookup
-   addressed in c+4 finds the written way invalid, because the valid flops
-   take the write a cycle after the RAM, and lookups addressed from c+5 on
+   a walk could use. A walk result is never picked in its completion cycle,
+   because the walker's response arrives late in that cycle and the pick
+   drives the release, the fill registers and every channel's clash bit. A
+   lone SRAM fill whose walk completes in c is thus picked in c+1, reads in
+   c+2, compares in c+3 and writes in c+4 when the ports are free. A lookup
+   addressed in c+5 finds the written way invalid, because the valid flops
+   take the write a cycle after the RAM, and lookups addressed from c+6 on
    read it.
 2. Read. The fill asks for one port and reads its set.
 3. Compare. In the next cycle the four ways are compared with the fill's page

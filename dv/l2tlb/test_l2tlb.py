@@ -3413,7 +3413,7 @@ async def flag_window_64k_miss(dut):
 # A lone SRAM fill whose walk completes in c reads in c+1, compares in c+2 and writes in c+3, a
 # cycle later when a lookup of its set waits in a channel in c+3. The valid flops take the write
 # a cycle after the RAM, so a lookup addressed in w+1 finds the written way invalid.
-SRAM_WRITE_AFTER_COMPLETION = 3
+SRAM_WRITE_AFTER_COMPLETION = 4
 SRAM_FIRST_VISIBLE = 2
 # sfence.vma of every address space with V clear: no address, ASID or VMID, so the SRAM array
 # clears its valid bits at once instead of probing or sweeping
