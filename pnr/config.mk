@@ -18,15 +18,10 @@ export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_ROOT)/syn/pgo.sdc
 
 # Corners and margins
-# Repair aims under the capacitance and slew limits by a fifth, because routing
-# adds wire the placement estimate leaves out, and the sign-off report fails on
-# any pin over its limit.
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT = 100
-export CAP_MARGIN = 20
-export SLEW_MARGIN = 20
 
 # Floorplan
 export CORE_UTILIZATION ?= 45
@@ -96,8 +91,12 @@ endif
 # the fence unit stay on the ideal clock. The tree may skew a register by up
 # to a tenth of the period where a data path gains, so that the registers at
 # those ports get their clock earlier or later than the rest.
+# Its repair also aims a fifth under the capacitance and slew limits, because
+# routing adds wire to the macros' read data that placement leaves out.
 ifeq ($(PNR_UNIT),pgo_l2_sram)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -useful_skew 10%
+export CAP_MARGIN = 20
+export SLEW_MARGIN = 20
 endif
 export MACRO_PLACE_HALO = 8 8
 export MACRO_PLACEMENT_TCL = $(pnr_here)/l2tlb_macros.tcl
