@@ -389,6 +389,21 @@ cut_budget [expr {$register_out + $rest_passage}] \
   {to_u_answer_lane_req_i to_u_answer_lane_stale_i to_u_super_search_skip_i to_u_super_search_channel_i} \
   {lane_req_i lane_stale_i search_skip_i search_channel_i}
 
+# The port bit and the L1 slot at the top of each lane's request also form
+# the L2's compare port, so they leave the SRAM side on the L2's own wires
+# and reach the answer stage with no buffer of the rest between, like valid.
+set compare_slot_bits 5
+set lane_inputs {}
+for {set index 0} {[llength [get_ports -quiet "lane_req_i\[$index\]"]] > 0} {incr index} {
+  lappend lane_inputs $index
+}
+set lane_width [expr {[llength $lane_inputs] / 2}]
+foreach index $lane_inputs {
+  if {$index % $lane_width >= $lane_width - $compare_slot_bits} {
+    cut_budget $register_out {} "lane_req_i\[$index\]"
+  }
+}
+
 # Outcomes in the answer cycle
 # Both outcomes leave registers. The answer stage decides the status from
 # their hit bits, and the rest selects the superpage entry ahead of the
