@@ -1107,9 +1107,85 @@ are cut out as ports. A lookup crosses every cut from or into a register.
 The constraints give each cut a share in the same way. A register's output
 counts as valid 2.0 ns after the clock at a part's edge, as at a unit's,
 and the rest gets 0.5 ns for the buffers and routes of a signal that passes
-from one part to another through it. In the first layout of the superpage
-array, 1.5 ns at its edge missed by 0.37 ns, because its clock tree alone
-takes about 1.0 ns to reach the outcome registers.
+from one part to another through it.
+
+A part laid out alone builds a clock tree of its own, and when the parts
+are put together the L2's tree balances theirs against each other. So a
+part times its cut ports against its own clock rather than the ideal one.
+Every cut delay of a part is given relative to the clock pin of one of its
+registers (``-reference_pin``, on the register whose name sorts first), and
+the timer adds the propagated clock arrival at that pin to the delay. The
+arrival is the one of the layout being signed off, at each corner and for
+setup and hold alike, so nothing is assumed and the margin for an assumed
+insertion delay is zero. Take the SRAM side's outcome entry register, which
+sat 1.96 ns behind the part's clock pin on commit 10b70c3. On the ideal
+clock its entry port wanted the data 2.0 ns after the clock edge, which left
+0.04 ns for the register and the route, and the layout missed by 0.689 ns.
+On its own clock the port wants the data 2.0 ns after the reference
+register's clock, as a unit's port does. In the first layout of the
+superpage array the same thing cost 0.37 ns behind about 1.0 ns of tree. The
+rest of the L2 has no registers and no tree, so its side of every cut stays
+on the ideal clock, which cancels out for a signal that only passes through
+it.
+
+The parts' own timing cannot see the skew that the L2's tree would leave
+between two parts, so we bound it and add the bound (and the margin) to the
+uncertainty of every cut whose receiving side is a part, as a later setup
+arrival and an earlier hold arrival at that side. Note that the timer
+already takes the clock's own uncertainty off both sides of a cut, so it is
+the two shares that add up, not the two delays. The driving side's share is
+the time at the cut, and the receiving side's share is what the period
+leaves after its own uncertainty and its input delay. They add up to
+exactly one period less the cut's uncertainty, 12.1 ns into a part and
+12.2 ns into the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - quantity
+     - value
+   * - clock uncertainty, setup and hold
+     - 0.30 ns, 0.10 ns
+   * - margin for a part's insertion delay
+     - 0 ns
+   * - bound on the skew between two parts' trees
+     - 0.10 ns
+   * - uncertainty of a cut into a part, setup and hold
+     - 0.40 ns, 0.20 ns
+   * - earliest change that a driving side keeps at its cut port
+     - 0.20 ns after its own clock
+   * - earliest arrival that a part assumes at its cut port
+     - 0.10 ns after its own clock
+
+For example, an SRAM hit bit is valid 2.0 ns after the SRAM side's clock,
+and the rest, whose share is 10.2 ns, passes it on to the answer stage by
+2.5 ns. The answer stage sees it 2.6 ns after its own clock and keeps
+9.6 ns, so that cut's shares add up to 2.5 + 9.6 = 12.1 ns. The lanes'
+valid bits, and the port bit and L1 slot of each lane's request, reach the
+answer stage straight on the L2's compare port with no buffer of the rest,
+so they keep the register time of 2.0 ns. The parts' bump and
+invalidation inputs come in on the L2's own budgets, like every port of the
+L2 toward another unit, and stay on the ideal clock.
+
+``make pnr-report`` checks the rule on the layouts once every part is laid
+out. It reads every cut port's delays back from the constraints that the
+timer held at sign-off, pairs the two sides of each cut through the map of
+the rest's cut ports, lists each cut's shares in ``build/pnr/cuts.txt`` and
+fails where they do not add up as above. For each part it prints the clock
+insertion delay at both corners, from the earliest to the latest arrival
+over all of its registers, beside the arrival that the timer took at its
+cut ports, and fails where that arrival lies outside the range by more than
+the margin, as it would if a port lost its reference. For the skew we take
+it that the L2's tree balances the parts' reference registers at the slow
+corner, with delay that scales between the corners like the tree of the
+part with the latest reference. A part whose reference arrives at *s* at
+the slow corner and *f* at the fast one is then left at *f* - *k* *s*
+there, where *k* is that latest part's ratio of fast to slow arrival, and
+the spread of these residues over the parts must stay within the bound.
+The report also fails on any maximum slew, capacitance or fanout violation
+at either corner of any routed unit or part, as on a negative slack, and
+keeps the violating pins in the unit's reports.
 
 The results below are at the slow corner unless a corner is named. The
 full-design synthesis and the layouts of the L1s, the epoch unit and the
@@ -1185,9 +1261,11 @@ layout the placer spread logic over the whole channel between
 two macros, and global routing could not bring 1,643 nets out of one
 channel over its 1,245 tracks, so the macro placement now keeps cells out
 of the outer 60% of each channel. The SRAM side's worst miss is on register
-outputs at the part's edge, where the constraints count the launching part's
-whole clock tree against the cut but none of the receiving part's, and the
-superpage array's is on the compare-cycle pick inside the part. Both parts
+outputs at the part's edge, where the constraints of those layouts counted
+the launching part's whole clock tree against the cut but none of the
+receiving part's, and the superpage array's is on the compare-cycle pick
+inside the part. The cuts are now timed against each part's own clock
+(above), and the parts have not been laid out under that rule yet. Both parts
 also miss between two of their own registers, by 0.33 and 0.17 ns, where no
 budget is involved.
 
