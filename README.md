@@ -184,7 +184,11 @@ SRAM macros, the way compare and its outcome registers), the superpage array
 with its outcome registers, the answer stage with the miss queue, and the
 rest with the other three cut out as ports. The SDC gives every port between
 two units, and between two parts of the L2, the budget of its register split
-(the design notes' Clock section explains it).
+(the design notes' Clock section explains it). The cuts between the L2's
+parts are timed against each part's own clock tree, and the report checks
+their budgets once every part is laid out. It also fails on any maximum
+slew, capacitance or fanout violation, at either corner, of any routed unit
+or part. The L2's parts in the table below were laid out before both rules.
 
 | unit | size | setup slow (ns) | hold slow (ns) | setup fast (ns) | hold fast (ns) | cells | area (um2) | macros | commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -240,7 +244,7 @@ through the 256-to-1 read of the valid bits and the way compare to the
 outcome entry register. In all, 1,281 endpoints of that layout miss, and it
 leaves 13 pins over their largest allowed load, 12 of them read-data
 outputs of the macros (up to 0.11 pF where the macro's library allows
-0.06 pF), which `make pnr`'s report does not check. The superpage array
+0.06 pF), which `make pnr`'s report did not check then and now fails on. The superpage array
 missed by 0.369 ns on its first layout (commit 568272c), from its outcome
 register to its entry port under a budget for a part's register output
 that was raised afterwards. On its
