@@ -115,10 +115,11 @@ foreach corner $::env(CORNERS) {
 # Constraints as applied, for the cut budgets between parts
 write_sdc -no_timestamp $::env(REPORTS_DIR)/signoff.sdc
 
-# Clock offset applied at a port timed against a reference pin
-# For one input port of each reference pin, the arrival at the port less its
-# input delay is the clock arrival that the constraints took at that pin, the
-# latest for setup and the earliest for hold.
+# Clock offset applied at ports timed against a reference pin
+# The arrival at an input port less its input delay is the clock arrival
+# that the constraints took at the reference pin, the latest for setup and
+# the earliest for hold. A port bit that synthesis left without a load has
+# no path, so we try the ports in turn.
 proc port_arrival { path_end } {
   return [[[$path_end path] start_path] arrival]
 }
@@ -127,27 +128,30 @@ set stream [open $::env(REPORTS_DIR)/signoff.sdc r]
 set references {}
 foreach line [split [read $stream] "\n"] {
   if { [regexp {^set_input_delay (-?[0-9.]+) .*-(max|min) .*-reference_pin \[get_pins \{([^\}]+)\}\] \[get_ports \{([^\} ]+)} $line -> delay min_max pin port] } {
-    if { ![dict exists $references $pin $min_max] } {
-      dict set references $pin $min_max [list $port $delay]
-    }
+    dict lappend references [list $pin $min_max] [list $port $delay]
   }
 }
 close $stream
-dict for {pin sample} $references {
+set pins [lsort -unique [lmap key [dict keys $references] { lindex $key 0 }]]
+foreach pin $pins {
   foreach corner $::env(CORNERS) {
     foreach min_max {max min} {
-      if { ![dict exists $sample $min_max] } {
-        puts $signoff_file "reference_offset $pin $corner $min_max missing"
-        continue
+      set offset ""
+      if { [dict exists $references [list $pin $min_max]] } {
+        foreach sample [lrange [dict get $references [list $pin $min_max]] 0 99] {
+          lassign $sample port delay
+          set path_end [lindex [find_timing_paths -from [get_ports $port] -corner $corner -path_delay $min_max] 0]
+          if { $path_end != "" } {
+            set offset [format "%.4f %s" [expr { [port_arrival $path_end] * 1e9 - $delay }] $port]
+            break
+          }
+        }
       }
-      lassign [dict get $sample $min_max] port delay
-      set path_end [lindex [find_timing_paths -from [get_ports $port] -corner $corner -path_delay $min_max] 0]
-      if { $path_end == "" } {
+      if { $offset == "" } {
         puts $signoff_file "reference_offset $pin $corner $min_max missing"
-        continue
+      } else {
+        puts $signoff_file "reference_offset $pin $corner $min_max $offset"
       }
-      set offset [expr { [port_arrival $path_end] * 1e9 - $delay }]
-      puts $signoff_file [format "reference_offset %s %s %s %.4f %s" $pin $corner $min_max $offset $port]
     }
   }
 }
