@@ -116,12 +116,21 @@ foreach corner $::env(CORNERS) {
 write_sdc -no_timestamp $::env(REPORTS_DIR)/signoff.sdc
 
 # Clock offset applied at ports timed against a reference pin
-# The arrival at an input port less its input delay is the clock arrival
-# that the constraints took at the reference pin, the latest for setup and
-# the earliest for hold. A port bit that synthesis left without a load has
-# no path, so we try the ports in turn.
-proc port_arrival { path_end } {
-  return [[[$path_end path] start_path] arrival]
+# The time of a port's input external delay in its path report, less the
+# delay, is the clock arrival that the constraints took at the reference
+# pin, the latest for setup and the earliest for hold. The port's own
+# arrival would also hold the delay of its driving cell. A port bit that
+# synthesis left without a load has no path, so we try the ports in turn.
+proc external_arrival { port corner min_max report_file } {
+  report_checks -from [get_ports $port] -corner $corner -path_delay $min_max -format full -digits 4 \
+    > $report_file
+  set stream [open $report_file r]
+  set text [read $stream]
+  close $stream
+  if { [regexp -line {^\s*-?[0-9.]+\s+(-?[0-9.]+) [v^] input external delay$} $text -> time] } {
+    return $time
+  }
+  return ""
 }
 
 set stream [open $::env(REPORTS_DIR)/signoff.sdc r]
@@ -137,12 +146,13 @@ foreach pin $pins {
   foreach corner $::env(CORNERS) {
     foreach min_max {max min} {
       set offset ""
+      set report_file $::env(REPORTS_DIR)/signoff_reference_${corner}_${min_max}.rpt
       if { [dict exists $references [list $pin $min_max]] } {
         foreach sample [lrange [dict get $references [list $pin $min_max]] 0 99] {
           lassign $sample port delay
-          set path_end [lindex [find_timing_paths -from [get_ports $port] -corner $corner -path_delay $min_max] 0]
-          if { $path_end != "" } {
-            set offset [format "%.4f %s" [expr { [port_arrival $path_end] * 1e9 - $delay }] $port]
+          set time [external_arrival $port $corner $min_max $report_file]
+          if { $time != "" } {
+            set offset [format "%.4f %s" [expr { $time - $delay }] $port]
             break
           }
         }
