@@ -1174,9 +1174,10 @@ timer held at sign-off, pairs the two sides of each cut through the map of
 the rest's cut ports, lists each cut's shares in ``build/pnr/cuts.txt`` and
 fails where they do not add up as above. For each part it prints the clock
 insertion delay at both corners, from the earliest to the latest arrival
-over all of its registers, beside the arrival that the timer took at its
-cut ports, and fails where that arrival lies outside the range by more than
-the margin, as it would if a port lost its reference. For the skew we take
+at the clock pins of all its registers and macros, beside the arrival that
+the timer took at its cut ports, and fails where that arrival lies outside
+the range by more than the margin, as it would if a port lost its
+reference. For the skew we take
 it that the L2's tree balances the parts' reference registers at the slow
 corner, with delay that scales between the corners like the tree of the
 part with the latest reference. A part whose reference arrives at *s* at
