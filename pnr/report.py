@@ -286,7 +286,7 @@ def check_insertion(unit, figures, margin):
     for reference in sorted(references):
         for corner in CORNERS:
             early, late = figures[("clock_latency", corner)]
-            line = f"  {unit} {corner}: registers' insertion delay {early:.3f} to {late:.3f} ns"
+            line = f"  {unit} {corner}: insertion delay {early:.3f} to {late:.3f} ns"
             for min_max in ("max", "min"):
                 offset = offsets.get((reference, corner, min_max))
                 if offset is None:
@@ -375,8 +375,8 @@ def main():
                 problems.append(f"{rest}: not every part has a layout result, so its cuts are not checked")
                 continue
             problems += check_cuts(rest, rows, carve, margin, skew_bound, listing)
-            print(f"clock insertion delay of the parts of {rest}, over all registers, beside the offset taken at "
-                  f"their cut ports (margin {margin:.3f} ns)")
+            print(f"clock insertion delay of the parts of {rest}, over the clock pins of their registers and macros, "
+                  f"beside the offset taken at their cut ports (margin {margin:.3f} ns)")
             taken = {}
             for part in parts:
                 found, taken[part] = check_insertion(part, rows[part], margin)
