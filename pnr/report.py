@@ -74,7 +74,7 @@ def count_violations(path):
 DELAY_LINE = re.compile(
     r"^set_(input|output)_delay (-?[0-9.]+) -clock \[get_clocks \{(\S+)\}\]( -rise| -fall)? -(min|max)"
     r" -add_delay(?: -reference_pin \[get_pins \{([^}]+)\}\])? \[get_ports \{([^}]+)\}\]$")
-PERIOD_LINE = re.compile(r"^create_clock -name (\S+) -period ([0-9.]+) ")
+PERIOD_LINE = re.compile(r"^create_clock -name (\S+) -period ([0-9.]+) \[get_ports \{([^}]+)\}\]")
 UNCERTAINTY_LINE = re.compile(r"^set_clock_uncertainty -(setup|hold) ([0-9.]+) (?:\[get_clocks \{)?([^ }\]]+)")
 
 
@@ -82,7 +82,7 @@ def read_applied_constraints(path):
     if not path.is_file():
         raise ReportError(f"{path} is missing")
     text = path.read_text().replace("\\\n", " ")
-    applied = {"delays": {}, "period": None, "setup": None, "hold": None}
+    applied = {"delays": {}, "period": None, "setup": None, "hold": None, "clock_port": None}
     for number, line in enumerate(text.splitlines(), 1):
         line = " ".join(line.split())
         if line.startswith(("set_input_delay", "set_output_delay")):
@@ -103,6 +103,7 @@ def read_applied_constraints(path):
             if not match or applied["period"] is not None:
                 raise ReportError(f"{path}:{number}: clock not understood: {line!r}")
             applied["period"] = float(match.group(2))
+            applied["clock_port"] = match.group(3)
         elif line.startswith("set_clock_uncertainty"):
             match = UNCERTAINTY_LINE.match(line)
             if not match:
@@ -166,7 +167,7 @@ def port_bits(delays, pin, width):
     return [f"{pin}[{bit}]" for bit in range(width - 1, -1, -1)]
 
 
-def cut_pairs(rest, rows, carve):
+def cut_pairs(rest, rows, carve, problems):
     """Driving and receiving port of every net that crosses between two pieces of a unit laid out in parts."""
     nets = {}
     for instance in carve["instances"]:
@@ -177,6 +178,8 @@ def cut_pairs(rest, rows, carve):
         for pin, wires in instance["pins"].items():
             for port, wire in zip(port_bits(delays, pin, len(wires)), wires):
                 if port not in delays:
+                    if pin != rows[part]["applied"]["clock_port"]:
+                        problems.append(f"{rest}: {part} {port} has no delay in its layout's constraints")
                     continue
                 sides = nets.setdefault(wire, {"drivers": [], "receivers": []})
                 role = "drivers" if delays[port]["direction"] == "output" else "receivers"
@@ -202,7 +205,7 @@ def check_cuts(rest, rows, carve, margin, skew_bound, listing):
     problems = []
     groups = {}
     extra = margin + skew_bound
-    for (driver_unit, driver), (receiver_unit, receiver), through_rest in cut_pairs(rest, rows, carve):
+    for (driver_unit, driver), (receiver_unit, receiver), through_rest in cut_pairs(rest, rows, carve, problems):
         driving = rows[driver_unit]["applied"]
         receiving = rows[receiver_unit]["applied"]
         out_delays = driving["delays"][driver]
