@@ -85,9 +85,9 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Clock insertion delay over every register, at each corner
+# Clock insertion delay over every register and macro clock pin, at each corner
 # The latency report gives the earliest and the latest arrival of the rising
-# edge at a register clock pin. A unit without registers has no such line.
+# edge at such a pin. A unit without registers has no such line.
 set registers [llength [all_registers -clock_pins]]
 puts $signoff_file "registers $registers"
 foreach corner $::env(CORNERS) {
