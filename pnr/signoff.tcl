@@ -85,9 +85,9 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Clock insertion delay over every register, at each corner
+# Clock insertion delay over every register and macro clock pin, at each corner
 # The latency report gives the earliest and the latest arrival of the rising
-# edge at a register clock pin. A unit without registers has no such line.
+# edge at such a pin. A unit without registers has no such line.
 set registers [llength [all_registers -clock_pins]]
 puts $signoff_file "registers $registers"
 foreach corner $::env(CORNERS) {
@@ -115,39 +115,53 @@ foreach corner $::env(CORNERS) {
 # Constraints as applied, for the cut budgets between parts
 write_sdc -no_timestamp $::env(REPORTS_DIR)/signoff.sdc
 
-# Clock offset applied at a port timed against a reference pin
-# For one input port of each reference pin, the arrival at the port less its
-# input delay is the clock arrival that the constraints took at that pin, the
-# latest for setup and the earliest for hold.
-proc port_arrival { path_end } {
-  return [[[$path_end path] start_path] arrival]
+# Clock offset applied at ports timed against a reference pin
+# The time of a port's input external delay in its path report, less the
+# delay, is the clock arrival that the constraints took at the reference
+# pin, the latest for setup and the earliest for hold. The port's own
+# arrival would also hold the delay of its driving cell. A port bit that
+# synthesis left without a load has no path, so we try the ports in turn.
+proc external_arrival { port corner min_max report_file } {
+  report_checks -from [get_ports $port] -corner $corner -path_delay $min_max -format full -digits 4 \
+    > $report_file
+  set stream [open $report_file r]
+  set text [read $stream]
+  close $stream
+  if { [regexp -line {^\s*-?[0-9.]+\s+(-?[0-9.]+) [v^] input external delay$} $text -> time] } {
+    return $time
+  }
+  return ""
 }
 
 set stream [open $::env(REPORTS_DIR)/signoff.sdc r]
 set references {}
 foreach line [split [read $stream] "\n"] {
   if { [regexp {^set_input_delay (-?[0-9.]+) .*-(max|min) .*-reference_pin \[get_pins \{([^\}]+)\}\] \[get_ports \{([^\} ]+)} $line -> delay min_max pin port] } {
-    if { ![dict exists $references $pin $min_max] } {
-      dict set references $pin $min_max [list $port $delay]
-    }
+    dict lappend references [list $pin $min_max] [list $port $delay]
   }
 }
 close $stream
-dict for {pin sample} $references {
+set pins [lsort -unique [lmap key [dict keys $references] { lindex $key 0 }]]
+foreach pin $pins {
   foreach corner $::env(CORNERS) {
     foreach min_max {max min} {
-      if { ![dict exists $sample $min_max] } {
-        puts $signoff_file "reference_offset $pin $corner $min_max missing"
-        continue
+      set offset ""
+      set report_file $::env(REPORTS_DIR)/signoff_reference_${corner}_${min_max}.rpt
+      if { [dict exists $references [list $pin $min_max]] } {
+        foreach sample [lrange [dict get $references [list $pin $min_max]] 0 99] {
+          lassign $sample port delay
+          set time [external_arrival $port $corner $min_max $report_file]
+          if { $time != "" } {
+            set offset [format "%.4f %s" [expr { $time - $delay }] $port]
+            break
+          }
+        }
       }
-      lassign [dict get $sample $min_max] port delay
-      set path_end [lindex [find_timing_paths -from [get_ports $port] -corner $corner -path_delay $min_max] 0]
-      if { $path_end == "" } {
+      if { $offset == "" } {
         puts $signoff_file "reference_offset $pin $corner $min_max missing"
-        continue
+      } else {
+        puts $signoff_file "reference_offset $pin $corner $min_max $offset"
       }
-      set offset [expr { [port_arrival $path_end] * 1e9 - $delay }]
-      puts $signoff_file [format "reference_offset %s %s %s %.4f %s" $pin $corner $min_max $offset $port]
     }
   }
 }
