@@ -3532,7 +3532,7 @@ async def replaced_way(h, pages, ctx):
 @cocotb.test()
 async def fill_and_lookup_same_set(dut):
     """An SRAM fill whose walk completes in c meets one lookup of its set on the other port,
-    addressed in one of c+1 to c+5, so that the write comes two or one cycles after the address
+    addressed in one of c+2 to c+6, so that the write comes two or one cycles after the address
     cycle, is held out of it by the waiting lookup, or comes one or two cycles before it. The fill
     either rewrites a remapped page in its own way or replaces another page of a full set, and
     owner and key change with it. A lookup of the old translation hits it, with its own owner and
@@ -3562,7 +3562,7 @@ async def fill_and_lookup_same_set(dut):
     reached = set()
     for case, watched in (("remapped", "page"), ("replaced", "old page"), ("replaced", "new page")):
         for channel in (0, 2):
-            for offset in range(1, 6):
+            for offset in range(2, 7):
                 set_small, pages = next_set()
                 h.tables.fault_all = False
                 await fill_full_set(h, pages, 7)
