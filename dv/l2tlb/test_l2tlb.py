@@ -3272,14 +3272,14 @@ async def offer_plan(h, plan, stop):
 
 @cocotb.test()
 async def flag_window_64k_miss(dut):
-    """A 64 KiB fill of page P into set S is picked in its walk's completion cycle c and written in c+3,
-    while a lookup of another 4 KiB page of P, taken at the end of c+1 with the flag of S clear, waits in
-    its channel behind force-walk lookups that take both lanes and no port. It is addressed in c+4, the
-    cycle after the write, which a lookup of P that probes S shows by hitting in c+5. The written way
-    reads as invalid in c+4, so the waiting lookup misses and walks, a lookup of P taken after c+1 and
-    addressed in c+5 hits, no lookup returns a wrong entry, and afterwards the set holds exactly one
-    entry of P. The channel holds the waiting lookup no later than c+4, so no lookup with a clear flag
-    is addressed two or more cycles after the write here."""
+    """A 64 KiB fill of page P into set S, whose walk completes in c, is picked in c+1 and written in
+    c+4, while a lookup of another 4 KiB page of P, taken at the end of c+2 with the flag of S clear,
+    waits in its channel behind force-walk lookups that take both lanes and no port. It is addressed in
+    c+5, the cycle after the write, which a lookup of P that probes S shows by hitting in c+6. The
+    written way reads as invalid in c+5, so the waiting lookup misses and walks, a lookup of P taken
+    after c+2 and addressed in c+6 hits, no lookup returns a wrong entry, and afterwards the set holds
+    exactly one entry of P. The channel holds the waiting lookup no later than c+5, so no lookup with a
+    clear flag is addressed two or more cycles after the write here."""
     h = Harness(dut, 313)
     await h.reset()
     h.tables.fault_share = 0.0
@@ -3320,7 +3320,7 @@ async def flag_window_64k_miss(dut):
         await h.run(10)
 
         # A lone miss of P on the waiting lookup's channel leaves the grant's pointer at the next one.
-        # Its walk completes in c with no other fill about, so the fill is picked in c.
+        # Its walk completes in c with no other fill about, so the fill is picked in c+1.
         h.walk_delay = (1000, 1000)
         first_slot = slots_for(h, [channel])[0]
         h.request(first_slot.dtlb, first_slot.index, first, ctx, channel=channel)
@@ -3331,20 +3331,20 @@ async def flag_window_64k_miss(dut):
         h.tables.force_owner(ctx, base, new_owner)
         h.walk_delay = (60, 60)
 
-        # Force-walk pairs on the other channels, granted in c+1 and c+3, pass the ahead lookup over in
-        # c+1 and the waiting one in c+3, and leave both ports to the fill
+        # Force-walk pairs on the other channels, granted in c+2 and c+4, pass the ahead lookup over in
+        # c+2 and the waiting one in c+4, and leave both ports to the fill's read and write
         slots = slots_for(h, [channel, channel, next_channel, last_channel, next_channel, last_channel,
                               next_channel, last_channel])
-        plan = {completion: [(slots[0], ahead[number % len(ahead)], ctx, False, channel),
-                             (slots[2], forced[0], ctx, True, next_channel),
-                             (slots[3], forced[1], ctx, True, last_channel)],
-                completion + 1: [(slots[1], waiting, ctx, False, channel)],
-                completion + 2: [(slots[4], forced[2], ctx, True, next_channel),
+        plan = {completion + 1: [(slots[0], ahead[number % len(ahead)], ctx, False, channel),
+                                 (slots[2], forced[0], ctx, True, next_channel),
+                                 (slots[3], forced[1], ctx, True, last_channel)],
+                completion + 2: [(slots[1], waiting, ctx, False, channel)],
+                completion + 3: [(slots[4], forced[2], ctx, True, next_channel),
                                  (slots[5], forced[3], ctx, True, last_channel)],
-                completion + 4: [(slots[6], direct, ctx, False, next_channel),
+                completion + 5: [(slots[6], direct, ctx, False, next_channel),
                                  (slots[7], late, ctx, False, last_channel)]}
         mark = len(h.trace)
-        await offer_plan(h, plan, completion + 12)
+        await offer_plan(h, plan, completion + 13)
         await h.settle()
         items = h.trace[mark:]
         lookups = {}
@@ -3356,18 +3356,18 @@ async def flag_window_64k_miss(dut):
                        for name, item in lookups.items())
         dut._log.info("%s: completion in %d, (taken/addressed from c, answer) %s", label, completion, row)
 
-        # The waiting lookup read a clear flag, because the fill was picked in c or later and sets it
+        # The waiting lookup read a clear flag, because the fill was picked in c+1 or later and sets it
         # from two cycles after its pick. The write comes three cycles after the pick at the earliest,
         # and a lookup that probes S hits from two cycles after the write, so a hit of the direct page
-        # addressed in c+5 puts the write in c+3, the cycle before the waiting lookup's address cycle.
+        # addressed in c+6 puts the write in c+4, the cycle before the waiting lookup's address cycle.
         lookup = lookups["waiting"]
         witness = lookups["direct"]
-        assert lookup.taken == completion + 1, \
+        assert lookup.taken == completion + 2, \
             f"{label}: the waiting lookup was taken in c{lookup.taken - completion:+d}"
-        assert lookups["late"].taken >= completion + 2, f"{label}: the late lookup was taken before c+2"
+        assert lookups["late"].taken >= completion + 3, f"{label}: the late lookup was taken before c+3"
         assert lookup.kind in ("hit", "queued"), f"{label}: the waiting lookup answered {lookup.kind}"
         outcomes.append(lookup.kind)
-        if witness.kind == "hit" and witness.grant == lookup.grant + 1 == completion + 5:
+        if witness.kind == "hit" and witness.grant == lookup.grant + 1 == completion + 6:
             reached.append((set_large, lookup.grant - completion, lookup.kind))
             assert lookup.kind == "queued", \
                 f"{label}: the waiting lookup hit in the cycle after the write, when the written way reads as invalid"
