@@ -3140,12 +3140,14 @@ async def hold_in_window(dut):
         await h.run(10)
         streams = Streams(h)
         if background == "fill":
-            # A walk of a new page completes in b and its fill asks for a port from b+1, while the load
-            # channel's two-probe lookups take both ports up to the miss cycle and the trio's after it
+            # A walk of a new page completes in b-1, its fill is picked in b and asks for a port from
+            # b+1, while the load channel's two-probe lookups take both ports up to the miss cycle and
+            # the trio's after it
             vpn, _ = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
-            base = await complete_at(h, vpn, ctx, 4)
+            completion = await complete_at(h, vpn, ctx, 4)
+            base = completion + 1
             mark = len(h.trace)
-            streams.add(1, streamed, base - 4, base + SWEEP_WATCH)
+            streams.add(1, streamed, completion - 4, base + SWEEP_WATCH)
         else:
             # The sweep's steps wait behind the same lookups, so hold cycles recur. A hold shows on the
             # ports as a cycle in which the waiting two-probe lookup is not granted, and the counter
