@@ -3412,9 +3412,9 @@ async def flag_window_64k_miss(dut):
 
 # Lookup-cycle cases: clears, resets and fills that meet a lookup of the same set or entry, with
 # its address cycle in a, its compare cycle in a+1 and its answer cycle in a+2
-# A lone SRAM fill whose walk completes in c reads in c+1, compares in c+2 and writes in c+3, a
-# cycle later when a lookup of its set waits in a channel in c+3. The valid flops take the write
-# a cycle after the RAM, so a lookup addressed in w+1 finds the written way invalid.
+# A lone SRAM fill whose walk completes in c is picked in c+1, reads in c+2, compares in c+3 and
+# writes in c+4, a cycle later when a lookup of its set waits in a channel in c+4. The valid flops
+# take the write a cycle after the RAM, so a lookup addressed in w+1 finds the written way invalid.
 SRAM_WRITE_AFTER_COMPLETION = 4
 SRAM_FIRST_VISIBLE = 2
 # sfence.vma of every address space with V clear: no address, ASID or VMID, so the SRAM array
@@ -3457,8 +3457,8 @@ def expect_entry(problems, label, item, kind, entry=None):
 @cocotb.test()
 async def sram_fill_visibility(dut):
     """A lone SRAM fill of a 4 KiB or 64 KiB page whose walk completes in c, with one lookup of
-    the page addressed in one of c+1 to c+7, on channel 0 or 2. The fill writes in c+3, or in c+4
-    when the lookup waits in its channel in c+3. Every lookup addressed up to the cycle after the
+    the page addressed in one of c+1 to c+7, on channel 0 or 2. The fill writes in c+4, or in c+5
+    when the lookup waits in its channel in c+4. Every lookup addressed up to the cycle after the
     write misses, the written way being invalid in that cycle, and every later one hits the
     filled entry."""
     h = Harness(dut, 331)
@@ -3847,7 +3847,7 @@ async def lookup_first_cycle_after_reset(dut):
     late, _ = plan_page(h, rng, ctx, PageSize.SIZE_4K, False, used)
     completion = await complete_at(h, late, ctx, 3)
 
-    # The fill's read in c+1 and compare in c+2, and the reset from c+2
+    # The fill's pick in c+1 and read in c+2, and the reset from c+2
     streams = Streams(h)
     for channel in range(3):
         streams.add(channel, pages[channel::3] or pages, completion - 3, completion + 2)
