@@ -3590,10 +3590,10 @@ L2_WATCHED = ("l2_tlb_compare_valid", "l2_tlb_compare", "l2_tlb_lookup_valid", "
               "ptw_l2_walk_resp")
 L2_LANES = 2
 MB1 = 1 << 20
-# A lone SRAM fill whose walk completes in c writes in c+3, a cycle later when a lookup of its set
-# waits in a channel in c+3, and its way reads as valid from w+2. A superpage fill is picked in
-# c+1 and written in c+4, so a lookup addressed in c+4 is the first to see it.
-SRAM_WRITE_AFTER_COMPLETION = 3
+# A lone SRAM fill whose walk completes in c is picked in c+1 and writes in c+4, a cycle later when a
+# lookup of its set waits in a channel in c+4, and its way reads as valid from w+2. A superpage fill
+# is picked in c+1 and written in c+4, so a lookup addressed in c+4 is the first to see it.
+SRAM_WRITE_AFTER_COMPLETION = 4
 SRAM_FIRST_VISIBLE = 2
 SUPER_WRITE_AFTER_COMPLETION = 4
 
@@ -3812,8 +3812,8 @@ async def lc3_fill_lookup_same_set(dut):
     # One SRAM set holds four pages of enclave 7, loaded through the data TLB, and a load of a
     # fifth page of the set, enclave 5's and shared with enclave 7, walks and fills it over the
     # way that the set's replacement picks. A fetch, which misses in the instruction TLB, looks
-    # up the replaced page or the new one in one of the five cycles after the walk's completion
-    # c, so that the fill's write falls two or one cycles after the lookup's address cycle, is
+    # up the replaced page or the new one in one of the cycles c+2 to c+6 after the walk's
+    # completion c, so that the fill's write falls two or one cycles after the lookup's address cycle, is
     # held out of it by the waiting lookup, or falls one or two cycles before it. The replaced
     # page hits with enclave 7's owner and key while the write comes after its address cycle and
     # misses after it. The new page hits from two cycles after the write, and its fetch is then
@@ -3857,7 +3857,7 @@ async def lc3_fill_lookup_same_set(dut):
     number = 1
     for watched in ("replaced page", "new page"):
         for _ in range(10):
-            missing = [offset for offset in range(1, 6) if (watched, offset) not in seen]
+            missing = [offset for offset in range(2, 7) if (watched, offset) not in seen]
             if not missing:
                 break
             offset = missing[0]
@@ -3898,7 +3898,7 @@ async def lc3_fill_lookup_same_set(dut):
             if others != [L2Status.HIT] * 3:
                 problems.append(f"{label}: the set's other pages answered {others} after the fill")
             dut._log.info("%s: %s on lane %d, %s", label, status.name, lane, fetch.describe())
-    wanted = {(watched, offset) for watched in ("replaced page", "new page") for offset in range(1, 6)}
+    wanted = {(watched, offset) for watched in ("replaced page", "new page") for offset in range(2, 7)}
     if not wanted <= seen:
         problems.append(f"(page, address cycle from c) never reached: {sorted(wanted - seen)}")
     require(env, not problems, "; ".join(problems))
