@@ -931,6 +931,11 @@ class SuperTraffic(Traffic):
     async def pin(self, node):
         """Keep the instance in its space, and let CSR writes already queued land."""
         self.pinned.add(node)
+        # The traffic loop can mark the instance for a switch after the event picked it and
+        # before this runs, and the switch then waits for empty port queues. Wait for it, or
+        # the event would confirm its pages in the space that the switch leaves.
+        while node in self.switching:
+            await self.bench.cycles(1)
         await self.bench.cycles(8)
         return self.current[node]
 
