@@ -619,10 +619,18 @@ async def superpage_remap_seed_b(dut):
 
 MIXED_EVENTS = {"swap": 0.4, "move": 0.2, "hand_off": 0.4}
 
+# Cycles that take a superpage and a small page from the L2 together come almost only between
+# host shootdowns, since each one clears every host-owned entry at all four instances, so their
+# count swings widely with the seed and with any change of timing that reshuffles the events.
+# A run of 9,000 cycles left seed_b with 15 such cycles once the L2's four-step superpage fill
+# had reshuffled its events, and four of eight other seeds with its memory settings below 20.
+# With 13,500 cycles every one of the nine reached at least 24.
+MIXED_CYCLES = 13500
+
 
 async def superpage_mixed_sizes(dut, seed, settings, aligned=0.7):
     env, traffic = await superpage_traffic(dut, seed, "superpage_mixed_sizes", settings, "mixed",
-                                           9000, events=MIXED_EVENTS, unchecked=(),
+                                           MIXED_CYCLES, events=MIXED_EVENTS, unchecked=(),
                                            spaces_per_node=2, rate=0.4, aligned=aligned,
                                            gap=(2500, 3500))
     small = traffic.answers(PageSize.SIZE_4K, "l2") + traffic.answers(PageSize.SIZE_64K, "l2")
