@@ -1329,11 +1329,11 @@ at either corner of any routed unit or part, as on a negative slack, and
 keeps the violating pins in the unit's reports.
 
 The results below are at the slow corner unless a corner is named. The
-full-design synthesis and the layouts of the L1s, the epoch unit and the
-SRAM side ran on commit 10b70c3. The other parts of the L2 were laid out on
-the commits named, whose RTL of those parts is the same as on 10b70c3. A
-part that missed in its first layout was laid out again after the fix that
-the table gives, and the figure of the later layout is the one listed.
+units outside the L2 were laid out on commit ffa12f2, the L2's parts on
+3b3400b and 4b26292, and the full design was synthesized on the RTL of
+633ae69. The RTL of each unit or part is the current one, and so are its
+layout settings and port budgets. A part that missed in an earlier layout
+names the fix that the later one took.
 
 .. list-table::
    :header-rows: 1
@@ -1343,11 +1343,12 @@ the table gives, and the figure of the later layout is the one listed.
      - figure
      - worst path
    * - ``make synth``, full design
-     - layout estimate met with 0.000 ns to spare, -3.704 ns before repair
-     - in the estimate, from the L2 array's touched-set register to its
-       pseudo-LRU bits. Before repair, from the SRAM side's background wait
-       counter through the lookup grant to the macros' address pins.
-   * - ``make pnr-pgo_itlb``, layout size, 10b70c3
+     - layout estimate missed by 0.006 ns, -4.443 ns before repair
+     - in the estimate, the data TLB's offer of a new miss from the core's
+       load request into an L2 channel register. Before repair, from the
+       SRAM fill's state register through the lookup grant to the macros'
+       address pins.
+   * - ``make pnr-pgo_itlb``, layout size
      - +0.554 ns setup, +0.429 ns hold, +1.430 and +0.191 ns at the fast
        corner
      - an entry bit of the L2 answer (3.5 ns) through the fill's match with
@@ -1355,75 +1356,71 @@ the table gives, and the figure of the later layout is the one listed.
        earlier constraints, with the answer's entry budgeted with its
        status at 6.0 ns, missed by 0.512 ns on the entry's compare with the
        core request on the way to the offer of a new miss.
-   * - ``make pnr-pgo_dtlb``, layout size, 10b70c3
+   * - ``make pnr-pgo_dtlb``, layout size
      - +0.233 ns setup, +0.481 ns hold, +1.360 and +0.173 ns at the fast
        corner
      - the L2 answer's status (5.5 ns) through the slot logic to the offer
        of a new miss (8.0 ns)
-   * - ``make pnr-pgo_epoch``, 10b70c3
+   * - ``make pnr-pgo_epoch``
      - +0.485 ns setup, +0.486 ns hold, +1.448 and +0.185 ns at the fast
        corner
      - the tag of a counted L1 response (2.5 ns) through the late-count
        term to a drained flag of the ring node (5.0 ns)
-   * - ``make pnr-pgo_l2_answer``, dd4c8bf
-     - +0.188 ns setup, +0.415 ns hold, +0.965 and +0.191 ns at the fast
+   * - ``make pnr-pgo_l2_answer``
+     - +0.219 ns setup, +0.420 ns hold, +1.352 and +0.170 ns at the fast
        corner
-     - the miss queue's pointer to the walk request. The answer status met
-       its 5.0 ns.
-   * - ``make pnr-pgo_l2tlb_rest``, 0328d95
-     - +0.047 ns setup, +0.044 ns hold, +0.302 and +0.018 ns at the fast
+     - the miss queue's pointer to the walk request. The answer status
+       meets its 5.0 ns.
+   * - ``make pnr-pgo_l2tlb_rest``
+     - +0.077 ns setup, +0.044 ns hold, +0.324 and +0.018 ns at the fast
        corner
-     - a superpage hit bit passed on to the answer stage. The first layout,
-       with the answer's entry at 3.0 ns, missed by 0.158 ns on the
+     - a superpage fill's release passed on to the answer stage. An earlier
+       layout, with the answer's entry at 3.0 ns, missed by 0.158 ns on the
        superpage hit's fan-out to the select of every entry bit.
-   * - ``make pnr-pgo_l2_sram``, 10b70c3
-     - -0.689 ns setup, +0.314 ns hold, +0.788 and +0.128 ns at the fast
+   * - ``make pnr-pgo_l2_sram``
+     - -0.064 ns setup, +0.416 ns hold, +1.099 and +0.133 ns at the fast
+       corner, 4 slew and 1 capacitance violations
+     - the L1's offer (8.0 ns on the ideal clock) through seven hold
+       buffers and the compare with the fill's set to a channel's clash
+       bit. No path between the part's own registers, into a macro or at a
+       cut misses. The first layout of this RTL missed by 0.947 ns, from the
+       walker's response through the fill pick into the fill's entry
+       register, before the fill was taken from the miss queue only, and by
+       0.80 ns at the ready port, before ready became a register of its own
+       and the tree could skew registers.
+   * - ``make pnr-pgo_l2_super``
+     - +0.626 ns setup, +0.444 ns hold, +1.410 and +0.094 ns at the fast
        corner
-     - an outcome entry register to the part's entry port (2.0 ns), behind
-       1.96 ns of clock tree on the 3000 um die, and the other register
-       outputs of the part. Between registers, -0.33 ns from the array's
-       read set register through the valid-bit read and the way compare to
-       the outcome entry register. The first layout did not route (below),
-       and the second (0e4fcba) missed by 0.445 ns at the ready port.
-   * - ``make pnr-pgo_l2_super``, e594eca
-     - -0.183 ns setup, +0.578 ns hold, +1.235 and +0.178 ns at the fast
-       corner
-     - the lane's channel select (an input of the part) through the pick of
-       that channel's match vector to the outcome register. Between
-       registers, -0.17 ns from the fill entry register through the
-       same-page compare to the fill index register. The first layout
-       (568272c) missed by 0.369 ns from an outcome register to the part's
-       edge, which its first constraints wanted at 1.5 ns, behind 0.98 ns
-       of clock tree.
+     - an outcome entry register to the part's entry port, timed against
+       the part's own clock. Before the picks were registered it missed by
+       0.183 ns on the compare cycle's pick.
 
 Every layout routed with no unrouted net and no router DRC violation, and
-each routed netlist was proved equal to its RTL. In the SRAM side's first
-layout the placer spread logic over the whole channel between
-two macros, and global routing could not bring 1,643 nets out of one
-channel over its 1,245 tracks, so the macro placement now keeps cells out
-of the outer 60% of each channel. The SRAM side's worst miss is on register
-outputs at the part's edge, where the constraints of those layouts counted
-the launching part's whole clock tree against the cut but none of the
-receiving part's, and the superpage array's is on the compare-cycle pick
-inside the part. The cuts are now timed against each part's own clock
-(above), and the parts have not been laid out under that rule yet. Both parts
-also miss between two of their own registers, by 0.33 and 0.17 ns, where no
-budget is involved.
+each routed netlist was proved equal to its RTL. In an early layout of the
+SRAM side the placer spread logic over the whole channel between two
+macros, and global routing could not bring 1,643 nets out of one channel
+over its 1,245 tracks, so the macro placement keeps cells out of the outer
+60% of each channel.
 
-Before repair, the full design's worst path (-3.704 ns) ends at the macros'
-address pins, and its last gate drives 19 loads unbuffered in 3.0 ns. The
-worst register input of each unit is in the L2 (-2.247 ns, the array's read
-set register from the background wait counter), the instruction TLB
-(-1.696 ns, a response register from the slot state), the epoch unit
-(-1.681 ns, the outstanding total from the bump select), the data TLB
-(-1.274 ns, a response register from the fence sequencer's head register),
-the walkers (-0.267 ns, a walk-cache answer from its lookup register), the
-log writer (-0.043 ns, its write register from its head pointer) and, with
-positive slack, the ownership checker, the ring node, the register block
-and the AXI manager. The ring node, AXI manager, register block, log writer,
-ownership checker and walkers were laid out on commit 403fb19 and after
-(see the README). Their RTL has not changed since, and the later changes
-to the constraints only give the ring node more time on the drained flags.
+The SRAM side's tree is the deepest of any part, 0.7 to 2.0 ns at the slow
+corner over 17,500 registers, and its ports toward the L1s, the walkers
+and the fence unit keep their budgets on the ideal clock. Every input from
+those ports may change 0.2 ns after the ideal edge, so it needs about 1 ns
+of hold buffers at the fast corner before a register that the tree clocks
+1 ns late, and those buffers take over 2 ns at the slow corner. That is
+what is left of the part's miss, on the inputs that arrive latest (the
+L1's offer at 8.0 ns). The cut ports of the parts no longer miss, since
+each part times them against its own clock.
+
+Before repair, the full design's worst path (-4.443 ns) ends at the
+macros' address pins. The worst register input of each unit is in the L2
+(-2.094 ns, a channel's clash bit from the data TLB's array), the data TLB
+(-1.364 ns, a miss slot's state from its array), the epoch unit
+(-1.055 ns, its accept register from the bump select), the instruction
+TLB (-0.854 ns, a victim register from the answer stage's request), the
+walkers (-0.779 ns, a walk-cache answer from its lookup register) and,
+with positive slack, the ownership checker, the ring node, the register
+block, the AXI manager and the log writer.
 
 Constant registers
 ~~~~~~~~~~~~~~~~~~

@@ -34,8 +34,10 @@ owner enclave's epoch, and joins the other instances in a shootdown ring.
 ```
 
 No release has been made. `make pnr` still misses the 80 MHz clock at the slow
-corner on two parts of the L2 TLB (see the clock rows of Results and the
-known issues), and a release needs every unit laid out without negative slack.
+corner on one part of the L2 TLB, its SRAM side, by 0.064 ns, and that layout
+leaves four pins over their slew limit and one over its capacitance limit
+(see the clock rows of Results and the known issues). A release needs every
+unit laid out without negative slack and without such a violation.
 
 ## Features
 
@@ -151,8 +153,8 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles, also with walks running, with ownership checks in progress on every instance, in the L2-5 case with another enclave parked at its wrap, and for translations loaded into a response register in the bump cycle | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target, l2_5_check_across_shootdown, progress: shootdown_targets_with_walks, parked_wrap_lets_others_pass, top: rt4_shootdown_waits_for_loaded_translation) |
 | Walks while two monitors hand host pages out, nine mode pairs on four nodes | every walk finishes, none restarted | all finish, none restarted; worst walk 2,522 and 10,837 cycles, worst bump wait 105 and 413, worst DONE 118 and 436, at 40 and 200 cycles of memory latency | `make test` (progress: handout_storm_latency40, handout_storm_latency200) |
 | Walks under fences of other contexts every 50 cycles | none restarted | none restarted, worst walk 1,356 cycles, worst fence 132 cycles | `make test` (progress: other_context_fences) |
-| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack | every unit and part met at both corners (table below) but two parts of the L2 TLB at the slow corner: its SRAM side by 0.689 ns on commit 10b70c3, on a register output at the part's edge, and by 0.33 ns between two of its own registers, and its superpage array by 0.183 ns (e594eca, whose RTL of that part equals 10b70c3's), on the pick of a lane's match vector (see known issues) | `make pnr`, `make pnr-UNIT` |
-| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.000 ns to spare, on a path from the L2 array's touched-set register to its pseudo-LRU bits; worst slack before repair -3.704 ns, from the SRAM side's background wait counter through the lookup grant to the macros' address pins, on commit 10b70c3 | `make synth` |
+| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack, no slew, capacitance or fanout violation | every unit and part met at both corners with no such violation (table below) but the L2 TLB's SRAM side, which misses by 0.064 ns at the slow corner on its second layout of the current RTL, from the L1's offer through hold buffers and the fill's set compare to a channel's clash bit, and leaves 4 slew and 1 capacitance violations (see known issues) | `make pnr`, `make pnr-UNIT` |
+| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate missed by 0.006 ns, on the data TLB's offer of a new miss from the core's load request into an L2 channel register (see the known issue l1-through-paths); worst slack before repair -4.443 ns, from the SRAM fill's state register through the lookup grant to the macros' address pins, on the RTL of commit 633ae69 | `make synth` |
 | Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 10b70c3 | `make gate` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 95.0% of lines and 95.8% of branches, no exclusions, 23 of 23 cover points, on the named list of thirteen tests in `dv/coverage.mk`, in the CI run of commit 2d4b562 | `make coverage` |
 | Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the same list, commit 2d4b562 | `make coverage` |
@@ -191,92 +193,100 @@ two units, and between two parts of the L2, the budget of its register split
 parts are timed against each part's own clock tree, and the report checks
 their budgets once every part is laid out. It also fails on any maximum
 slew, capacitance or fanout violation, at either corner, of any routed unit
-or part. The L2's parts in the table below were laid out before both rules.
+or part.
 
 | unit | size | setup slow (ns) | hold slow (ns) | setup fast (ns) | hold fast (ns) | cells | area (um2) | macros | commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| pgo_itlb | layout size | 0.554 | 0.429 | 1.430 | 0.191 | 50,122 | 672,507 | 0 | 10b70c3 |
-| pgo_dtlb | layout size | 0.233 | 0.481 | 1.360 | 0.173 | 58,115 | 708,084 | 0 | 10b70c3 |
-| pgo_epoch | full | 0.485 | 0.486 | 1.448 | 0.185 | 29,535 | 350,843 | 0 | 10b70c3 |
-| pgo_ptw (with walk caches) | layout size | 0.439 | 0.590 | 1.309 | 0.182 | 53,906 | 808,618 | 0 | c613280 |
-| pgo_ptw_walker | full, alone | 8.577 | 0.411 | 9.415 | 0.171 | 6,237 | 87,672 | 0 | 4001224 |
-| pgo_pwc | layout size | 6.111 | 0.434 | 8.339 | 0.189 | 18,246 | 286,136 | 0 | 60ee8e4 |
-| pgo_ptw_rest | layout size | 0.687 | 0.453 | 1.420 | 0.190 | 30,768 | 420,132 | 0 | 4bb765c |
-| pgo_own | layout size | 0.406 | 0.350 | 0.754 | 0.168 | 37,120 | 557,184 | 0 | 403fb19 |
-| pgo_sdn | full | 0.524 | 0.380 | 1.197 | 0.196 | 3,823 | 54,506 | 0 | 403fb19 |
-| pgo_axi | full | 0.862 | 0.391 | 1.233 | 0.188 | 3,597 | 51,961 | 0 | 403fb19 |
-| pgo_regs | full | 0.801 | 0.367 | 1.493 | 0.186 | 3,369 | 48,198 | 0 | 403fb19 |
-| pgo_fault | full | 0.969 | 0.398 | 1.567 | 0.184 | 7,544 | 110,069 | 0 | 403fb19 |
-| pgo_l2tlb rest | full | 0.047 | 0.044 | 0.302 | 0.018 | 2,234 | 21,791 | 0 | 0328d95 |
-| pgo_l2tlb answer stage | full | 0.188 | 0.415 | 0.965 | 0.191 | 28,027 | 428,785 | 0 | dd4c8bf |
-| pgo_l2tlb SRAM side | full | -0.689 | 0.314 | 0.788 | 0.128 | 201,071 | 4,314,859 | 18 | 10b70c3 |
-| pgo_l2tlb superpage array | full | -0.183 | 0.578 | 1.235 | 0.178 | 134,429 | 1,622,518 | 0 | e594eca |
+| pgo_itlb | layout size | 0.554 | 0.429 | 1.430 | 0.191 | 50,122 | 672,507 | 0 | ffa12f2 |
+| pgo_dtlb | layout size | 0.233 | 0.481 | 1.360 | 0.173 | 58,115 | 708,084 | 0 | ffa12f2 |
+| pgo_epoch | full | 0.485 | 0.486 | 1.448 | 0.185 | 29,535 | 350,843 | 0 | ffa12f2 |
+| pgo_ptw (with walk caches) | layout size | 0.439 | 0.590 | 1.309 | 0.182 | 53,906 | 808,618 | 0 | ffa12f2 |
+| pgo_ptw_walker | full, alone | 8.577 | 0.411 | 9.415 | 0.171 | 6,237 | 87,672 | 0 | ffa12f2 |
+| pgo_pwc | layout size | 6.111 | 0.434 | 8.339 | 0.189 | 18,246 | 286,136 | 0 | ffa12f2 |
+| pgo_ptw_rest | layout size | 0.687 | 0.453 | 1.420 | 0.190 | 30,768 | 420,132 | 0 | ffa12f2 |
+| pgo_own | layout size | 0.406 | 0.350 | 0.754 | 0.168 | 37,120 | 557,184 | 0 | ffa12f2 |
+| pgo_sdn | full | 0.542 | 0.419 | 1.223 | 0.191 | 3,874 | 54,720 | 0 | ffa12f2 |
+| pgo_axi | full | 0.862 | 0.391 | 1.233 | 0.188 | 3,597 | 51,961 | 0 | ffa12f2 |
+| pgo_regs | full | 0.801 | 0.367 | 1.493 | 0.186 | 3,369 | 48,198 | 0 | ffa12f2 |
+| pgo_fault | full | 0.969 | 0.398 | 1.567 | 0.184 | 7,544 | 110,069 | 0 | ffa12f2 |
+| pgo_l2tlb rest | full | 0.077 | 0.044 | 0.324 | 0.018 | 2,263 | 21,958 | 0 | 3b3400b |
+| pgo_l2tlb answer stage | full | 0.219 | 0.420 | 1.352 | 0.170 | 28,121 | 426,090 | 0 | 3b3400b |
+| pgo_l2tlb SRAM side | full | -0.064 | 0.416 | 1.099 | 0.133 | 187,273 | 4,221,958 | 18 | 4b26292 |
+| pgo_l2tlb superpage array | full | 0.626 | 0.444 | 1.410 | 0.094 | 138,771 | 1,658,182 | 0 | 3b3400b |
 
-Every routed unit and part has no router DRC violation and no unrouted net.
-The equivalence checker found each routed netlist equal to its RTL at the
-ports, the parts of the L2 and of the walkers' unit compared with the other
-pieces at their pins and the SRAM macros at theirs. For the SRAM side of
-commit 10b70c3 this took 957 s on three threads. That check pairs
-registers freely and lets the RTL's registers start in any state, so it says
-nothing about the state after reset, which `make gate` covers for the full
-netlist.
+Every routed unit and part has no router DRC violation and no unrouted net,
+and every one but the SRAM side has no maximum slew, capacitance or fanout
+violation at either corner. The equivalence checker found each routed
+netlist equal to its RTL at the ports, the parts of the L2 and of the
+walkers' unit compared with the other pieces at their pins and the SRAM
+macros at theirs. That check pairs registers freely and lets the RTL's
+registers start in any state, so it says nothing about the state after
+reset, which `make gate` covers for the full netlist. `make pnr-report`
+on the four parts of the L2 finds every cut's two shares adding up to
+12.1 ns into a part and 12.2 ns into the rest, each part's cut ports timed
+at the clock arrival of its reference register (1.940 ns at the slow corner
+and 0.909 ns at the fast one for the SRAM side, 1.077 and 0.495 ns for the
+superpage array, 0.669 and 0.305 ns for the answer stage), and 0.010 ns of
+skew between the parts' trees against the 0.10 ns bound.
 
-The commit column names the commit of each layout. The instruction TLB, the
-data TLB, the epoch unit and the SRAM side were laid out on commit 10b70c3.
-Every other layout is of an earlier commit whose RTL of the modules in that
-unit or part is the same as on 10b70c3, and so are its layout settings and
-the budgets on its ports, but for two budgets that are looser now. The ring
-node was laid out with the epoch unit's drained flags valid at 7.5 ns
-instead of 5.0 ns, and the answer stage with its slot and fill entry due at
-1.5 ns instead of 2.0 ns and the fill release arriving at 8.5 ns instead of
-8.0 ns. The packages differ only in comments and in constants that only the
-SRAM side reads.
+The commit column names the commit of each layout. The twelve units outside
+the L2 were laid out on commit ffa12f2, whose RTL of those units, their
+layout settings and the budgets on their ports are those of the current
+commit. Their figures equal the earlier layouts of the same RTL, but for the
+ring node's, whose earlier layout had a looser budget. The L2's parts were
+laid out on commits 3b3400b and 4b26292, whose RTL of the L2 is the current
+one. The SRAM side's layout settings (repair margins and useful skew) are
+those of the current commit, and the answer stage, the superpage array and
+the rest keep the common settings.
 
-Two layouts took two attempts to meet: the instruction TLB missed by
-0.512 ns and the rest of the L2 by 0.158 ns on their first, each on an
-answer budget that was then split between the answer's status and its
-entry. The SRAM side's first layout did not route. Its second, of commit
-0e4fcba, before the grant was worked out per place of a one-hot pointer,
-missed by 0.445 ns from the sweep's running register to the ready port
-behind 1.69 ns of clock tree, and by 0.32 ns from a macro's read data to a
-set's 64 KiB flag. Its third, on 10b70c3, misses by 0.689 ns from an
-outcome entry register to the part's entry port, which wants it at 2.0 ns,
-behind 1.96 ns of clock tree on the 3000 um die. It also misses by 0.33 ns
-between two of its own registers, from the array's read set register
-through the 256-to-1 read of the valid bits and the way compare to the
-outcome entry register. In all, 1,281 endpoints of that layout miss, and it
-leaves 13 pins over their largest allowed load, 12 of them read-data
-outputs of the macros (up to 0.11 pF where the macro's library allows
-0.06 pF), which `make pnr`'s report did not check then and now fails on. The superpage array
-missed by 0.369 ns on its first layout (commit 568272c), from its outcome
-register to its entry port under a budget for a part's register output
-that was raised afterwards. On its
-second it misses by 0.183 ns, from the lane's channel select through the
-pick of its match vector to the outcome register, and by 0.17 ns from its
-fill entry register through the same-page compare to its fill index
-register, 7 endpoints in all. Neither part has been laid out again since.
+The L2's SRAM side was laid out twice on the RTL with the registered valid
+copies. The first (commit f7b2f55) missed by 0.947 ns, from the walker's
+response through the fill pick and about 3.9 ns of hold buffers into the
+fill's entry register, and by 0.80 ns on the channels' ready port behind
+2.0 ns of the part's clock tree, with 2 slew and 7 capacitance violations.
+The part's ports toward the L1s, the walkers and the fence unit keep their
+budgets on the ideal clock, so every input path needs about 1 ns of hold
+buffers at the fast corner, which costs over 2 ns at the slow one. We then
+took the SRAM fill from the miss queue only, a cycle after its walk
+completes, registered each channel's ready by itself, let the part's clock
+tree skew registers where a data path gains (up to 10% of the period), and
+had repair aim a fifth under the capacitance and slew limits. The second
+layout (4b26292) misses by 0.064 ns (-0.168 ns in all), from the L1's offer,
+valid at 8.0 ns, through seven hold buffers and the compare with the fill's
+set into a channel's clash bit. It leaves two slew violations on one
+internal net (2.73 ns against 2.51 ns), two on a macro's write-data pins
+(0.73 ns against 0.60 ns) and a read-data pin at its 0.06 pF limit. Eight
+trial runs with other settings missed by more: useful skew on the first RTL
+(-0.316 ns), that with a 2700 um die and more setup margin (-0.691 ns), no
+balancing against the macros' insertion delay (-0.675 ns before detailed
+routing), repair margins of 30% with hold margins of 0.1 and 0.05 ns
+(-0.198 and -0.406 ns), and three other placement seeds, which gave the
+second layout's tree and paths again up to global routing, where they
+stopped on a full disk. The superpage array met on its first
+layout of the new RTL (+0.626 ns), where it had missed by 0.183 ns, and
+no cut port of any part misses. So the SRAM side is listed as a missed
+target with its best figure, and the clock known issue gives its paths.
 
-`make synth` reports 645,688 cells, 77,927 registers and 11,154,435 um2 for
-the full design before layout, on commit 10b70c3. Its worst slack is taken
-with ideal clocks and wires by fan-out before any buffering: -3.704 ns, from
-the SRAM side's background wait counter (`u_l2tlb.u_sram.u_issue.wait_q[0]`)
-through the hold decision and the lookup grant to the address pins of the
-18 macros, whose last gate drives 19 loads unbuffered in 3.0 ns. In the SRAM
-side's layout, which buffers that fan-out, no path between registers or
-into a macro misses by more than the 0.33 ns above. The worst register input
-of each unit before repair is in the L2 (-2.247 ns, the array's read set
-register from the same counter), the instruction TLB (-1.696 ns, a response
-register from the slot state), the epoch unit (-1.681 ns, the outstanding
-total from the bump select), the data TLB (-1.274 ns, a response register
-from the fence sequencer's head register), the walkers (-0.267 ns, a
-walk-cache answer from its lookup register) and the log writer (-0.043 ns,
-its write register from its head pointer). The ownership checker, ring
-node, register block and AXI manager have positive slack. The layout
-estimate, which counts wires, the clock tree and repair, meets 12.5 ns with
-0.000 ns to spare, on a path from the L2 array's touched-set register to
-its pseudo-LRU bits. It turns 367 register bits into constants, and the
+`make synth` reports 632,195 cells, 78,001 registers and 10,967,839 um2 for
+the full design before layout, on the RTL of commit 633ae69. Its worst slack
+is taken with ideal clocks and wires by fan-out before any buffering:
+-4.443 ns, from the SRAM fill's state register
+(`u_l2tlb.u_sram.fill_state_q[0]`) through the lookup grant to the address
+pins of the 18 macros. In the SRAM side's layout, which buffers that
+fan-out, no path into a macro misses. The worst register input of each unit
+before repair is in the L2 (-2.094 ns, a channel's clash bit from the data
+TLB's array), the data TLB (-1.364 ns, a miss slot's state from its array),
+the epoch unit (-1.055 ns, its accept register from the bump select), the
+instruction TLB (-0.854 ns, a victim register from the answer stage's
+request) and the walkers (-0.779 ns, a walk-cache answer from its lookup
+register). The ownership checker, ring node, register block, AXI manager
+and log writer have positive slack. The layout estimate, which counts
+wires, the clock tree and repair, misses 12.5 ns by 0.006 ns (0.0%, within
+the 3% by which layouts differ from it), on the data TLB's offer of a new
+miss from the core's load request into an L2 channel register, one of the
+two paths with logic on both sides of a unit boundary (known issue
+l1-through-paths). It turns 367 register bits into constants, and the
 design notes' Constant registers section gives each group and its reason.
-`make gate` passes on this netlist.
 
 ### CI time
 
