@@ -4,9 +4,10 @@
 // share its read data and are compared on the row data and mask that they drive. The
 // script exposes every register of both copies as an output port (yosys expose), and the
 // harness compares them. The written-entry and hit registers have no reset and are read
-// only while written_q or touch_valid_q marks them as loaded, so they are compared only
-// then, and a mutant may load them at other times. Every other register must match in
-// every cycle.
+// only while written_q or touch_valid_q marks them as loaded (the written set and way also
+// mask the valid copies, under the same written_q bit), so they are compared only then, and
+// a mutant may load them at other times. Every other register, the ports' valid copies
+// included, must match in every cycle.
 //
 // The mutated copy's logic reads its registers through cuts (yosys expose -cut): the gold
 // copy's value of each register that must always match, and of each written-entry or hit
@@ -17,34 +18,36 @@
 //
 // We cut the copy because its next-state logic then works on the gold copy's state, so
 // ABC's sweeping finds the two copies' logic equal net by net and merges their registers.
-// Over separate registers that logic is equal only under the invariant. ABC's dprove on the
-// plain miter found no verdict in 1,500 s, nor did a one-step induction of this invariant
-// with yices in twelve minutes.
+// Over separate registers that logic is equal only under the invariant. On the array before
+// its valid copies, ABC's dprove on the plain miter found no verdict in 1,500 s, nor did a
+// one-step induction of this invariant with yices in twelve minutes.
 
 module pgo_l2_array_invariant
   import pgo_pkg::*;
   import pgo_l2_pkg::*;
 (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input logic       [   L2_PORTS-1:0]               port_enable_i,
-    input logic       [   L2_PORTS-1:0]               port_write_i,
-    input logic       [   L2_PORTS-1:0][L2_SET_W-1:0] port_set_i,
-    input logic       [   L2_PORTS-1:0][ L2_WAYS-1:0] port_ways_i,
-    input tlb_entry_t [   L2_PORTS-1:0]               port_entry_i,
-    input logic                                       write_stale_i,
-    input logic       [L2_CHANNELS-1:0][L2_SET_W-1:0] flag_set_i,
-    input logic                                       pending_large_i,
-    input logic       [   L2_SET_W-1:0]               pending_set_i,
-    input logic       [   L2_SET_W-1:0]               query_set_i,
-    input logic       [   L2_LANES-1:0]               touch_valid_i,
-    input logic       [   L2_LANES-1:0][L2_SET_W-1:0] touch_set_i,
-    input logic       [   L2_LANES-1:0][L2_WAY_W-1:0] touch_way_i,
-    input logic                                       bump_valid_i,
-    input bump_t                                      bump_i,
-    input logic                                       flush_i,
-    input logic       [   L2_PORTS-1:0][ L2_WAYS-1:0] sweep_clear_i,
-    input logic       [   L2_PORTS-1:0][L2_ROW_W-1:0] row_rdata_i
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input logic       [   L2_PORTS-1:0]                 port_enable_i,
+    input logic       [   L2_PORTS-1:0]                 port_write_i,
+    input logic       [   L2_PORTS-1:0][  L2_SET_W-1:0] port_set_i,
+    input logic       [   L2_PORTS-1:0][   L2_WAYS-1:0] port_ways_i,
+    input tlb_entry_t [   L2_PORTS-1:0]                 port_entry_i,
+    input logic       [ L2_SOURCES-1:0][  L2_SET_W-1:0] source_set_i,
+    input logic       [   L2_PORTS-1:0][L2_SOURCES-1:0] port_source_i,
+    input logic                                         write_stale_i,
+    input logic       [L2_CHANNELS-1:0][  L2_SET_W-1:0] flag_set_i,
+    input logic                                         pending_large_i,
+    input logic       [   L2_SET_W-1:0]                 pending_set_i,
+    input logic       [   L2_SET_W-1:0]                 query_set_i,
+    input logic       [   L2_LANES-1:0]                 touch_valid_i,
+    input logic       [   L2_LANES-1:0][  L2_SET_W-1:0] touch_set_i,
+    input logic       [   L2_LANES-1:0][  L2_WAY_W-1:0] touch_way_i,
+    input logic                                         bump_valid_i,
+    input bump_t                                        bump_i,
+    input logic                                         flush_i,
+    input logic       [   L2_PORTS-1:0][   L2_WAYS-1:0] sweep_clear_i,
+    input logic       [   L2_PORTS-1:0][  L2_ROW_W-1:0] row_rdata_i
 );
 
   // Ports and registers of one copy
@@ -53,7 +56,6 @@ module pgo_l2_array_invariant
     logic [L2_PORTS-1:0][L2_WAYS-1:0]               port_valid;
     tlb_entry_t [L2_PORTS-1:0][L2_WAYS-1:0]         port_entry;
     logic [L2_CHANNELS-1:0]                         flag;
-    logic [L2_WAYS-1:0]                             query_valid;
     logic [L2_WAY_W-1:0]                            query_victim;
     logic [L2_PORTS-1:0][L2_ROW_W-1:0]              row_wdata;
     logic [L2_PORTS-1:0][L2_ROW_W-1:0]              row_wmask;
@@ -64,6 +66,7 @@ module pgo_l2_array_invariant
     logic [L2_SETS-1:0][2:0]                        plru_q;
     logic [L2_SETS-1:0]                             flag_q;
     logic [L2_PORTS-1:0][L2_SET_W-1:0]              read_set_q;
+    logic [L2_PORTS-1:0][L2_WAYS-1:0]               copy_q;
     logic [L2_PORTS-1:0]                            written_q;
     logic                                           written_stale_q;
     logic [L2_PORTS-1:0][L2_SET_W-1:0]              written_set_q;
@@ -122,6 +125,8 @@ module pgo_l2_array_invariant
       .port_set_i       (port_set_i),
       .port_ways_i      (port_ways_i),
       .port_entry_i     (port_entry_i),
+      .source_set_i     (source_set_i),
+      .port_source_i    (port_source_i),
       .write_stale_i    (write_stale_i),
       .port_set_o       (gold.port_set),
       .port_valid_o     (gold.port_valid),
@@ -131,7 +136,6 @@ module pgo_l2_array_invariant
       .pending_set_i    (pending_set_i),
       .flag_o           (gold.flag),
       .query_set_i      (query_set_i),
-      .query_valid_o    (gold.query_valid),
       .query_victim_o   (gold.query_victim),
       .touch_valid_i    (touch_valid_i),
       .touch_set_i      (touch_set_i),
@@ -150,6 +154,7 @@ module pgo_l2_array_invariant
       .plru_q           (gold.plru_q),
       .flag_q           (gold.flag_q),
       .read_set_q       (gold.read_set_q),
+      .copy_q           (gold.copy_q),
       .written_q        (gold.written_q),
       .written_stale_q  (gold.written_stale_q),
       .written_set_q    (gold.written_set_q),
@@ -170,6 +175,8 @@ module pgo_l2_array_invariant
       .port_set_i         (port_set_i),
       .port_ways_i        (port_ways_i),
       .port_entry_i       (port_entry_i),
+      .source_set_i       (source_set_i),
+      .port_source_i      (port_source_i),
       .write_stale_i      (write_stale_i),
       .port_set_o         (mutant.port_set),
       .port_valid_o       (mutant.port_valid),
@@ -179,7 +186,6 @@ module pgo_l2_array_invariant
       .pending_set_i      (pending_set_i),
       .flag_o             (mutant.flag),
       .query_set_i        (query_set_i),
-      .query_valid_o      (mutant.query_valid),
       .query_victim_o     (mutant.query_victim),
       .touch_valid_i      (touch_valid_i),
       .touch_set_i        (touch_set_i),
@@ -196,6 +202,7 @@ module pgo_l2_array_invariant
       .plru_q_i           (gold.plru_q),
       .flag_q_i           (gold.flag_q),
       .read_set_q_i       (gold.read_set_q),
+      .copy_q_i           (gold.copy_q),
       .written_q_i        (gold.written_q),
       .written_stale_q_i  (gold.written_stale_q),
       .touch_valid_q_i    (gold.touch_valid_q),
@@ -215,6 +222,7 @@ module pgo_l2_array_invariant
       .plru_q             (mutant.plru_q),
       .flag_q             (mutant.flag_q),
       .read_set_q         (mutant.read_set_q),
+      .copy_q             (mutant.copy_q),
       .written_q          (mutant.written_q),
       .written_stale_q    (mutant.written_stale_q),
       .written_set_q      (mutant.written_set_q),
@@ -233,7 +241,6 @@ module pgo_l2_array_invariant
     assert (mutant.port_valid == gold.port_valid);
     assert (mutant.port_entry == gold.port_entry);
     assert (mutant.flag == gold.flag);
-    assert (mutant.query_valid == gold.query_valid);
     assert (mutant.query_victim == gold.query_victim);
     assert (mutant.row_wdata == gold.row_wdata);
     assert (mutant.row_wmask == gold.row_wmask);
@@ -248,6 +255,7 @@ module pgo_l2_array_invariant
     assert (mutant.plru_q == gold.plru_q);
     assert (mutant.flag_q == gold.flag_q);
     assert (mutant.read_set_q == gold.read_set_q);
+    assert (mutant.copy_q == gold.copy_q);
     assert (mutant.written_q == gold.written_q);
     assert (mutant.written_stale_q == gold.written_stale_q);
     assert (mutant.touch_valid_q == gold.touch_valid_q);
