@@ -548,10 +548,10 @@ module pgo_l2tlb_checker
   end
 
   for (genvar port = 0; port < L2_PORTS; port++) begin : gen_copy
-    sram_copy_keeps_valid :
+    sram_copy_covers_reference :
     assert property (read_port_q[port] |-> (copy_reference[port] & ~array_copy[port]) == '0);
 
-    sram_copy_no_write_forwarded :
+    sram_copy_within_reference :
     assert property (read_port_q[port] && !bump_q
                      |-> (array_copy[port] & ~copy_reference[port]) == '0);
   end
