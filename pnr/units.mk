@@ -23,7 +23,7 @@ PNR_BOXES_pgo_ptw_rest := pgo_ptw_walker pgo_pwc
 # hours. Each part is a module, and every lookup crosses a cut from or into
 # a register. The SRAM side holds the channels, the grant, the sweep, the
 # macros with their flop fields, the way compare and its outcome registers.
-# The superpage array registers its matches and outcome, the answer stage
+# The superpage array registers its picks and outcome, the answer stage
 # holds the answer-cycle lanes and the miss queue, and the rest is the L2
 # with the three others cut out as ports.
 PNR_PARTS_pgo_l2tlb := pgo_l2_sram pgo_l2_super pgo_l2_answer pgo_l2tlb_rest

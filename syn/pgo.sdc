@@ -327,7 +327,7 @@ set rest_passage 0.50
 
 # Channel heads to the superpage compare
 # The oldest request of each channel is a register of its queue. The
-# superpage array compares it with every entry and registers the matches.
+# superpage array compares it with every entry and registers its first match.
 cut_budget $register_out head_req_o from_u_sram_head_req_o
 cut_budget [expr {$register_out + $rest_passage}] {to_u_super_probe_vpn_i to_u_super_probe_ctx_i} \
   {probe_vpn_i probe_ctx_i}
