@@ -25,26 +25,28 @@ module pgo_l2_array_invariant
   import pgo_pkg::*;
   import pgo_l2_pkg::*;
 (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input logic       [   L2_PORTS-1:0]               port_enable_i,
-    input logic       [   L2_PORTS-1:0]               port_write_i,
-    input logic       [   L2_PORTS-1:0][L2_SET_W-1:0] port_set_i,
-    input logic       [   L2_PORTS-1:0][ L2_WAYS-1:0] port_ways_i,
-    input tlb_entry_t [   L2_PORTS-1:0]               port_entry_i,
-    input logic                                       write_stale_i,
-    input logic       [L2_CHANNELS-1:0][L2_SET_W-1:0] flag_set_i,
-    input logic                                       pending_large_i,
-    input logic       [   L2_SET_W-1:0]               pending_set_i,
-    input logic       [   L2_SET_W-1:0]               query_set_i,
-    input logic       [   L2_LANES-1:0]               touch_valid_i,
-    input logic       [   L2_LANES-1:0][L2_SET_W-1:0] touch_set_i,
-    input logic       [   L2_LANES-1:0][L2_WAY_W-1:0] touch_way_i,
-    input logic                                       bump_valid_i,
-    input bump_t                                      bump_i,
-    input logic                                       flush_i,
-    input logic       [   L2_PORTS-1:0][ L2_WAYS-1:0] sweep_clear_i,
-    input logic       [   L2_PORTS-1:0][L2_ROW_W-1:0] row_rdata_i
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input logic       [   L2_PORTS-1:0]                 port_enable_i,
+    input logic       [   L2_PORTS-1:0]                 port_write_i,
+    input logic       [   L2_PORTS-1:0][  L2_SET_W-1:0] port_set_i,
+    input logic       [   L2_PORTS-1:0][   L2_WAYS-1:0] port_ways_i,
+    input tlb_entry_t [   L2_PORTS-1:0]                 port_entry_i,
+    input logic       [ L2_SOURCES-1:0][  L2_SET_W-1:0] source_set_i,
+    input logic       [   L2_PORTS-1:0][L2_SOURCES-1:0] port_source_i,
+    input logic                                         write_stale_i,
+    input logic       [L2_CHANNELS-1:0][  L2_SET_W-1:0] flag_set_i,
+    input logic                                         pending_large_i,
+    input logic       [   L2_SET_W-1:0]                 pending_set_i,
+    input logic       [   L2_SET_W-1:0]                 query_set_i,
+    input logic       [   L2_LANES-1:0]                 touch_valid_i,
+    input logic       [   L2_LANES-1:0][  L2_SET_W-1:0] touch_set_i,
+    input logic       [   L2_LANES-1:0][  L2_WAY_W-1:0] touch_way_i,
+    input logic                                         bump_valid_i,
+    input bump_t                                        bump_i,
+    input logic                                         flush_i,
+    input logic       [   L2_PORTS-1:0][   L2_WAYS-1:0] sweep_clear_i,
+    input logic       [   L2_PORTS-1:0][  L2_ROW_W-1:0] row_rdata_i
 );
 
   // Ports and registers of one copy
@@ -53,7 +55,6 @@ module pgo_l2_array_invariant
     logic [L2_PORTS-1:0][L2_WAYS-1:0]               port_valid;
     tlb_entry_t [L2_PORTS-1:0][L2_WAYS-1:0]         port_entry;
     logic [L2_CHANNELS-1:0]                         flag;
-    logic [L2_WAYS-1:0]                             query_valid;
     logic [L2_WAY_W-1:0]                            query_victim;
     logic [L2_PORTS-1:0][L2_ROW_W-1:0]              row_wdata;
     logic [L2_PORTS-1:0][L2_ROW_W-1:0]              row_wmask;
@@ -74,6 +75,7 @@ module pgo_l2_array_invariant
     logic [L2_LANES-1:0]                            touch_valid_q;
     logic [L2_LANES-1:0][L2_SET_W-1:0]              touch_set_q;
     logic [L2_LANES-1:0][L2_WAY_W-1:0]              touch_way_q;
+    logic [L2_PORTS-1:0][L2_WAYS-1:0]               copy_q;
   } copy_t;
 
   copy_t                               gold;
@@ -122,6 +124,8 @@ module pgo_l2_array_invariant
       .port_set_i       (port_set_i),
       .port_ways_i      (port_ways_i),
       .port_entry_i     (port_entry_i),
+      .source_set_i     (source_set_i),
+      .port_source_i    (port_source_i),
       .write_stale_i    (write_stale_i),
       .port_set_o       (gold.port_set),
       .port_valid_o     (gold.port_valid),
@@ -131,7 +135,6 @@ module pgo_l2_array_invariant
       .pending_set_i    (pending_set_i),
       .flag_o           (gold.flag),
       .query_set_i      (query_set_i),
-      .query_valid_o    (gold.query_valid),
       .query_victim_o   (gold.query_victim),
       .touch_valid_i    (touch_valid_i),
       .touch_set_i      (touch_set_i),
@@ -159,7 +162,8 @@ module pgo_l2_array_invariant
       .written_owner_q  (gold.written_owner_q),
       .touch_valid_q    (gold.touch_valid_q),
       .touch_set_q      (gold.touch_set_q),
-      .touch_way_q      (gold.touch_way_q)
+      .touch_way_q      (gold.touch_way_q),
+      .copy_q           (gold.copy_q)
   );
 
   pgo_l2_array_mutant u_mutant (
@@ -170,6 +174,8 @@ module pgo_l2_array_invariant
       .port_set_i         (port_set_i),
       .port_ways_i        (port_ways_i),
       .port_entry_i       (port_entry_i),
+      .source_set_i       (source_set_i),
+      .port_source_i      (port_source_i),
       .write_stale_i      (write_stale_i),
       .port_set_o         (mutant.port_set),
       .port_valid_o       (mutant.port_valid),
@@ -179,7 +185,6 @@ module pgo_l2_array_invariant
       .pending_set_i      (pending_set_i),
       .flag_o             (mutant.flag),
       .query_set_i        (query_set_i),
-      .query_valid_o      (mutant.query_valid),
       .query_victim_o     (mutant.query_victim),
       .touch_valid_i      (touch_valid_i),
       .touch_set_i        (touch_set_i),
@@ -199,6 +204,7 @@ module pgo_l2_array_invariant
       .written_q_i        (gold.written_q),
       .written_stale_q_i  (gold.written_stale_q),
       .touch_valid_q_i    (gold.touch_valid_q),
+      .copy_q_i           (gold.copy_q),
       .written_set_q_i    (written_set),
       .written_way_q_i    (written_way),
       .written_large_q_i  (written_large),
@@ -224,7 +230,8 @@ module pgo_l2_array_invariant
       .written_owner_q    (mutant.written_owner_q),
       .touch_valid_q      (mutant.touch_valid_q),
       .touch_set_q        (mutant.touch_set_q),
-      .touch_way_q        (mutant.touch_way_q)
+      .touch_way_q        (mutant.touch_way_q),
+      .copy_q             (mutant.copy_q)
   );
 
   // Ports
@@ -233,7 +240,6 @@ module pgo_l2_array_invariant
     assert (mutant.port_valid == gold.port_valid);
     assert (mutant.port_entry == gold.port_entry);
     assert (mutant.flag == gold.flag);
-    assert (mutant.query_valid == gold.query_valid);
     assert (mutant.query_victim == gold.query_victim);
     assert (mutant.row_wdata == gold.row_wdata);
     assert (mutant.row_wmask == gold.row_wmask);
@@ -251,6 +257,7 @@ module pgo_l2_array_invariant
     assert (mutant.written_q == gold.written_q);
     assert (mutant.written_stale_q == gold.written_stale_q);
     assert (mutant.touch_valid_q == gold.touch_valid_q);
+    assert (mutant.copy_q == gold.copy_q);
   end
 
   // Registers read only while loaded

@@ -8,7 +8,7 @@ hierarchy -top pgo_l2_array
 proc
 flatten
 delete pgo_l2_array/u_ram
-select -set shared pgo_l2_array/w:valid_q pgo_l2_array/w:large_q pgo_l2_array/w:enclave_q pgo_l2_array/w:owner_q pgo_l2_array/w:plru_q pgo_l2_array/w:flag_q pgo_l2_array/w:read_set_q pgo_l2_array/w:written_q pgo_l2_array/w:written_stale_q pgo_l2_array/w:touch_valid_q
+select -set shared pgo_l2_array/w:valid_q pgo_l2_array/w:large_q pgo_l2_array/w:enclave_q pgo_l2_array/w:owner_q pgo_l2_array/w:plru_q pgo_l2_array/w:flag_q pgo_l2_array/w:read_set_q pgo_l2_array/w:written_q pgo_l2_array/w:written_stale_q pgo_l2_array/w:touch_valid_q pgo_l2_array/w:copy_q
 select -set loaded pgo_l2_array/w:written_set_q pgo_l2_array/w:written_way_q pgo_l2_array/w:written_large_q pgo_l2_array/w:written_enclave_q pgo_l2_array/w:written_owner_q pgo_l2_array/w:touch_set_q pgo_l2_array/w:touch_way_q
 select -assert-none pgo_l2_array/t:$*dff* @shared @loaded %u %ci1:+[Q] %d
 expose -input pgo_l2_array/w:row_rdata
@@ -19,7 +19,7 @@ hierarchy -top pgo_l2_array
 proc
 flatten
 delete pgo_l2_array/u_ram
-select -set shared pgo_l2_array/w:valid_q pgo_l2_array/w:large_q pgo_l2_array/w:enclave_q pgo_l2_array/w:owner_q pgo_l2_array/w:plru_q pgo_l2_array/w:flag_q pgo_l2_array/w:read_set_q pgo_l2_array/w:written_q pgo_l2_array/w:written_stale_q pgo_l2_array/w:touch_valid_q
+select -set shared pgo_l2_array/w:valid_q pgo_l2_array/w:large_q pgo_l2_array/w:enclave_q pgo_l2_array/w:owner_q pgo_l2_array/w:plru_q pgo_l2_array/w:flag_q pgo_l2_array/w:read_set_q pgo_l2_array/w:written_q pgo_l2_array/w:written_stale_q pgo_l2_array/w:touch_valid_q pgo_l2_array/w:copy_q
 select -set loaded pgo_l2_array/w:written_set_q pgo_l2_array/w:written_way_q pgo_l2_array/w:written_large_q pgo_l2_array/w:written_enclave_q pgo_l2_array/w:written_owner_q pgo_l2_array/w:touch_set_q pgo_l2_array/w:touch_way_q
 select -assert-none pgo_l2_array/t:$*dff* @shared @loaded %u %ci1:+[Q] %d
 expose -input pgo_l2_array/w:row_rdata
