@@ -39,107 +39,24 @@ package pgo_l2_pkg;
   } mq_entry_t;
 
   // Entry as the RAM row holds it, enclaves included; the valid bit stays in flops
-  typedef struct packed {
-    logic [VPN_W-1:0]     vpn;
-    page_size_e           size;
-    page_size_e           s1_size;
-    logic [ENCLAVE_W-1:0] enclave;
-    logic                 virt;
-    logic                 s1_bare;
-    logic                 g_bare;
-    logic [ASID_W-1:0]    asid;
-    logic                 is_global;
-    logic [VMID_W-1:0]    vmid;
-    logic [PPN_W-1:0]     ppn;
-    logic                 s1_read;
-    logic                 s1_write;
-    logic                 s1_execute;
-    logic                 s1_user;
-    logic                 s1_dirty;
-    logic                 g_read;
-    logic                 g_write;
-    logic                 g_execute;
-    logic                 g_dirty;
-    pbmt_e                pbmt;
-    logic [ENCLAVE_W-1:0] owner;
-    logic                 owned;
-    own_state_e           own_state;
-    own_rights_t          rights;
-    logic [KEY_W-1:0]     key;
-  } l2_fields_t;
-
-  localparam int unsigned L2_FIELDS_W = $bits(l2_fields_t);
-  localparam int unsigned L2_PAD_W = L2_RECORD_W - L2_FIELDS_W;
+  localparam int unsigned L2_PAD_W = L2_RECORD_W - $bits(tlb_entry_t);
 
   typedef struct packed {
     logic [L2_PAD_W-1:0] pad;
-    l2_fields_t          fields;
+    tlb_entry_t          entry;
   } l2_record_t;
 
-  // The comparisons below ignore the padding and the payload fields, which lint
-  // would flag as unused bits
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic l2_record_t pack_record(tlb_entry_t entry);
     l2_record_t record;
-    record.pad               = '0;
-    record.fields.vpn        = entry.vpn;
-    record.fields.size       = entry.size;
-    record.fields.s1_size    = entry.s1_size;
-    record.fields.enclave    = entry.enclave;
-    record.fields.virt       = entry.virt;
-    record.fields.s1_bare    = entry.s1_bare;
-    record.fields.g_bare     = entry.g_bare;
-    record.fields.asid       = entry.asid;
-    record.fields.is_global  = entry.is_global;
-    record.fields.vmid       = entry.vmid;
-    record.fields.ppn        = entry.ppn;
-    record.fields.s1_read    = entry.s1_read;
-    record.fields.s1_write   = entry.s1_write;
-    record.fields.s1_execute = entry.s1_execute;
-    record.fields.s1_user    = entry.s1_user;
-    record.fields.s1_dirty   = entry.s1_dirty;
-    record.fields.g_read     = entry.g_read;
-    record.fields.g_write    = entry.g_write;
-    record.fields.g_execute  = entry.g_execute;
-    record.fields.g_dirty    = entry.g_dirty;
-    record.fields.pbmt       = entry.pbmt;
-    record.fields.owner      = entry.owner;
-    record.fields.owned      = entry.owned;
-    record.fields.own_state  = entry.own_state;
-    record.fields.rights     = entry.rights;
-    record.fields.key        = entry.key;
+    record.pad   = '0;
+    record.entry = entry;
     return record;
   endfunction
 
+  // The padding is never read; lint would flag its bits as unused
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic tlb_entry_t unpack_record(l2_record_t record);
-    tlb_entry_t entry;
-    entry.vpn        = record.fields.vpn;
-    entry.size       = record.fields.size;
-    entry.s1_size    = record.fields.s1_size;
-    entry.enclave    = record.fields.enclave;
-    entry.virt       = record.fields.virt;
-    entry.s1_bare    = record.fields.s1_bare;
-    entry.g_bare     = record.fields.g_bare;
-    entry.asid       = record.fields.asid;
-    entry.is_global  = record.fields.is_global;
-    entry.vmid       = record.fields.vmid;
-    entry.ppn        = record.fields.ppn;
-    entry.s1_read    = record.fields.s1_read;
-    entry.s1_write   = record.fields.s1_write;
-    entry.s1_execute = record.fields.s1_execute;
-    entry.s1_user    = record.fields.s1_user;
-    entry.s1_dirty   = record.fields.s1_dirty;
-    entry.g_read     = record.fields.g_read;
-    entry.g_write    = record.fields.g_write;
-    entry.g_execute  = record.fields.g_execute;
-    entry.g_dirty    = record.fields.g_dirty;
-    entry.pbmt       = record.fields.pbmt;
-    entry.owner      = record.fields.owner;
-    entry.owned      = record.fields.owned;
-    entry.own_state  = record.fields.own_state;
-    entry.rights     = record.fields.rights;
-    entry.key        = record.fields.key;
-    return entry;
+    return record.entry;
   endfunction
 
   // Two entries of one page and size that some lookup would both match. A global
