@@ -259,12 +259,13 @@ layout (4b26292) misses by 0.064 ns (-0.168 ns in all), from the L1's offer,
 valid at 8.0 ns, through seven hold buffers and the compare with the fill's
 set into a channel's clash bit. It leaves two slew violations on one
 internal net (2.73 ns against 2.51 ns), two on a macro's write-data pins
-(0.73 ns against 0.60 ns) and a read-data pin at its 0.06 pF limit. Eight
+(0.73 ns against 0.60 ns) and a read-data pin at its 0.06 pF limit. Nine
 trial runs with other settings missed by more: useful skew on the first RTL
 (-0.316 ns), that with a 2700 um die and more setup margin (-0.691 ns), no
 balancing against the macros' insertion delay (-0.675 ns before detailed
 routing), repair margins of 30% with hold margins of 0.1 and 0.05 ns
-(-0.198 and -0.406 ns), and three other placement seeds, which gave the
+(-0.198 and -0.406 ns), a hold margin of 0.1 ns alone (-0.147 ns before
+detailed routing, where it was stopped), and three other placement seeds, which gave the
 second layout's tree and paths again up to global routing, where they
 stopped on a full disk. The superpage array met on its first
 layout of the new RTL (+0.626 ns), where it had missed by 0.183 ns, and
