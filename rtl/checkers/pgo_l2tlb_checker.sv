@@ -34,7 +34,6 @@ module pgo_l2tlb_checker
     input l2_slot_t                                             l2_tlb_wake_o,
     input logic            [        L2_LANES-1:0]               super_hit,
     input tlb_entry_t      [        L2_LANES-1:0]               super_lane_entry,
-    input logic            [        L2_LANES-1:0]               super_lane_stale,
     input logic            [        L2_LANES-1:0]               lane_valid,
     input l2_req_t         [        L2_LANES-1:0]               lane_req,
     input logic            [        L2_LANES-1:0]               lane_hit,
@@ -642,10 +641,10 @@ module pgo_l2tlb_checker
 
   for (genvar lane = 0; lane < L2_LANES; lane++) begin : g_super_search
     super_search_hit :
-    assert property (!super_lane_stale[lane] |-> (super_hit[lane] == super_expect_hit[lane]));
+    assert property (!lane_stale[lane] |-> (super_hit[lane] == super_expect_hit[lane]));
 
     super_search_entry :
-    assert property (!super_lane_stale[lane] && super_expect_hit[lane]
+    assert property (!lane_stale[lane] && super_expect_hit[lane]
         |-> (super_lane_entry[lane] == super_expect_entry[lane]));
   end
 
@@ -680,7 +679,6 @@ bind pgo_l2tlb pgo_l2tlb_checker u_pgo_l2tlb_checker (
     .l2_tlb_wake_o          (l2_tlb_wake_o),
     .super_hit              (u_super.search_hit),
     .super_lane_entry       (u_super.search_entry),
-    .super_lane_stale       (lane_stale),
     .lane_valid             (u_sram.lane_valid_o),
     .lane_req               (u_sram.lane_req_o),
     .lane_hit               (u_sram.lane_hit),
