@@ -157,7 +157,7 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 10b70c3 | `make gate` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 95.0% of lines and 95.8% of branches, no exclusions, 23 of 23 cover points, on the named list of thirteen tests in `dv/coverage.mk`, in the CI run of commit 2d4b562 | `make coverage` |
 | Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the same list, commit 2d4b562 | `make coverage` |
-| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 33 rows (the 30 drawn rows and m16, m17 and m28, which had left undecided with their lines and came back on the lines that now do their jobs): 24 killed, 8 proved equivalent, 1 waived (m41, a macro pin that no RTL bench builds), none surviving, in the CI run of commit 2d4b562. After the L2 lookup change, the rows on its files were run again: m06 and m37 killed on commit 400563a, and the miter proofs on commit 7504c6f, whose RTL 400563a keeps (m09 by an invariant miter of the L2 array in 205 s, m40 by the L2 array miter in 440 s, and m16, m17 and m28 by a miter of the L2's SRAM side in 55, 36 and 43 s), with every control found different. The equivalence checker's proofs of m16, m17 and m28 ran on the RTL of commit 10b70c3 and were not rerun on the new RTL. The other proofs ran outside CI on the RTL of commit 10b70c3, whose units they cover have not changed since: m21 and m36 by the L1 array miter at both L1 sizes, and m20 by the equivalence checker. m21 counted as killed until its miter proved it equivalent, because the test's failure on it came from the simulator (see `tools/`) | `make mutants`, `make mutants UNITS="m06 m37"`, `make mutant-equiv-ID`, `make mutant-proof-ID`, `make mutant-proof-control-ID` |
+| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 33 rows (the 30 drawn rows and m16, m17 and m28, which had left undecided with their lines and came back on the lines that now do their jobs): 24 killed, 8 proved equivalent, 1 waived (m41, a macro pin that no RTL bench builds), none surviving, in the CI run of commit 2d4b562. After the L2 lookup change, the rows on its files and the proofs that cover its units were run again: m06 and m37 killed on commit 400563a, and the miter proofs on commit 7504c6f, whose RTL 400563a keeps (m09 by an invariant miter of the L2 array in 205 s, m40 by the L2 array miter in 440 s, and m16, m17 and m28 by a miter of the L2's SRAM side in 55, 36 and 43 s), with every control found different. The equivalence checker proved m16, m17 and m28 again on the RTL of commit 400563a, in 2,105, 910 and 1,368 s of its own wall-clock count, and found m22 different. The other proofs ran outside CI on the RTL of commit 10b70c3, whose units they cover have not changed since: m21 and m36 by the L1 array miter at both L1 sizes, and m20 by the equivalence checker. m21 counted as killed until its miter proved it equivalent, because the test's failure on it came from the simulator (see `tools/`) | `make mutants`, `make mutants UNITS="m06 m37"`, `make mutant-equiv-ID`, `make mutant-equiv-control-m22`, `make mutant-proof-ID`, `make mutant-proof-control-ID` |
 | Protocol models | no error | no error (2,330,729 and 6,524 states) | `make model` |
 | Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness and marked checks bounded at 14, in the CI run of commit 2d4b562, the epoch proof with the rule that a previous counter rises only in its bump cycle or by a translation loaded then | `make formal` |
 | CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 75 minutes held to two cores | 17.9 minutes (1,073 s of steps) on the idle 8-core machine, and 36.4 minutes (2,182 s) held to two cores with the other six idle, both passing on commit 2d4b562 (see CI time) | `env -i PATH="$PATH" HOME= CI=true bash .ci/run`, the two-core run under `taskset -c 0,1` |
