@@ -165,7 +165,7 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 33 rows (the 30 drawn rows and m16, m17 and m28, which had left undecided with their lines and came back on the lines that now do their jobs): 24 killed, 8 proved equivalent, 1 waived (m41, a macro pin that no RTL bench builds), none surviving, in the CI run of commit 8f8c364. After the L2 lookup change, the rows on its files were run again: m06 and m37 killed on commit 400563a, and the miter proofs on commit 7504c6f, whose RTL 400563a keeps (m09 by an invariant miter of the L2 array in 205 s, m40 by the L2 array miter in 440 s, and m16, m17 and m28 by a miter of the L2's SRAM side in 55, 36 and 43 s, and again in 62, 16 and 21 s on commit 7f66c2c, after each L2 channel's ready became a register of its own and the SRAM fill came from the miss queue only), with every control found different. The equivalence checker proved m16, m17 and m28 again on the RTL of commit 400563a, in 2,105, 910 and 1,368 s of its own wall-clock count, and found m22 different, but was not run on the SRAM side of 7f66c2c. The other proofs ran outside CI on the RTL of commit 10b70c3, whose units they cover have not changed since: m21 and m36 by the L1 array miter at both L1 sizes, and m20 by the equivalence checker. m21 counted as killed until its miter proved it equivalent, because the test's failure on it came from the simulator (see `tools/`) | `make mutants`, `make mutants UNITS="m06 m37"`, `make mutant-equiv-ID`, `make mutant-equiv-control-m22`, `make mutant-proof-ID`, `make mutant-proof-control-ID` |
 | Protocol models | no error | no error (2,330,729 and 6,524 states) | `make model` |
 | Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness and marked checks bounded at 14, in the CI run of commit 8f8c364, the epoch proof with the rule that a previous counter rises only in its bump cycle or by a translation loaded then | `make formal` |
-| CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 75 minutes held to two cores | 10.1 minutes (608 s of steps) on the 8-core machine, passing on commit 8f8c364; held to two cores, 36.4 minutes (2,182 s) on commit 2d4b562, before this change (see CI time) | `env -i PATH="$PATH" HOME= CI=true bash .ci/run`, the two-core run under `taskset -c 0,1` |
+| CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 75 minutes held to two cores | 10.1 minutes (608 s of steps) on the 8-core machine, on commit 8f8c364, and 19.1 minutes (1,148 s) held to two cores with the other six idle, on commit b8bebc0, whose code is that of 8f8c364, both passing (see CI time) | `env -i PATH="$PATH" HOME= CI=true bash .ci/run`, the two-core run under `taskset -c 0,1` |
 | Reference model against QEMU | agree | 729 of 733 accesses agree, 4 are QEMU departures from the privileged specification | `make iss` |
 
 `make pnr` lays out every unit with logic, each from the same flow
@@ -298,30 +298,29 @@ design notes' Constant registers section gives each group and its reason.
 
 `.ci/run` prints each step's wall and CPU time (user and system). Every run
 below is on a clean clone with an empty HOME (`git clone`, then
-`env -i PATH="$PATH" HOME= CI=true bash .ci/run`) on an 8-core machine. The
-run of commit 8f8c364 had the machine to itself. The runs of commit 2d4b562
-had nothing else running, and the two-core one was held to two cores with
-`taskset -c 0,1` while the other six stayed idle. Its wall time includes the
-package install (2,182 s from start to end), and the 8-core runs' all-steps
-lines leave it out (about 3 s). The columns of commit 403fb19 are the
-two-core run before the tests shared simulations, coverage took a named list
-of tests from one build, and the mutant runner took its unmutated results
-from `make test`. The two-core run was not repeated on commit 8f8c364, whose
-three mixed-size superpage stress tests run half as long again as before.
+`env -i PATH="$PATH" HOME= CI=true bash .ci/run`) on an 8-core machine with
+nothing else running. The two-core runs were held to two cores with
+`taskset -c 0,1` while the other six stayed idle. The two-core run of commit
+b8bebc0, which differs from 8f8c364 only in the README, the mutant table's
+notes and the tools notes, took 1,148 s from start to end, and the 2d4b562
+one 2,182 s, install included. The all-steps lines leave the install out
+(about 3 s). The columns of commit 403fb19 are the two-core run before the
+tests shared simulations, coverage took a named list of tests from one
+build, and the mutant runner took its unmutated results from `make test`.
 
-| step | 8f8c364, 8 cores: wall (s) | CPU (s) | 2d4b562, 8 cores: wall (s) | CPU (s) | 2d4b562, two cores: wall (s) | CPU (s) | 403fb19, two cores: wall (s) | CPU (s) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| lint | 10 | 30 | 17 | 54 | 22 | 44 | 29 | not kept |
-| elab | 1 | 1 | 2 | 1 | 2 | 1 | 2 | not kept |
-| test | 172 | 1,213 | 291 | 2,011 | 974 | 1,942 | 1,683 | 3,344 |
-| formal | 199 | 404 | 355 | 735 | 418 | 676 | 527 | not kept |
-| coverage | 212 | 916 | 384 | 1,681 | 697 | 1,338 | 3,558 | 7,043 |
-| mutants | 14 | 91 | 24 | 151 | 67 | 126 | 134 | not kept |
-| all | 608 | 2,655 | 1,073 | 4,633 | 2,180 | 4,127 | 5,933 | 11,540 |
+| step | 8f8c364, 8 cores: wall (s) | CPU (s) | b8bebc0, two cores: wall (s) | CPU (s) | 2d4b562, 8 cores: wall (s) | CPU (s) | 2d4b562, two cores: wall (s) | CPU (s) | 403fb19, two cores: wall (s) | CPU (s) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| lint | 10 | 30 | 14 | 27 | 17 | 54 | 22 | 44 | 29 | not kept |
+| elab | 1 | 1 | 1 | 1 | 2 | 1 | 2 | 1 | 2 | not kept |
+| test | 172 | 1,213 | 557 | 1,112 | 291 | 2,011 | 974 | 1,942 | 1,683 | 3,344 |
+| formal | 199 | 404 | 165 | 286 | 355 | 735 | 418 | 676 | 527 | not kept |
+| coverage | 212 | 916 | 362 | 694 | 384 | 1,681 | 697 | 1,338 | 3,558 | 7,043 |
+| mutants | 14 | 91 | 48 | 89 | 24 | 151 | 67 | 126 | 134 | not kept |
+| all | 608 | 2,655 | 1,147 | 2,209 | 1,073 | 4,633 | 2,180 | 4,127 | 5,933 | 11,540 |
 
-Every run passed. The run of 8f8c364 had 624 tests passed and none failed,
-7 of 7 proofs, the coverage figures of the Results table, and 33 mutant rows
-decided. The runs of 2d4b562 had 614 tests passed.
+Every run passed. The runs of 8f8c364 and b8bebc0 each had 624 tests passed
+and none failed, 7 of 7 proofs, the coverage figures of the Results table
+and 33 mutant rows decided. The runs of 2d4b562 had 614 tests passed.
 
 ## Known issues
 
