@@ -239,7 +239,8 @@ layout settings and the budgets on their ports are those of the current
 commit. Their figures equal the earlier layouts of the same RTL, but for the
 ring node's, whose earlier layout had a looser budget. The L2's parts were
 laid out on commits 3b3400b and 4b26292, whose RTL of the L2 is the current
-one. The SRAM side's layout settings (repair margins and useful skew) are
+one but for the RAM record's type, which is now the TLB entry itself with the
+same bits. The SRAM side's layout settings (repair margins and useful skew) are
 those of the current commit, and the answer stage, the superpage array and
 the rest keep the common settings.
 
