@@ -624,9 +624,13 @@ The L1s
 ~~~~~~~
 
 In the L1s every entry keeps registered context-match bits for V clear and V
-set. A CSR write is seen one cycle later, so a lookup in the cycle after a
-CSR write simply misses, the arriving entry included, and takes a slot. The
-permission check runs on every entry beside the compare, and the fill
+set, so a CSR write reaches them one cycle later. The array also keeps a
+registered copy of the CSR fields that decide a match, and in the cycle in
+which that copy differs from the CSRs every lookup is gated to a miss. So
+when a write changed the enclave ID or the MODE, ASID or VMID of satp, vsatp
+or hgatp, a request accepted in the cycle after it misses, the arriving entry
+included, and takes a slot. Other writes leave hits as they were.
+The permission check runs on every entry beside the compare, and the fill
 victims are chosen a cycle ahead from registered state.
 
 Layout parts
@@ -857,8 +861,10 @@ loaded. The response reaches the core in c+1 and is counted in c+1.
      - loaded
    * - context CSR write
      - loaded. The lookup used the copies as they stood in c.
-     - loaded with the captured context. A request accepted in c+1 misses,
-       also for this page.
+     - loaded with the captured context. A request accepted in c+1 misses
+       in the L1, the arriving entry included, when the write changed the
+       enclave ID or the MODE, ASID or VMID of satp, vsatp or hgatp. Other
+       writes leave hits as they were.
      - loaded with the captured context
    * - reset
      - lost with the core's reset
@@ -973,7 +979,9 @@ above from its address cycle.
      - no effect
      - no effect
      - no effect on the answer and the array write. A lookup accepted in the
-       next cycle misses in the L1, the arriving entry included.
+       next cycle misses in the L1, the arriving entry included, when the
+       write changed the enclave ID or the MODE, ASID or VMID of satp, vsatp
+       or hgatp. Other writes leave hits as they were.
    * - reset
      - lookup lost
      - lookup lost

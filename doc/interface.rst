@@ -295,7 +295,10 @@ is never taken back.
      - loaded
    * - context CSR write
      - loaded, looked up with the CSRs as they stood in c
-     - loaded. A request accepted in c+1 misses, also for this page.
+     - loaded. A request accepted in c+1 misses in its first-level TLB, the
+       arriving entry included, when the write changed the enclave ID or the
+       MODE, ASID or VMID of satp, vsatp or hgatp. Other writes leave hits as
+       they were.
      - loaded
    * - reset
      - lost with the core's reset
@@ -1248,8 +1251,10 @@ Requests that meet
    * - a context CSR write in the address, compare or answer cycle of an L2
        lookup
      - no effect on the lookup or its answer. A request accepted in the
-       cycle after the write misses in its first-level TLB, also for the
-       page that is being answered.
+       cycle after the write misses in its first-level TLB, the arriving
+       entry included, when the write changed the enclave ID or the MODE,
+       ASID or VMID of satp, vsatp or hgatp. Other writes leave hits as they
+       were.
    * - a bump, or an invalidation that covers the request's context, in the
        address, compare or answer cycle of an L2 lookup
      - the lookup is made again after the event, and its answer is valid
