@@ -1097,10 +1097,10 @@ Memory interface
 Every read is a single 64-bit beat (ARLEN 0, ARSIZE 3, ARBURST INCR) with the
 key index on ARUSER. PTE and ownership-table reads share a pool of eight read
 IDs, so up to eight reads are outstanding, each ID carries one read at a time,
-and responses may return in any order across IDs. RREADY is high whenever the
-instance is out of reset, and every response is consumed exactly once. A read
-answered with SLVERR or DECERR is an access fault for a PTE and a denial for an
-ownership-table word.
+and responses may return in any order across IDs. RREADY is low in reset and
+in the first cycle after it, and high from then on. Every response is
+consumed exactly once. A read answered with SLVERR or DECERR is an access
+fault for a PTE and a denial for an ownership-table word.
 
 Log records are written as one four-beat INCR burst of 64-bit beats with all
 strobes set and AWUSER 0, with one burst outstanding. A write answered with an
