@@ -1114,7 +1114,11 @@ Shootdown ring
 --------------
 
 Each instance sends one ``ring_msg_t`` a cycle to its successor and receives
-one from its predecessor, with no backpressure.
+one from its predecessor, with no backpressure. Each instance's ``ring_o``
+drives its successor's ``ring_i`` with no register between them, so a
+message moves one instance a cycle and a command comes home ``RING_NODES``
+cycles after it is sent. A command not home by then counts as lost, and the
+shootdown ends by its timeout.
 
 .. list-table::
    :header-rows: 1
