@@ -836,7 +836,8 @@ completes in its access phase without wait states, except a write to
 EPOCH_BUMP, which holds ``apb_pready_o`` low until its bump takes effect or
 is parked (see Bump wait). An access to an unmapped offset, a write to a
 read-only register and a refused SHOOTDOWN answer PSLVERR and change nothing.
-A read of a write-only register returns zero without an error.
+A read returns a register as it stood in the read's setup cycle, and a read
+of a write-only register returns zero without an error.
 
 .. list-table::
    :header-rows: 1
@@ -940,8 +941,10 @@ parked per enclave, and there it is read in one access with the epoch and the
 previous counter that the bump waits on.
 
 Bits 1 to 4 of IRQ_STATUS and both ERROR bits are set on the rising edge of
-their event. ``irq_o`` is registered and is high from the cycle after any
-enabled IRQ_STATUS bit is set. A write to OWN_BASE_LO, OWN_BASE_HI, OWN_LIMIT
+their event. A log write answered with an error sets IRQ_STATUS[1] and
+ERROR[1] in the third cycle after its write response is taken. ``irq_o`` is
+registered and is high from the cycle after any enabled IRQ_STATUS bit is
+set. A write to OWN_BASE_LO, OWN_BASE_HI, OWN_LIMIT
 or OWN_CTRL flushes the ownership cache and makes every ownership read and
 check in flight stale.
 
