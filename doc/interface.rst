@@ -22,7 +22,8 @@ on its rising edge. ``rst_ni`` is an active-low reset, asserted asynchronously
 and released synchronously outside the block. It is asserted only together
 with the reset of the instance's core.
 
-While ``rst_ni`` is low the block drives no valid and no ready on any port.
+While ``rst_ni`` is low the block drives no valid and no ready on any port,
+``irq_o`` is low and ``core_enclave_o`` is zero.
 The translation ports, the fence port, AXI and the ring are idle, and APB
 answers nothing (``apb_pready_o`` low). After reset every TLB, walk cache and
 ownership cache is empty, every epoch and counter is zero, ownership checking
@@ -837,7 +838,8 @@ EPOCH_BUMP, which holds ``apb_pready_o`` low until its bump takes effect or
 is parked (see Bump wait). An access to an unmapped offset, a write to a
 read-only register and a refused SHOOTDOWN answer PSLVERR and change nothing.
 A read returns a register as it stood in the read's setup cycle, and a read
-of a write-only register returns zero without an error.
+of a write-only register returns zero without an error. Every register but
+ID, NODE and SD_TIMEOUT resets to zero.
 
 .. list-table::
    :header-rows: 1
