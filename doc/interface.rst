@@ -877,7 +877,8 @@ ID, NODE and SD_TIMEOUT resets to zero.
      - EPOCH_BUMP
      - WO
      - [5:0] enclave to bump at this instance. The bump takes effect in the
-       cycle after the write completes, unless it is parked.
+       cycle in which the write completes, unless it is parked, so a request
+       accepted in the next cycle sees it.
    * - 0x024
      - EPOCH_SELECT
      - RW
