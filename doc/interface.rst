@@ -407,8 +407,8 @@ physical address wider than the G-stage mode allows. A and D are never written
 by the block, so D clear on a store is a page fault of the stage that holds
 it. A G-stage leaf with U clear is a guest-page fault. A fault in the G-stage
 translation of a VS-stage page-table page is a guest-page fault of the
-original access type, with ``implicit`` set and the table page's guest
-physical address in ``gpa``.
+original access type, with ``implicit`` set and the guest physical address
+of the VS-stage PTE that was to be read in ``gpa``.
 
 Access faults are raised for a PTE read answered with SLVERR or DECERR, a
 physical address wider than 40 bits, and an ownership denial, whether of a
