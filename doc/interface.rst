@@ -1078,8 +1078,10 @@ records are discarded and not counted.
    * - 3
      - physical address of the denied page
 
-Word 2 depends on which page was denied. With V clear, guest physical
-addresses are physical addresses.
+Words 1 to 3 hold whole byte addresses. Word 3 is the physical address of
+the access for a data page, and the table page's address (bits 11:0 zero) for
+a page-table page. Word 2 depends on which page was denied. With V clear,
+guest physical addresses are physical addresses.
 
 .. list-table::
    :header-rows: 1
