@@ -684,16 +684,15 @@ effect two cycles later, adds enclave 5 to the check's mark and moves the
 counter. Instance 1 acknowledges once its previous counter reads zero. DONE
 reads 1 within 48 cycles of the write, and when the access retires after that
 bump, within 8 cycles of its token. The check still needs its descriptor and
-its word, about two reads of L + 16 cycles. When it ends near cycle 100, the
-word it read names enclave 5, so the check is discarded and sent again, and
-near cycle 200 the walk ends with the entry as the monitor rewrote it, here a
+its word, about two reads of L + 16 cycles. The bump came between its
+descriptor read, which was in flight, and its word, so when the check ends
+near cycle 100 it is discarded, whatever the word names, and sent again.
+Near cycle 200 the walk ends with the entry as the monitor rewrote it, here a
 denial of enclave 7 (or, had the page been given to enclave 7, a translation
-with its new key index). Had the entry named another owner, say enclave 9
-sharing the page, the check would have stood and the walk would have ended
-near cycle 100 with that entry's answer. Had the walk been enclave 5's own,
-the check would have been dropped at its end and the walk restarted from the
-root. A second bump at instance 1 between cycles 100 and 200 waits for the
-check sent again, up to 200 cycles.
+with its new key index). Had the walk been enclave 5's own, the check would
+have been dropped at its end and the walk restarted from the root. A second
+bump at instance 1 between cycles 100 and 200 waits for the check sent
+again, up to 200 cycles.
 
 EPOCH_BUMP holds ``apb_pready_o`` low until the bump that serves it takes
 effect, and completes in that bump's broadcast cycle, so a translation
