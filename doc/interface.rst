@@ -35,7 +35,9 @@ A reset of one instance leaves the others running. Messages that pass through
 an instance in reset are lost. The shootdown protocol tolerates this (see
 `Shootdown ring`_), and a shootdown waiting for the instance in reset ends with
 a timeout at its initiator. Its core is reset with it, so no access translated
-before the reset is outstanding after it.
+before the reset is outstanding after it. An APB transfer in progress when
+``rst_ni`` falls is not completed, so the APB requester must be reset with the
+instance or abandon the transfer.
 
 Ports
 -----
@@ -1115,7 +1117,11 @@ error sets the sticky error bit and the interrupt status. On both address
 channels AxLOCK and AxQOS are 0, AxCACHE is 0010b (normal, non-cacheable,
 non-bufferable) and AxPROT is 001b (privileged, secure, data). While the
 instance is in reset it drives no valid and no ready, and the interconnect
-drops its reads in flight.
+drops its reads in flight. The interconnect also ends a log write in flight.
+It completes the burst, with WSTRB clear on any beat that the instance had
+not sent, and returns no write response to the instance after its reset.
+The instance keeps no state of the write across the reset, so a response
+left over from before it would be taken by the next record.
 
 Shootdown ring
 --------------
