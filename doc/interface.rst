@@ -22,7 +22,8 @@ on its rising edge. ``rst_ni`` is an active-low reset, asserted asynchronously
 and released synchronously outside the block. It is asserted only together
 with the reset of the instance's core.
 
-While ``rst_ni`` is low the block drives no valid and no ready on any port.
+While ``rst_ni`` is low the block drives no valid and no ready on any port,
+``irq_o`` is low and ``core_enclave_o`` is zero.
 The translation ports, the fence port, AXI and the ring are idle, and APB
 answers nothing (``apb_pready_o`` low). After reset every TLB, walk cache and
 ownership cache is empty, every epoch and counter is zero, ownership checking
@@ -34,7 +35,9 @@ A reset of one instance leaves the others running. Messages that pass through
 an instance in reset are lost. The shootdown protocol tolerates this (see
 `Shootdown ring`_), and a shootdown waiting for the instance in reset ends with
 a timeout at its initiator. Its core is reset with it, so no access translated
-before the reset is outstanding after it.
+before the reset is outstanding after it. An APB transfer in progress when
+``rst_ni`` falls is not completed, so the APB requester must be reset with the
+instance or abandon the transfer.
 
 Ports
 -----
@@ -295,7 +298,10 @@ is never taken back.
      - loaded
    * - context CSR write
      - loaded, looked up with the CSRs as they stood in c
-     - loaded. A request accepted in c+1 misses, also for this page.
+     - loaded. A request accepted in c+1 misses in its first-level TLB, the
+       arriving entry included, when the write changed the enclave ID or the
+       MODE, ASID or VMID of satp, vsatp or hgatp. Other writes leave hits as
+       they were.
      - loaded
    * - reset
      - lost with the core's reset
@@ -403,8 +409,8 @@ physical address wider than the G-stage mode allows. A and D are never written
 by the block, so D clear on a store is a page fault of the stage that holds
 it. A G-stage leaf with U clear is a guest-page fault. A fault in the G-stage
 translation of a VS-stage page-table page is a guest-page fault of the
-original access type, with ``implicit`` set and the table page's guest
-physical address in ``gpa``.
+original access type, with ``implicit`` set and the guest physical address
+of the VS-stage PTE that was to be read in ``gpa``.
 
 Access faults are raised for a PTE read answered with SLVERR or DECERR, a
 physical address wider than 40 bits, and an ownership denial, whether of a
@@ -680,16 +686,15 @@ effect two cycles later, adds enclave 5 to the check's mark and moves the
 counter. Instance 1 acknowledges once its previous counter reads zero. DONE
 reads 1 within 48 cycles of the write, and when the access retires after that
 bump, within 8 cycles of its token. The check still needs its descriptor and
-its word, about two reads of L + 16 cycles. When it ends near cycle 100, the
-word it read names enclave 5, so the check is discarded and sent again, and
-near cycle 200 the walk ends with the entry as the monitor rewrote it, here a
+its word, about two reads of L + 16 cycles. The bump came between its
+descriptor read, which was in flight, and its word, so when the check ends
+near cycle 100 it is discarded, whatever the word names, and sent again.
+Near cycle 200 the walk ends with the entry as the monitor rewrote it, here a
 denial of enclave 7 (or, had the page been given to enclave 7, a translation
-with its new key index). Had the entry named another owner, say enclave 9
-sharing the page, the check would have stood and the walk would have ended
-near cycle 100 with that entry's answer. Had the walk been enclave 5's own,
-the check would have been dropped at its end and the walk restarted from the
-root. A second bump at instance 1 between cycles 100 and 200 waits for the
-check sent again, up to 200 cycles.
+with its new key index). Had the walk been enclave 5's own, the check would
+have been dropped at its end and the walk restarted from the root. A second
+bump at instance 1 between cycles 100 and 200 waits for the check sent
+again, up to 200 cycles.
 
 EPOCH_BUMP holds ``apb_pready_o`` low until the bump that serves it takes
 effect, and completes in that bump's broadcast cycle, so a translation
@@ -833,7 +838,9 @@ completes in its access phase without wait states, except a write to
 EPOCH_BUMP, which holds ``apb_pready_o`` low until its bump takes effect or
 is parked (see Bump wait). An access to an unmapped offset, a write to a
 read-only register and a refused SHOOTDOWN answer PSLVERR and change nothing.
-A read of a write-only register returns zero without an error.
+A read returns a register as it stood in the read's setup cycle, and a read
+of a write-only register returns zero without an error. Every register but
+ID, NODE and SD_TIMEOUT resets to zero.
 
 .. list-table::
    :header-rows: 1
@@ -871,7 +878,8 @@ A read of a write-only register returns zero without an error.
      - EPOCH_BUMP
      - WO
      - [5:0] enclave to bump at this instance. The bump takes effect in the
-       cycle after the write completes, unless it is parked.
+       cycle in which the write completes, unless it is parked, so a request
+       accepted in the next cycle sees it.
    * - 0x024
      - EPOCH_SELECT
      - RW
@@ -937,8 +945,10 @@ parked per enclave, and there it is read in one access with the epoch and the
 previous counter that the bump waits on.
 
 Bits 1 to 4 of IRQ_STATUS and both ERROR bits are set on the rising edge of
-their event. ``irq_o`` is registered and is high from the cycle after any
-enabled IRQ_STATUS bit is set. A write to OWN_BASE_LO, OWN_BASE_HI, OWN_LIMIT
+their event. A log write answered with an error sets IRQ_STATUS[1] and
+ERROR[1] in the third cycle after its write response is taken. ``irq_o`` is
+registered and is high from the cycle after any enabled IRQ_STATUS bit is
+set. A write to OWN_BASE_LO, OWN_BASE_HI, OWN_LIMIT
 or OWN_CTRL flushes the ownership cache and makes every ownership read and
 check in flight stale.
 
@@ -1069,8 +1079,10 @@ records are discarded and not counted.
    * - 3
      - physical address of the denied page
 
-Word 2 depends on which page was denied. With V clear, guest physical
-addresses are physical addresses.
+Words 1 to 3 hold whole byte addresses. Word 3 is the physical address of
+the access for a data page, and the table page's address (bits 11:0 zero) for
+a page-table page. Word 2 depends on which page was denied. With V clear,
+guest physical addresses are physical addresses.
 
 .. list-table::
    :header-rows: 1
@@ -1094,10 +1106,10 @@ Memory interface
 Every read is a single 64-bit beat (ARLEN 0, ARSIZE 3, ARBURST INCR) with the
 key index on ARUSER. PTE and ownership-table reads share a pool of eight read
 IDs, so up to eight reads are outstanding, each ID carries one read at a time,
-and responses may return in any order across IDs. RREADY is high whenever the
-instance is out of reset, and every response is consumed exactly once. A read
-answered with SLVERR or DECERR is an access fault for a PTE and a denial for an
-ownership-table word.
+and responses may return in any order across IDs. RREADY is low in reset and
+in the first cycle after it, and high from then on. Every response is
+consumed exactly once. A read answered with SLVERR or DECERR is an access
+fault for a PTE and a denial for an ownership-table word.
 
 Log records are written as one four-beat INCR burst of 64-bit beats with all
 strobes set and AWUSER 0, with one burst outstanding. A write answered with an
@@ -1105,13 +1117,21 @@ error sets the sticky error bit and the interrupt status. On both address
 channels AxLOCK and AxQOS are 0, AxCACHE is 0010b (normal, non-cacheable,
 non-bufferable) and AxPROT is 001b (privileged, secure, data). While the
 instance is in reset it drives no valid and no ready, and the interconnect
-drops its reads in flight.
+drops its reads in flight. The interconnect also ends a log write in flight.
+It completes the burst, with WSTRB clear on any beat that the instance had
+not sent, and returns no write response to the instance after its reset.
+The instance keeps no state of the write across the reset, so a response
+left over from before it would be taken by the next record.
 
 Shootdown ring
 --------------
 
 Each instance sends one ``ring_msg_t`` a cycle to its successor and receives
-one from its predecessor, with no backpressure.
+one from its predecessor, with no backpressure. Each instance's ``ring_o``
+drives its successor's ``ring_i`` with no register between them, so a
+message moves one instance a cycle and a command comes home ``RING_NODES``
+cycles after it is sent. A command not home by then counts as lost, and the
+shootdown ends by its timeout.
 
 .. list-table::
    :header-rows: 1
@@ -1248,8 +1268,10 @@ Requests that meet
    * - a context CSR write in the address, compare or answer cycle of an L2
        lookup
      - no effect on the lookup or its answer. A request accepted in the
-       cycle after the write misses in its first-level TLB, also for the
-       page that is being answered.
+       cycle after the write misses in its first-level TLB, the arriving
+       entry included, when the write changed the enclave ID or the MODE,
+       ASID or VMID of satp, vsatp or hgatp. Other writes leave hits as they
+       were.
    * - a bump, or an invalidation that covers the request's context, in the
        address, compare or answer cycle of an L2 lookup
      - the lookup is made again after the event, and its answer is valid
