@@ -242,6 +242,7 @@ module pgo_l1_slots
 
   // Merge onto a waiting slot of the same page and context. A slot in its answer cycle leads
   // nothing, because its outcome is decided in this cycle.
+  logic [PORTS-1:0][SLOTS-1:0] same_page;
   logic [PORTS-1:0][SLOTS-1:0] merge_with;
   logic [PORTS-1:0][SLOTS-1:0] lead_match;
   logic [PORTS-1:0]            merge;
@@ -256,20 +257,20 @@ module pgo_l1_slots
     end
     for (int p = 0; p < PORTS; p++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        merge_with[p][s] = can_lead[s] && (
-            vpn_of(req_q[s].vaddr) == vpn_of(alloc_req_i[p].vaddr)) && (ctx_q[s] == alloc_ctx_i[p]);
+        same_page[p][s] = (vpn_of(req_q[s].vaddr) == vpn_of(alloc_req_i[p].vaddr)) &&
+            same_context(ctx_q[s], alloc_ctx_i[p]);
+        merge_with[p][s] = can_lead[s] && same_page[p][s];
       end
     end
     lead_match = merge_with;
 
     // A store that misses together with a load of the same page follows the load's new slot
     for (int p = 1; p < PORTS; p++) begin
+      logic pair_same;
+      pair_same = (vpn_of(alloc_req_i[0].vaddr) == vpn_of(alloc_req_i[p].vaddr)) &&
+          same_context(alloc_ctx_i[0], alloc_ctx_i[p]);
       if (!(|merge_with[p]) && !(|merge_with[0]) && alloc_valid_i[0] && !alloc_out_of_range_i[0]
-          && (vpn_of(
-              alloc_req_i[0].vaddr
-          ) == vpn_of(
-              alloc_req_i[p].vaddr
-          )) && (alloc_ctx_i[0] == alloc_ctx_i[p])) begin
+          && pair_same) begin
         merge_with[p] = alloc_slot[0];
       end
     end
@@ -630,7 +631,7 @@ module pgo_l1_slots
       for (int a = 0; a < 4; a++) begin
         logic [SLOTS-1:0] left;
         left = slot_free & ~(a[0] ? free_low : '0) & ~(a[1] ? free_high : '0);
-        any_free[a]  = |left;
+        any_free[a] = |left;
         many_free[a] = several(left);
       end
     end

@@ -105,13 +105,13 @@ module pgo_l2_missq
   logic                                      lanes_same;
 
   always_comb begin
-    lanes_same = (lookup_req_i[1].vpn == lookup_req_i[0].vpn)
-        && (lookup_req_i[1].ctx == lookup_req_i[0].ctx);
+    lanes_same = (lookup_req_i[1].vpn == lookup_req_i[0].vpn) &&
+        same_context(lookup_req_i[1].ctx, lookup_req_i[0].ctx);
     for (int lane = 0; lane < L2_LANES; lane++) begin
       for (int index = 0; index < MISS_QUEUE_DEPTH; index++) begin
         lane_merge[lane][index] = ((state_q[index] == MQ_WAIT) || (state_q[index] == MQ_WALK))
             && (entry_q[index].vpn == lookup_req_i[lane].vpn)
-            && (entry_q[index].ctx == lookup_req_i[lane].ctx);
+            && same_context(entry_q[index].ctx, lookup_req_i[lane].ctx);
         lane_kept[lane][index] = lookup_valid_i[lane] && (state_q[index] == MQ_KEPT)
             && (kept_q[index].dtlb == lookup_req_i[lane].dtlb)
             && (kept_q[index].slot == lookup_req_i[lane].slot);

@@ -575,6 +575,18 @@ package pgo_pkg;
     return ctx;
   endfunction
 
+  // Two captured contexts that one walk serves. The privilege travels in the context for the
+  // permission check, but it is a field of the request and no walk reads it.
+  function automatic logic same_context(xlate_ctx_t first, xlate_ctx_t second);
+    xlate_ctx_t first_walk;
+    xlate_ctx_t second_walk;
+    first_walk       = first;
+    second_walk      = second;
+    first_walk.priv  = PRIV_U;
+    second_walk.priv = PRIV_U;
+    return first_walk == second_walk;
+  endfunction
+
   // Entry tag match for a lookup
   function automatic logic entry_match(tlb_entry_t entry, logic [VPN_W-1:0] vpn, xlate_ctx_t ctx);
     logic [VPN_W-1:0] mask;
