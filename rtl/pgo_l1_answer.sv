@@ -3,9 +3,9 @@
 // We give at most one answer per port and cycle, and it loads the port's response register in
 // this cycle. An L2 hit in its answer cycle goes first, then the finished slots (held L2 hits
 // ahead of the rest), then a walk result, each group oldest first, and the slot that may take
-// a new result is chosen from registered state. A finished slot keeps the raw result, so the
-// permission check and fault coding of a waiting answer run here, from registers, when it
-// leaves. A new result runs them at once.
+// a new result is chosen from registered state. A slot behind an older one of its page takes
+// no part. A finished slot keeps the raw result, so the permission check and fault coding of
+// a waiting answer run here, from registers, when it leaves. A new result runs them at once.
 
 module pgo_l1_answer
   import pgo_pkg::*;
@@ -18,6 +18,7 @@ module pgo_l1_answer
 ) (
     // Registered slot state
     input logic         [SLOTS-1:0]             slot_done_i,
+    input logic         [SLOTS-1:0]             behind_i,
     input logic         [SLOTS-1:0]             done_stale_i,
     input logic         [SLOTS-1:0]             held_hit_i,
     input logic         [SLOTS-1:0]             lookup_group_i,
@@ -157,7 +158,9 @@ module pgo_l1_answer
         lookup_here[s]    = lookup_group_i[s] && (port_i[s] == PORT_W'(p));
         walk_here_port[s] = walk_group_i[s] && (port_i[s] == PORT_W'(p));
       end
-      done_here       = done_here & ~done_stale_i;
+      done_here       = done_here & ~done_stale_i & ~behind_i;
+      lookup_here     = lookup_here & ~behind_i;
+      walk_here_port  = walk_here_port & ~behind_i;
       done_waiting[p] = |done_here;
       new_lookup[p]   = |lookup_here;
       if ((done_here & held_hit_i) != '0) begin

@@ -360,6 +360,22 @@ module pgo_l1_slots
     end
   end
 
+  // Order of the misses of one port, page and context. Column s of ahead_q marks the slots
+  // taken before s with the same port, page and context, and s never answers while one of them
+  // is still taken. Its result waits in SLOT_DONE instead.
+  logic [SLOTS-1:0][SLOTS-1:0] ahead_q;
+  logic [SLOTS-1:0]            behind;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [SLOTS-1:0] taken_ahead;
+      for (int j = 0; j < SLOTS; j++) begin
+        taken_ahead[j] = ahead_q[j][s] && !slot_free[j];
+      end
+      behind[s] = |taken_ahead;
+    end
+  end
+
   // Answers
   logic [SLOTS-1:0] answered;
 
@@ -369,6 +385,7 @@ module pgo_l1_slots
       .IS_DTLB(IS_DTLB)
   ) u_answer (
       .slot_done_i       (slot_done),
+      .behind_i          (behind),
       .done_stale_i      (slot_stale & ~out_of_range_q),
       .held_hit_i        (held_hit_q),
       .lookup_group_i    (lookup_group),
@@ -591,14 +608,28 @@ module pgo_l1_slots
   // combination of this cycle's allocations and picked by them last, because an allocation
   // follows the core's request through the whole lookup.
   logic [SLOTS-1:0] leader_due;
+  logic [SLOTS-1:0] answer_ready;
   logic [SLOTS-1:0] answer_candidate;
   logic [SLOTS-1:0] range_coded;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      leader_due[s]       = compare_mask[s] || announce_mask[s];
-      answer_candidate[s] = slot_done[s] || lookup_group[s] || walk_group[s];
-      range_coded[s]      = (state_q[s] == SLOT_SEND) && out_of_range_q[s];
+      leader_due[s]   = compare_mask[s] || announce_mask[s];
+      answer_ready[s] = slot_done[s] || lookup_group[s] || walk_group[s];
+      range_coded[s]  = (state_q[s] == SLOT_SEND) && out_of_range_q[s];
+    end
+  end
+
+  // A slot behind an older one counts only while every slot still ahead of it can answer now,
+  // because it can answer in the next cycle only after the last of them answers in this one.
+  // A slot that waits behind a walk therefore leaves ready up.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [SLOTS-1:0] waiting_ahead;
+      for (int j = 0; j < SLOTS; j++) begin
+        waiting_ahead[j] = ahead_q[j][s] && !slot_free[j] && !answer_ready[j];
+      end
+      answer_candidate[s] = answer_ready[s] && !(|waiting_ahead);
     end
   end
 
@@ -645,11 +676,13 @@ module pgo_l1_slots
   // Request, context and age, loaded at allocation
   logic [SLOTS-1:0]            slot_load;
   logic [SLOTS-1:0][SLOTS-1:0] slot_older;
+  logic [SLOTS-1:0][SLOTS-1:0] slot_ahead;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     logic                    load;
     logic       [PORT_W-1:0] load_port;
     logic       [ SLOTS-1:0] load_older;
+    logic       [ SLOTS-1:0] load_ahead;
     logic       [SLOT_W-1:0] load_leader;
     logic                    load_out_of_range;
     xlate_req_t              load_req;
@@ -657,12 +690,16 @@ module pgo_l1_slots
 
     assign slot_load[s]  = load;
     assign slot_older[s] = load_older;
+    assign slot_ahead[s] = load_ahead;
 
+    // A request out of range reads no page and answers in a fixed two cycles, so it takes no
+    // part in the order of a page
     always_comb begin
       load              = 1'b0;
       load_port         = '0;
       load_leader       = '0;
       load_older        = ~slot_free;
+      load_ahead        = '0;
       load_out_of_range = 1'b0;
       load_req          = '0;
       load_ctx          = '0;
@@ -676,6 +713,10 @@ module pgo_l1_slots
           load_ctx          = alloc_ctx_i[p];
           for (int q = 0; q < p; q++) begin
             load_older = load_older | alloc_slot[q];
+          end
+          for (int j = 0; j < SLOTS; j++) begin
+            load_ahead[j] = !slot_free[j] && (port_q[j] == PORT_W'(p)) && !out_of_range_q[j]
+                         && !alloc_out_of_range_i[p] && same_page[p][j];
           end
         end
       end
@@ -708,13 +749,16 @@ module pgo_l1_slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       older_q <= '0;
+      ahead_q <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         for (int j = 0; j < SLOTS; j++) begin
           if (slot_load[s]) begin
             older_q[j][s] <= slot_older[s][j] && (j != s);
+            ahead_q[j][s] <= slot_ahead[s][j];
           end else if (slot_load[j]) begin
             older_q[j][s] <= 1'b0;
+            ahead_q[j][s] <= 1'b0;
           end
         end
       end
@@ -732,7 +776,9 @@ module pgo_l1_slots
   assign walk_slots_o = walk_mask & slot_walk;
   assign walk_stale_o = |(walk_slots_o & walk_stale);
 
-  // A walk result waiting in a finished slot keeps a bump from taking effect
-  assign walk_held_o  = |(walked_q & slot_done);
+  // A walk result waiting in a finished slot keeps a bump from taking effect, unless the slot
+  // waits behind an older one. That older slot's walk may need an ownership check, which the
+  // bump's hold stops, so the bump goes ahead and drops the waiting result instead.
+  assign walk_held_o  = |(walked_q & slot_done & ~behind);
 
 endmodule
