@@ -1,7 +1,7 @@
 // Invariants of a first-level TLB: unique entries, one response per port and cycle, every
-// request answered exactly once, ready low whenever a slot loads the response register, refused
-// misses woken in order and answered within the bound, and lookups and fill probes that agree
-// with the package's match and permission rules
+// request answered exactly once, misses of one page answered in order, ready low whenever a slot
+// loads the response register, refused misses woken in order and answered within the bound, and
+// lookups and fill probes that agree with the package's match and permission rules
 
 module pgo_l1_checker
   import pgo_pkg::*;
@@ -251,6 +251,56 @@ module pgo_l1_checker
     a_log_with_fault :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       tlb_fault_log_valid_o[p] |-> tlb_core_resp_valid_o[p] && tlb_core_resp_o[p].fault);
+  end
+
+  // Misses of one port, page and context are answered in the order in which they were taken,
+  // one a cycle. The checker keeps its own order of the slots, from their state, and a slot
+  // that frees with its answer must find every slot of its port, page and context that was
+  // taken before it already free.
+  logic [SLOTS-1:0][SLOTS-1:0] taken_before_q;
+  logic [SLOTS-1:0]            slot_taken_now;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_taken_now[s] = (slot_state[s] == STATE_FREE) && (slot_state_next[s] != STATE_FREE);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_before_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        for (int j = 0; j < SLOTS; j++) begin
+          if (slot_taken_now[s]) begin
+            taken_before_q[j][s] <= slot_state[j] != STATE_FREE;
+          end else if (slot_taken_now[j]) begin
+            taken_before_q[j][s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_order
+    logic freed;
+    logic older_waiting;
+
+    always_comb begin
+      freed = (slot_state[s] != STATE_FREE) && (slot_state_next[s] == STATE_FREE);
+      older_waiting = 1'b0;
+      for (int j = 0; j < SLOTS; j++) begin
+        logic same_page;
+        same_page = (slot_port[j] == slot_port[s]) && same_context(slot_ctx[j], slot_ctx[s]) &&
+            (slot_req[j].vaddr[VA_W-1:OFFSET_W] == slot_req[s].vaddr[VA_W-1:OFFSET_W]);
+        if ((j != s) && taken_before_q[j][s] && (slot_state[j] != STATE_FREE) && same_page) begin
+          older_waiting = 1'b1;
+        end
+      end
+    end
+
+    a_answer_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) freed |-> !older_waiting);
   end
 
   // Ready is low in reset

@@ -126,6 +126,30 @@ module pgo_l2tlb_checker
   slot_in_one_entry :
   assert property ((itlb_twice == '0) && (dtlb_twice == '0));
 
+  // Misses that differ only in privilege share one walk: no two waiting or walking entries
+  // hold one page in one context
+  logic walk_twice;
+
+  always_comb begin
+    walk_twice = 1'b0;
+    for (int index = 0; index < MISS_QUEUE_DEPTH; index++) begin
+      for (int other = index + 1; other < MISS_QUEUE_DEPTH; other++) begin
+        logic both_live;
+        logic same_page;
+        both_live = ((mq_state[index] == MQ_WAIT) || (mq_state[index] == MQ_WALK))
+                 && ((mq_state[other] == MQ_WAIT) || (mq_state[other] == MQ_WALK));
+        same_page = (mq_entry[index].vpn == mq_entry[other].vpn) &&
+            same_context(mq_entry[index].ctx, mq_entry[other].ctx);
+        if (both_live && same_page) begin
+          walk_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  one_walk_per_page :
+  assert property (!walk_twice);
+
   logic [ITLB_SLOTS-1:0] mq_entry_itlb_waiting;
   logic [DTLB_SLOTS-1:0] mq_entry_dtlb_waiting;
 
