@@ -121,7 +121,8 @@ where checked work is still on its way:
      - the L2 holds a walk result not yet given to the L1 slots
    * - ``tlb_epoch_busy``
      - an L1 miss slot holds a walk result not yet loaded into its port's
-       response register
+       response register, unless the slot waits behind an older one of its
+       page (see Miss slots), whose result the bump drops instead
 
 A result moving from one unit to the next raises the next unit's busy in the
 cycle after the handshake, so there is no gap. Once the hold has been seen for
@@ -790,7 +791,9 @@ of the answers of c. It is low in c+1 when
 * two or more slots of the port can load the register in c (finished
   answers held, lookups in their answer cycle, walk results delivered),
   because one of them may be left over, or a slot of the port codes a range
-  fault in c,
+  fault in c. A slot that waits behind an older one of its page counts only
+  while every slot ahead of it can load the register in c as well, because
+  it can answer in c+1 only after the last of them answers in c,
 * no miss slot was free for the port in c, other than the ones that c
   takes, or the epoch unit's registered accept flag, which follows the
   outstanding total at the end of c-1, is low.
@@ -806,12 +809,14 @@ the answer select and then the slot allocation in one cycle, which a
 synthesis of the data TLB alone put 1.39 ns short of the period before
 repair. An L2 hit goes
 first in its answer cycle, ahead of held answers and walk results, which
-keeps the L2-hit target whatever else the port has to answer. When two L2
-hits of one port have the same answer cycle, the older slot goes first and
-the other goes in the next cycle, ahead of the other held answers. The rest
-go oldest first. A dropped ``ready`` can be wasted, for example when the
-compared lookup misses in the L2. Note that ``ready`` is low in the first
-cycle after reset, because the register resets low.
+keeps the L2-hit target whatever else the port has to answer. A slot held
+behind an older one of its page (see Miss slots) is left out of this order
+until the older one has answered. When two L2 hits of one port have the
+same answer cycle, the older slot goes first and the other goes in the next
+cycle, ahead of the other held answers. The rest go oldest first. A
+dropped ``ready`` can be wasted, for example when the compared lookup misses
+in the L2. Note that ``ready`` is low in the first cycle after reset, because
+the register resets low.
 
 A held answer is still on its way to the core, so the events that make a
 lookup stale also reach it, up to and including its load cycle. A bump (of
@@ -821,8 +826,9 @@ an L2 hit or a walk, whose slot context it covers. The slot and the slots
 waiting on it are then looked up again. We drop on any bump, which is more
 than the bump of the requester or owner that needs it, because the L2 makes
 the lookup stale on any bump as well. A walk result that is not yet loaded
-never meets a bump, because the bump waits while the L1 holds one
-(``tlb_epoch_busy``) and while the L2 announces and delivers one
+meets a bump only while it waits behind an older slot of its page, and it is
+then dropped like a held L2 hit. Otherwise the bump waits while the L1 holds
+one (``tlb_epoch_busy``) and while the L2 announces and delivers one
 (``l2_epoch_busy``). A walk result is also dropped, with the same effect,
 when an invalidation that covers the slot is taken in its announcement cycle
 or its delivery cycle. An answer that is loaded has been given to the core,
@@ -845,7 +851,9 @@ loaded. The response reaches the core in c+1 and is counted in c+1.
        entry is cleared at the end of c, and the response is counted in
        E's previous counter in c+1.
      - not loaded. The request is looked up again.
-     - cannot happen. The bump waits until every walk result is loaded.
+     - not loaded when it waits behind an older slot of its page, and the
+       request is looked up again. Otherwise it cannot happen, because the
+       bump waits until the result is loaded.
    * - taken invalidation that covers the slot's context
      - loaded, since the entry was read before the invalidation takes
        effect. The entry is cleared at the end of c.
@@ -998,10 +1006,44 @@ Miss slots
 ----------
 
 A slot holds the request, its context from ``make_ctx``, its state and, once
-answered, its result. A slot whose page and context equal an older waiting
-slot's does not ask the L2 and takes the older slot's result. Every slot
-judges the result on its own access type, privilege and HLVX flag, so a load
-and a store waiting on one page can get different answers.
+answered, its result. The context carries the privilege, because the
+permission check needs it, but privilege is a field of the request and no
+walk reads it. So wherever we ask whether two misses can share a walk we
+compare the contexts without it (``same_context``): in the slot merge, in
+the pairing of a load and a store of one cycle, and in the miss queue's join.
+A slot whose page and context equal an older waiting slot's does not ask the
+L2 and takes the older slot's result. Every slot judges the result on its
+own access type, privilege and HLVX flag, so a user load and a supervisor
+load, or a load and a store, waiting on one page can get different answers
+from one walk.
+
+Misses of one port on one page and context are answered in the order in
+which they were accepted, one a cycle. Their slots do not stay together on
+the way. An L2 hit that passes one slot's check and fails another's sends
+the failing slot back for a walk of its own, refused slots are woken in the
+order of refusal, and a stale lookup or a dropped held answer starts over.
+So we let each slot take its path and order only the answers.
+When a slot is taken, we register which of the slots already taken are of
+the same port, 4 KiB page number and context (``ahead_q``, from the compare
+that the merge makes anyway). A slot that has any of them still taken does not
+answer, and its result waits in ``SLOT_DONE`` like any held answer until the
+cycle after the last of them has answered. For example, a user load of page
+P whose L2 hit fails its check goes back for a walk, and a younger HLVX load
+of P that the same hit allows is held and answered in the cycle after the
+walk answers the first load. The gate uses registered state only, so the
+answer select is still made before the L2 outcome arrives, and it adds
+nothing to the path from the core's request or the L2 answer to the offer.
+A request out of range reads no page and answers two cycles after it is
+accepted, oldest first, so it takes no part in this order.
+
+A walk result held behind an older slot does not hold a bump
+(``tlb_epoch_busy``). The older slot's walk may still need an ownership
+check, and a waiting bump stops new checks, so holding the bump there could
+wait forever. The bump takes effect instead and drops the held result, as it
+drops a held L2 hit, and the slot is looked up again and waits as before.
+The oldest slot of a page is never held back, and a slot held back keeps no
+miss-queue entry, refused place, walk or bump from an older one, so every
+slot of the page is answered once those ahead of it are.
 
 Slots waiting to be sent are offered on the L2 channels in round-robin
 order, starting after the slot offered last. A woken slot goes ahead of every

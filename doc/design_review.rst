@@ -17,7 +17,10 @@ before any RTL was written, which added RS-1 to RS-8. The change that
 registers the SRAM side's valid bits and the superpage picks in the address
 cycle and times the L2's cuts against each part's own clock tree (LC-1 to
 LC-5 in the architecture's review) was reviewed against its specification
-before any RTL was written, which added LCR-1 to LCR-10. Each row gives the failing case,
+before any RTL was written, which added LCR-1 to LCR-10. The change that
+answers the misses of one page and context in order and lets misses that
+differ only in privilege share a walk was reviewed before its RTL was
+written, which added LO-1. Each row gives the failing case,
 its severity, the fix now in the design and the test or run that covers it.
 
 A test named as bench: test runs in ``make test``, and alone with ``make bench
@@ -732,3 +735,14 @@ bench whose file list binds them.
      - The flush, sweep and written-way masks are applied to each source
        before the select, so only the select follows the grant.
      - ``make synth``, ``make pnr-pgo_l2_sram``
+   * - LO-1
+     - A supervisor load of page P fails its L2 hit and walks, and a younger
+       user load of P that passes the same hit waits for that walk. The
+       L2-hit target still said the answer is late by at most one older L2
+       hit of the port, and the bump rules still said a bump waits for
+       every checked walk result to be loaded, although it now drops one
+       held behind an older request of its page.
+     - minor
+     - Those sentences of the interface specification and the design notes
+       name the held result once, where they state the rule.
+     - reading

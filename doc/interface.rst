@@ -202,7 +202,9 @@ hold:
 * in c-1 at most one missed request of the port could be answered (held
   finished answers, lookups in their answer cycle, walk results reaching
   it), and none was a request whose address is out of range being coded as
-  a fault.
+  a fault. A request that waits behind an older unanswered request of the
+  port on its page (see `Responses`_) counts here only when each such older
+  request could be answered in c-1 as well.
 
 ``ready`` is low in reset and in the first cycle after it, and a request
 presented in the first cycle after reset is taken in the second. ``ready``
@@ -238,15 +240,17 @@ load. A request accepted in cycle t that hits in its first-level TLB and
 passes its permission check is loaded in t and answered in t+1. Any other
 request is answered later. Responses to missed requests come in any order
 relative to other responses of the same port, and requests of one port
-waiting on one page are answered one a cycle in the order in which they
-arrived.
+waiting on one 4 KiB page in one translation context, whatever their
+privilege, access type and HLVX flag, are answered one a cycle in the order
+in which they arrived.
 
 A request that misses in its first-level TLB is looked up in the L2 TLB in
 three cycles, the address, compare and answer cycles. The first-level TLB
 writes an L2 hit into its array at the end of the answer cycle (the refill)
 and loads the answer into the response register in the answer cycle, so it
 is answered in the next cycle. When a port has several answers in one cycle,
-an L2 hit in its answer cycle goes first. When two L2 hits of the port have
+an L2 hit in its answer cycle goes first, unless an older request of the
+port waiting on its page is not yet answered. When two L2 hits of the port have
 the same answer cycle, the older goes first and the younger in the next
 cycle, ahead of the rest. The held answers and walk results follow, oldest
 first, one a cycle. When the L2 lookup is granted at once, the address cycle
@@ -263,8 +267,9 @@ also hits the arriving entry. A lookup in flight when a bump takes effect, or
 when an invalidation that covers the request's context is taken, is made
 again, which costs at least four cycles. The same holds up to and including
 the load cycle for an answer that waits in the block for the response
-register (any bump drops an answer from an L2 hit), and for a walk result in
-the two cycles before it reaches the request. A context CSR write does not
+register (any bump drops an answer from an L2 hit, and a walk result that
+waits behind an older request of its page), and for a walk result in the two
+cycles before it reaches the request. A context CSR write does not
 change a miss in flight.
 
 The table gives the outcome of each event in the cycle c in which a
@@ -283,8 +288,9 @@ is never taken back.
      - loaded. The tag names E's epoch before the bump when the tag's
        enclave is E, and the response is counted under E's previous epoch.
      - not loaded, the request is looked up again
-     - cannot happen, because a bump waits until every checked walk result
-       is loaded
+     - not loaded when the result waits behind an older request of its page,
+       and the request is looked up again. Otherwise it cannot happen,
+       because a bump waits until every other checked walk result is loaded
    * - taken invalidation that covers the request's context
      - loaded
      - not loaded, the request is looked up again
@@ -478,11 +484,13 @@ the host, the bump also makes stale every walk and completion whose
 requester is E. A stale walk finishes its outstanding read, installs nothing
 and restarts from the root. An L2 hit on its way into an L1 when a bump takes
 effect is dropped, and the request is looked up again, also when the answer
-is held in the first-level TLB waiting for the response register. A host
-bump restarts no walk.
+is held in the first-level TLB waiting for the response register. So is a
+walk result that waits behind an older request of its page (see
+`Responses`_). A host bump restarts no walk.
 
 A bump does not take effect at once. It first waits until every walk result
-whose checks have finished has been loaded into a response register, and
+whose checks have finished has been loaded into a response register, other
+than one that waits behind an older request of its page, and
 meanwhile no ownership check starts and none ends, except a check that was
 already sent
 again or was already in the checker's pipeline (see `Bump wait`_). Other work
@@ -610,7 +618,8 @@ no ownership check starts and no check in its first pass takes another step,
 so only the checks already in the checker's pipeline end, within three
 cycles, and their results are waited for. It takes effect two cycles after
 entering at the earliest, once every walk result checked earlier has been
-loaded into a response register and no check sent again is in progress.
+loaded into a response register, other than one that waits behind an older
+request of its page, and no check sent again is in progress.
 Fences are carried out while a bump waits.
 
 The wait depends on memory in one case only, a check sent again that is still
@@ -1200,7 +1209,7 @@ Requests that meet
        the next and counted under the previous epoch. An L2 answer arriving
        in that cycle is dropped and the request is looked up again. No walk
        result can arrive in that cycle, because the bump waits until every
-       checked result has been loaded into a response register.
+       checked result has reached its first-level TLB.
    * - a bump, an invalidation, a context CSR write or a reset in the cycle
        in which a response is loaded
      - as the table under `Responses`_ gives
@@ -1317,8 +1326,9 @@ before layout.
        entries, also while the miss queue is full, when one port misses in
        consecutive cycles, and when the fetch, load and store ports miss in
        the same cycle. A lone miss refills in t+3. The answer is loaded in
-       the refill cycle and reaches the core in the next, or one cycle later
-       when an older L2 hit of the same port has the same answer cycle. The
+       the refill cycle and reaches the core in the next, or later when an
+       older L2 hit of the same port has the same answer cycle or an older
+       request of the port waiting on the same page is not yet answered. The
        L2 starts at most two lookups and two probes a cycle, and one probe
        in a cycle that it holds for a fill or sweep step, so the target
        holds while the misses of any k consecutive cycles need no more
