@@ -242,6 +242,7 @@ module pgo_l1_slots
 
   // Merge onto a waiting slot of the same page and context. A slot in its answer cycle leads
   // nothing, because its outcome is decided in this cycle.
+  logic [PORTS-1:0][SLOTS-1:0] same_page;
   logic [PORTS-1:0][SLOTS-1:0] merge_with;
   logic [PORTS-1:0][SLOTS-1:0] lead_match;
   logic [PORTS-1:0]            merge;
@@ -256,20 +257,20 @@ module pgo_l1_slots
     end
     for (int p = 0; p < PORTS; p++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        merge_with[p][s] = can_lead[s] && (
-            vpn_of(req_q[s].vaddr) == vpn_of(alloc_req_i[p].vaddr)) && (ctx_q[s] == alloc_ctx_i[p]);
+        same_page[p][s] = (vpn_of(req_q[s].vaddr) == vpn_of(alloc_req_i[p].vaddr)) &&
+            same_context(ctx_q[s], alloc_ctx_i[p]);
+        merge_with[p][s] = can_lead[s] && same_page[p][s];
       end
     end
     lead_match = merge_with;
 
     // A store that misses together with a load of the same page follows the load's new slot
     for (int p = 1; p < PORTS; p++) begin
+      logic pair_same;
+      pair_same = (vpn_of(alloc_req_i[0].vaddr) == vpn_of(alloc_req_i[p].vaddr)) &&
+          same_context(alloc_ctx_i[0], alloc_ctx_i[p]);
       if (!(|merge_with[p]) && !(|merge_with[0]) && alloc_valid_i[0] && !alloc_out_of_range_i[0]
-          && (vpn_of(
-              alloc_req_i[0].vaddr
-          ) == vpn_of(
-              alloc_req_i[p].vaddr
-          )) && (alloc_ctx_i[0] == alloc_ctx_i[p])) begin
+          && pair_same) begin
         merge_with[p] = alloc_slot[0];
       end
     end
@@ -359,6 +360,22 @@ module pgo_l1_slots
     end
   end
 
+  // Order of the misses of one port, page and context. Column s of ahead_q marks the slots
+  // taken before s with the same port, page and context, and s never answers while one of them
+  // is still taken. Its result waits in SLOT_DONE instead.
+  logic [SLOTS-1:0][SLOTS-1:0] ahead_q;
+  logic [SLOTS-1:0]            behind;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [SLOTS-1:0] taken_ahead;
+      for (int j = 0; j < SLOTS; j++) begin
+        taken_ahead[j] = ahead_q[j][s] && !slot_free[j];
+      end
+      behind[s] = |taken_ahead;
+    end
+  end
+
   // Answers
   logic [SLOTS-1:0] answered;
 
@@ -368,6 +385,7 @@ module pgo_l1_slots
       .IS_DTLB(IS_DTLB)
   ) u_answer (
       .slot_done_i       (slot_done),
+      .behind_i          (behind),
       .done_stale_i      (slot_stale & ~out_of_range_q),
       .held_hit_i        (held_hit_q),
       .lookup_group_i    (lookup_group),
@@ -590,14 +608,28 @@ module pgo_l1_slots
   // combination of this cycle's allocations and picked by them last, because an allocation
   // follows the core's request through the whole lookup.
   logic [SLOTS-1:0] leader_due;
+  logic [SLOTS-1:0] answer_ready;
   logic [SLOTS-1:0] answer_candidate;
   logic [SLOTS-1:0] range_coded;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      leader_due[s]       = compare_mask[s] || announce_mask[s];
-      answer_candidate[s] = slot_done[s] || lookup_group[s] || walk_group[s];
-      range_coded[s]      = (state_q[s] == SLOT_SEND) && out_of_range_q[s];
+      leader_due[s]   = compare_mask[s] || announce_mask[s];
+      answer_ready[s] = slot_done[s] || lookup_group[s] || walk_group[s];
+      range_coded[s]  = (state_q[s] == SLOT_SEND) && out_of_range_q[s];
+    end
+  end
+
+  // A slot behind an older one counts only while every slot still ahead of it can answer now,
+  // because it can answer in the next cycle only after the last of them answers in this one.
+  // A slot that waits behind a walk therefore leaves ready up.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [SLOTS-1:0] waiting_ahead;
+      for (int j = 0; j < SLOTS; j++) begin
+        waiting_ahead[j] = ahead_q[j][s] && !slot_free[j] && !answer_ready[j];
+      end
+      answer_candidate[s] = answer_ready[s] && !(|waiting_ahead);
     end
   end
 
@@ -630,7 +662,7 @@ module pgo_l1_slots
       for (int a = 0; a < 4; a++) begin
         logic [SLOTS-1:0] left;
         left = slot_free & ~(a[0] ? free_low : '0) & ~(a[1] ? free_high : '0);
-        any_free[a]  = |left;
+        any_free[a] = |left;
         many_free[a] = several(left);
       end
     end
@@ -644,11 +676,13 @@ module pgo_l1_slots
   // Request, context and age, loaded at allocation
   logic [SLOTS-1:0]            slot_load;
   logic [SLOTS-1:0][SLOTS-1:0] slot_older;
+  logic [SLOTS-1:0][SLOTS-1:0] slot_ahead;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     logic                    load;
     logic       [PORT_W-1:0] load_port;
     logic       [ SLOTS-1:0] load_older;
+    logic       [ SLOTS-1:0] load_ahead;
     logic       [SLOT_W-1:0] load_leader;
     logic                    load_out_of_range;
     xlate_req_t              load_req;
@@ -656,12 +690,16 @@ module pgo_l1_slots
 
     assign slot_load[s]  = load;
     assign slot_older[s] = load_older;
+    assign slot_ahead[s] = load_ahead;
 
+    // A request out of range reads no page and answers in a fixed two cycles, so it takes no
+    // part in the order of a page
     always_comb begin
       load              = 1'b0;
       load_port         = '0;
       load_leader       = '0;
       load_older        = ~slot_free;
+      load_ahead        = '0;
       load_out_of_range = 1'b0;
       load_req          = '0;
       load_ctx          = '0;
@@ -675,6 +713,10 @@ module pgo_l1_slots
           load_ctx          = alloc_ctx_i[p];
           for (int q = 0; q < p; q++) begin
             load_older = load_older | alloc_slot[q];
+          end
+          for (int j = 0; j < SLOTS; j++) begin
+            load_ahead[j] = !slot_free[j] && (port_q[j] == PORT_W'(p)) && !out_of_range_q[j]
+                         && !alloc_out_of_range_i[p] && same_page[p][j];
           end
         end
       end
@@ -707,13 +749,16 @@ module pgo_l1_slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       older_q <= '0;
+      ahead_q <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         for (int j = 0; j < SLOTS; j++) begin
           if (slot_load[s]) begin
             older_q[j][s] <= slot_older[s][j] && (j != s);
+            ahead_q[j][s] <= slot_ahead[s][j];
           end else if (slot_load[j]) begin
             older_q[j][s] <= 1'b0;
+            ahead_q[j][s] <= 1'b0;
           end
         end
       end
@@ -731,7 +776,9 @@ module pgo_l1_slots
   assign walk_slots_o = walk_mask & slot_walk;
   assign walk_stale_o = |(walk_slots_o & walk_stale);
 
-  // A walk result waiting in a finished slot keeps a bump from taking effect
-  assign walk_held_o  = |(walked_q & slot_done);
+  // A walk result waiting in a finished slot keeps a bump from taking effect, unless the slot
+  // waits behind an older one. That older slot's walk may need an ownership check, which the
+  // bump's hold stops, so the bump goes ahead and drops the waiting result instead.
+  assign walk_held_o  = |(walked_q & slot_done & ~behind);
 
 endmodule
