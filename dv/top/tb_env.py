@@ -1,6 +1,7 @@
 """Top-level environment: the ring bench joined to the reference model, with the scoreboards."""
 
 import warnings
+from dataclasses import replace
 
 import cocotb
 from cocotb.triggers import Lock
@@ -36,6 +37,43 @@ TABLE_POINTER_MASK = ((1 << 40) - 1) & ~0xFFF
 SIZE_BYTES = {PageSize.SIZE_4K: 1 << 12, PageSize.SIZE_64K: 1 << 16, PageSize.SIZE_2M: 1 << 21,
               PageSize.SIZE_1G: 1 << 30, PageSize.SIZE_512G: 1 << 39}
 NEED = {Access.LOAD: "read", Access.STORE: "write", Access.AMO: "write", Access.EXEC: "execute"}
+
+
+class PageOrder:
+    """Answers to the misses of one port, page and translation context, in acceptance order.
+
+    The context is the one the interface specification gives under Requests. Privilege,
+    access type and HLVX are fields of the request, so requests that differ only in them
+    share a group. An L1 hit is answered in the cycle after it is accepted and may pass an
+    older miss, so only answers that came later are held to the order.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.waiting = {}
+
+    @staticmethod
+    def key(request, ctx):
+        return request.node, request.port, request.vaddr >> 12, replace(ctx, priv=Priv.S)
+
+    def accepted(self, request, ctx):
+        request.order_key = self.key(request, ctx)
+        self.waiting.setdefault(request.order_key, []).append(request)
+
+    def answered(self, request):
+        group = self.waiting.get(getattr(request, "order_key", None))
+        if not group or request not in group:
+            return
+        older = group[:group.index(request)]
+        group.remove(request)
+        if not group:
+            del self.waiting[request.order_key]
+        if older and request.latency > 1:
+            self.bench.fail(f"{request.describe()} answered before the older miss of its page "
+                            f"and context on its port: {older[0].describe()}")
+
+    def reset(self, node):
+        self.waiting = {key: group for key, group in self.waiting.items() if key[0] != node}
 
 
 class Space:
@@ -139,6 +177,7 @@ class Env:
         self.read_keys = {}
         self.reads_checked = 0
         bench = self.bench
+        self.order = PageOrder(bench)
         bench.memory.read_hooks.append(self._on_read)
         bench.cycle_hooks.append(self._on_cycle)
         bench.accept_hooks.append(self._on_accept)
@@ -390,6 +429,7 @@ class Env:
         # The instance and its core start over, so nothing it cached or counted survives.
         state = self.model.instances[node]
         self.model.instances[node] = type(state)()
+        self.order.reset(node)
         self.model.fence(node, Fence(FenceKind.SFENCE_VMA, False), time=self.bench.cycle)
         self.model.fence(node, Fence(FenceKind.HFENCE_GVMA, True), time=self.bench.cycle)
         self.own_registers[node] = dict.fromkeys(self.own_registers[node], 0)
@@ -499,6 +539,7 @@ class Env:
     def _on_accept(self, request):
         ctx = self.model.context(request.node, bool(request.virt), Priv(request.priv))
         request.model_port = PortContext(request.node, ctx, request.accept_cycle)
+        self.order.accepted(request, ctx)
 
     def _on_response(self, request):
         resp = request.resp
@@ -507,6 +548,7 @@ class Env:
             tag_enclave=resp["tag_enclave"], tag_epoch=resp["tag_epoch"], cause=resp["cause"],
             tval=resp["tval"], gpa_valid=bool(resp["gpa_valid"]), gpa=resp["gpa"],
             implicit=bool(resp["implicit"]), tag=resp["tag"])
+        self.order.answered(request)
         query = ModelRequest(request.vaddr, Access(request.access), bool(request.hlvx))
         ok, why = self.model.check_response(request.model_port, query, response,
                                             time=request.resp_cycle)
