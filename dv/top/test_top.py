@@ -2,7 +2,7 @@
 
 import cocotb
 
-from model import (FREE, Access, CsrSelect, FaultKind, FenceKind, GMode, OwnState, PageSize, Priv,
+from model import (FREE, Access, CsrSelect, FaultKind, FenceKind, GMode, OwnState, PageSize, Priv, own_lookup,
                    S1Mode, make_pte, owned_by, translate)
 from model import Request as ModelRequest
 from model.constants import L2Status
@@ -4014,5 +4014,297 @@ async def lc2_super_fill_victim(dut):
                   sorted(seen), sorted(steered))
     if not set(range(5)) <= seen | steered or not set(range(2, 5)) <= seen:
         problems.append(f"fill steps never met by the lookup of the replaced page: p+{sorted(set(range(5)) - seen)}")
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+# Answers of one page and context on one port
+
+def model_fields(env, node, request):
+    """Response fields that the model gives a request on the tables as they stand now."""
+    ctx = request.model_port.ctx
+    result = translate(env.memory, ctx, ModelRequest(request.vaddr, Access(request.access),
+                                                     bool(request.hlvx)),
+                       env.model.own_config(node))
+    if result.ok:
+        fields = {"fault": 0, "paddr": result.paddr, "key": result.key, "pbmt": int(result.pbmt),
+                  "tag_enclave": result.owner}
+    else:
+        fields = {"fault": 1, "cause": result.cause, "tval": request.vaddr,
+                  "tag_enclave": ctx.enclave}
+    fields["tag_epoch"] = env.model.epoch(node, fields["tag_enclave"])
+    return fields
+
+
+def check_fields(env, node, request, problems):
+    wanted = model_fields(env, node, request)
+    seen = {name: request.resp[name] for name in wanted}
+    if seen != wanted:
+        problems.append(f"{request.describe()}: expected {wanted}")
+
+
+def check_order(requests, problems):
+    """Requests listed oldest first, answered in that order."""
+    cycles = [request.resp_cycle for request in requests]
+    if cycles != sorted(cycles):
+        problems.append("answered out of order: "
+                        + "; ".join(request.describe() for request in requests))
+
+
+@cocotb.test()
+async def same_page_privilege_joins_walk(dut):
+    env = await begin(dut, 161, own=False)
+    node = 0
+    bench = env.bench
+    core = bench.cores[node]
+    read = bench.reads[node]
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=1)
+    va = 0x4000_5000
+    space.map(va, env.data(), PageSize.SIZE_4K, "rwx", user=True)
+    await env.select(node, space, sum_bit=True)
+    require(env, all(expected(env, node, va, Access.LOAD, priv=priv).ok for priv in (Priv.U, Priv.S)),
+            "the model does not translate the page for both privileges")
+
+    # Every read is answered in 5 to 10 cycles, but the first read of the leaf PTE in 120,
+    # so the supervisor load misses while the user load's walk still waits on its leaf.
+    # Privilege is not part of the context, so the supervisor load must join that walk.
+    read.latency = 5
+    read.jitter = 5
+    leaf = leaf_address(space, va) & ~7
+    read.hold = lambda item: item["addr"] & ~7 == leaf
+    mark = len(read.log)
+    start = bench.cycle + 2
+    user = core.load(va + 0x10, priv=int(Priv.U), at_cycle=start)
+    supervisor = core.load(va + 0x20, priv=int(Priv.S), at_cycle=start + 1)
+    await bench.wait_for(lambda: read.held, 400, "the first read of the leaf PTE")
+    read.hold = None
+    await bench.until(read.held[0]["cycle"] + 120 - read.latency)
+    read.release()
+    await answered_all(env, [user, supervisor])
+
+    problems = []
+    accepted = [user.accept_cycle, supervisor.accept_cycle]
+    if accepted != [start, start + 1]:
+        problems.append(f"loads accepted in {accepted}, expected {[start, start + 1]}")
+    walks = len(leaf_reads_since(env, node, space, va, mark))
+    if walks != 1:
+        problems.append(f"the leaf PTE was read {walks} times, expected once (one walk)")
+    check_order([user, supervisor], problems)
+    for request in (user, supervisor):
+        check_fields(env, node, request, problems)
+    dut._log.info("%s; %s; %d leaf reads", user.describe(), supervisor.describe(), walks)
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def same_page_order_after_failed_hit(dut):
+    env = await begin(dut, 162)
+    node = 1
+    bench = env.bench
+    core = bench.cores[node]
+    space = env.space(0, S1Mode.SV48, GMode.SV39X4, asid=5, vmid=2)
+    va = 0x70_0000_7000
+    pa = env.data(PageSize.SIZE_1G)
+    own_for(env, pa, MB2, 0, key=14)
+    space.map(va, pa, PageSize.SIZE_4K, "x", g_size=PageSize.SIZE_1G, user=True)
+    await env.select(node, space)
+    plain = expected(env, node, va + 0x9B0, Access.LOAD, virt=True, priv=Priv.U)
+    hlvx = expected(env, node, va, Access.LOAD, virt=True, priv=Priv.U, hlvx=True)
+    require(env, not plain.ok and plain.cause == 13 and hlvx.ok,
+            f"the model gives {plain.describe()} and {hlvx.describe()}, expected a load page "
+            f"fault and an HLVX translation")
+
+    # A user fetch puts the execute-only page into the L2. The plain load's L2 hit fails
+    # its check, so it walks for its fault, while the younger HLVX load's own L2 hit
+    # passes. The HLVX load must still wait for the plain load's answer.
+    await translated(env, node, FETCH, va, space, priv=Priv.U)
+    await bench.drain()
+    bench.reads[node].latency = 40
+    start = bench.cycle + 2
+    load = core.load(va + 0x9B0, priv=int(Priv.U), virt=1, at_cycle=start)
+    hlvx_load = core.load(va, priv=int(Priv.U), virt=1, hlvx=1, at_cycle=start + 1)
+    await answered_all(env, [load, hlvx_load])
+
+    problems = []
+    accepted = [load.accept_cycle, hlvx_load.accept_cycle]
+    if accepted != [start, start + 1]:
+        problems.append(f"loads accepted in {accepted}, expected {[start, start + 1]}")
+    check_order([load, hlvx_load], problems)
+    for request in (load, hlvx_load):
+        check_fields(env, node, request, problems)
+    dut._log.info("%s; %s", load.describe(), hlvx_load.describe())
+    require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+@cocotb.test()
+async def same_page_order_after_restart(dut):
+    env = await begin(dut, 163, watchdog=300000)
+    node = 2
+    enclave = 9
+    bench = env.bench
+    core = bench.cores[node]
+    read = bench.reads[node]
+    host = env.space(enclave, S1Mode.SV39, GMode.BARE, asid=12)
+    guest = env.space(enclave, S1Mode.SV39, GMode.BARE, asid=13, vmid=3, virt=True)
+    # Each placement of the second wake and of the fence is tried on a fresh page, and
+    # the placements in the delivery window more than once, because which load is woken
+    # first depends on the slots offered before
+    wakes = [-40, -6, -4, -3, -2, -1, 0, 4, None, None, None]
+    fences = [-2, -1, 0, 1, -1, 0, -1, 0]
+    trials = len(wakes) + len(fences) + 1
+
+    # Fillers are guest pages whose data-page checks each read their own word of page
+    # entries, so a held word keeps a miss-queue entry busy without holding a walker.
+    # The sfence.vma below covers V=0 only, so it leaves them alone.
+    fillers = []
+    for index in range(10 * trials + 1):
+        pa = env.data()
+        for _ in range(3):
+            env.data()
+        env.own_page(pa, KB4, enclave, key=enclave, uniform=False)
+        va = 0x6100_0000 + index * KB4
+        guest.map(va, pa, PageSize.SIZE_4K, "rwx")
+        fillers.append((va, pa))
+    block = env.data(PageSize.SIZE_2M)
+    env.own_page(block, MB2, enclave, key=21)
+    targets = []
+    for index in range(trials):
+        va = 0x6200_0000 + index * KB4
+        host.map(va, block + index * KB4, PageSize.SIZE_4K, "x")
+        targets.append(va)
+    await env.select(node, guest)
+    await env.select(node, host)
+    await env.flush_ownership()
+    config = env.model.own_config(node)
+
+    # sfence.vma of every V=0 address space clears the SRAM array in one step, so its done
+    # pulse comes a fixed time after it is presented
+    issue = bench.cycle + 4
+    await bench.until(issue - 1)
+    fence = await env.fence_wait(node, FenceKind.SFENCE_VMA)
+    done_delay = fence["done_cycle"] - issue
+
+    # Slow memory that answers out of order
+    read.latency = 60
+    read.jitter = 40
+    timing = {}
+
+    async def trial(index, wake=-40, fence_offset=None, late_fillers=2):
+        """Two loads of an execute-only page, whose L2 hit fails the check of both.
+
+        Eight filler walks hold the miss queue, so both loads are refused, and the late
+        fillers are refused after them. The first freed entry wakes one load, whose walk
+        holds its leaf read until cycle r. The check of a second filler is let go in
+        r + wake, and the entry it frees wakes the other load, which joins the walk if the
+        walk still runs. With wake None the entry that the walk frees wakes it instead. A
+        fence placed fence_offset cycles from the walk's calibrated answer can drop the
+        result in its delivery window, and both loads then wait for the fillers let go one
+        at a time from 500 cycles after the fence.
+        """
+        target = targets[index]
+        held = fillers[10 * index:10 * index + 8 + late_fillers]
+        await translated(env, node, LOAD, fillers[-1][0], guest, priv=Priv.S)
+        await translated(env, node, FETCH, target, host)
+        await bench.drain()
+        words = {own_lookup(env.memory, config, pa).reads[-1] for _, pa in held}
+        leaf = leaf_address(host, target) & ~7
+        read.hold = lambda item: item["addr"] & ~7 in words | {leaf}
+
+        def release_word():
+            item = next(item for item in read.held if item["addr"] & ~7 in words)
+            read.release(lambda other: other is item)
+
+        walks = [core.request(FETCH if position < 4 else STORE, va + 0x10, virt=1)
+                 for position, (va, _) in enumerate(held[:8])]
+        await bench.wait_for(lambda: len(read.held) == 4 and all(
+            request.accept_cycle is not None for request in walks), 2000,
+            "eight filler misses accepted and four held checks")
+        await bench.cycles(250)
+        mark = len(read.log)
+        start = bench.cycle + 2
+        older = core.load(target + 0x10, at_cycle=start)
+        younger = core.load(target + 0x20, at_cycle=start + 1)
+        walks += [core.store(va + 0x10, virt=1, at_cycle=start + 12 + position)
+                  for position, (va, _) in enumerate(held[8:])]
+        await bench.until(start + 40)
+        release_word()
+        await bench.wait_for(lambda: any(item["addr"] & ~7 == leaf for item in read.held), 600,
+                             "the target's walk holding its leaf read")
+        release = bench.cycle + 50
+        events = []
+        if wake is not None:
+            events.append((release + wake, "wake"))
+        events.append((release, "leaf"))
+        if fence_offset is not None:
+            events.append((release + timing["answer"] + fence_offset - done_delay - 1, "fence"))
+        fence = None
+        for cycle, event in sorted(events):
+            await bench.until(cycle)
+            if event == "wake":
+                release_word()
+            elif event == "leaf":
+                read.release(lambda item: item["addr"] & ~7 == leaf)
+                read.hold = lambda item: item["addr"] & ~7 in words
+            else:
+                fence = env.fence(node, FenceKind.SFENCE_VMA)
+        rest = None
+        if fence is not None:
+            await bench.wait_event(fence["done"], 400, "the fence across the walk result")
+            rest = bench.cycle + 500
+            await bench.until(rest)
+            # One filler at a time, slower than a walk, until both loads are answered
+            for step in range(8):
+                if older.resp is not None and younger.resp is not None:
+                    break
+                release_word()
+                await bench.wait_for(lambda: older.resp is not None and younger.resp is not None
+                                     or bench.cycle >= rest + 400 * (step + 1), 400,
+                                     "the next filler")
+        await bench.wait_for(lambda: older.resp is not None and younger.resp is not None, 3000,
+                             "answers to both loads")
+        read.hold = None
+        read.release()
+        await answered_all(env, walks, 4000)
+        await bench.drain()
+        leaves = [item["cycle"] for item in leaf_reads_since(env, node, host, target, mark)]
+        return older, younger, release, fence, rest, leaves
+
+    problems = []
+
+    def judge(older, younger):
+        check_order([older, younger], problems)
+        for request in (older, younger):
+            check_fields(env, node, request, problems)
+
+    # Calibration: both loads are answered from the one walk
+    older, younger, release, _, _, _ = await trial(0)
+    timing["answer"] = min(older.resp_cycle, younger.resp_cycle) - release
+    judge(older, younger)
+
+    # The second load woken while the first one's walk runs, in its last cycles, or by the
+    # entry that the walk itself frees, when it must start a walk of its own
+    for index, wake in enumerate(wakes, 1):
+        older, younger, release, _, _, leaves = await trial(index, wake=wake, late_fillers=0)
+        dut._log.info("second filler let go %s: %s; %s; leaf reads %s",
+                      "never" if wake is None else f"{wake:+d} from the leaf",
+                      older.describe(), younger.describe(), leaves)
+        judge(older, younger)
+
+    # A fence across the walk result, which both loads wait on
+    dropped = []
+    for index, offset in enumerate(fences, len(wakes) + 1):
+        older, younger, release, fence, rest, leaves = await trial(index, fence_offset=offset)
+        late = min(older.resp_cycle, younger.resp_cycle) > rest
+        if late:
+            dropped.append(offset)
+        dut._log.info("fence done %+d from the answer%s: %s; %s; leaf reads %s",
+                      fence["done_cycle"] - release - timing["answer"],
+                      ", result dropped" if late else "", older.describe(), younger.describe(),
+                      leaves)
+        judge(older, younger)
+    require(env, dropped, f"no fence placement dropped the walk result from both loads "
+                          f"(fences {fences} from the answer)")
     require(env, not problems, "; ".join(problems))
     await env.finish()
