@@ -2,8 +2,8 @@
 
 import cocotb
 
-from model import (FREE, Access, CsrSelect, FaultKind, FenceKind, GMode, OwnState, PageSize, Priv, own_lookup,
-                   S1Mode, make_pte, owned_by, translate)
+from model import (FREE, Access, CsrSelect, FaultKind, FenceKind, GMode, OwnState, PageSize, Priv,
+                   S1Mode, make_pte, own_lookup, owned_by, translate)
 from model import Request as ModelRequest
 from model.constants import L2Status
 from model.packing import L2_LOOKUP_RESP, L2_SLOT, WALK_RESP, unpack, width
@@ -4062,7 +4062,8 @@ async def same_page_privilege_joins_walk(dut):
     va = 0x4000_5000
     space.map(va, env.data(), PageSize.SIZE_4K, "rwx", user=True)
     await env.select(node, space, sum_bit=True)
-    require(env, all(expected(env, node, va, Access.LOAD, priv=priv).ok for priv in (Priv.U, Priv.S)),
+    outcomes = [expected(env, node, va, Access.LOAD, priv=priv) for priv in (Priv.U, Priv.S)]
+    require(env, all(outcome.ok for outcome in outcomes),
             "the model does not translate the page for both privileges")
 
     # Every read is answered in 5 to 10 cycles, but the first read of the leaf PTE in 120,
