@@ -8,7 +8,9 @@
 // start. A bump takes effect with checks parked here: it flushes the cache, marks every
 // check in its first pass with the bumped enclave and every table read in flight, and a
 // marked check that ends on data the bump may have changed is discarded and sent again once,
-// or dropped if the bump made its walk stale.
+// or dropped if the bump made its walk stale. Data that names no enclave can change without a
+// bump, so a check takes it only from a read that started after the check did, and goes back
+// once to read it again when it came from anywhere else.
 
 module pgo_own
   import pgo_pkg::*;
@@ -55,6 +57,12 @@ module pgo_own
   localparam int unsigned ENTRY_SELECT_W = $clog2(ENTRIES_PER_WORD);
   localparam int unsigned WORD_INDEX_W = REGION_SHIFT - ENTRY_SELECT_W;
   localparam int unsigned TABLE_PAD_W = WORD_ADDR_W - TABLE_ADDR_W - WORD_INDEX_W;
+  localparam int unsigned LINE_W = $clog2(OWN_CACHE_ENTRIES);
+
+  // Views of a table word: one per page entry, then the word as a descriptor
+  localparam int unsigned VIEWS = ENTRIES_PER_WORD + 1;
+  localparam int unsigned VIEW_DESC = ENTRIES_PER_WORD;
+  localparam int unsigned VIEW_W = $clog2(VIEWS);
 
   // Descriptor fields
   localparam int unsigned DESC_KIND_LSB = 0;
@@ -125,6 +133,14 @@ module pgo_own
   logic        [      SLOTS-1:0][  ENCLAVE_W-1:0] slot_enclave_q;
   logic        [      SLOTS-1:0]                  slot_table_q;
 
+  // Freshness: the read a slot waits on, or the descriptor it carries, was allocated after its
+  // check was accepted, and so was the descriptor that gave its word's address. A fresh-only
+  // slot takes no descriptor from the cache and merges only onto fresh reads.
+  logic        [      SLOTS-1:0]                  slot_fresh_q;
+  logic        [      SLOTS-1:0]                  slot_desc_fresh_q;
+  logic        [      SLOTS-1:0]                  slot_fresh_only_q;
+  logic        [      SLOTS-1:0]                  slot_back;
+
   // Marks: enclaves bumped during the first pass, and a bump that came between a descriptor
   // and its word
   pass_e       [      SLOTS-1:0]                  slot_pass_q;
@@ -136,11 +152,18 @@ module pgo_own
   logic        [      READS-1:0]                  read_stale_q;
   logic        [      READS-1:0]                  read_marked_q;
   logic        [      READS-1:0][WORD_ADDR_W-1:0] read_addr_q;
+  logic        [      READS-1:0][      SLOTS-1:0] read_fresh_q;
+  logic        [      READS-1:0]                  read_fill_q;
+  logic        [      READS-1:0]                  read_refill_q;
+  logic        [      READS-1:0][     LINE_W-1:0] read_line_q;
 
   // Cache
   logic        [            1:0][WORD_ADDR_W-1:0] cache_lookup_addr;
+  logic        [            1:0][      VIEWS-1:0] cache_lookup_view;
   logic        [            1:0]                  cache_hit;
   logic        [            1:0][ AXI_DATA_W-1:0] cache_data;
+  logic        [            1:0]                  cache_present;
+  logic        [            1:0][     LINE_W-1:0] cache_line;
   logic                                           fill_valid;
   logic        [WORD_ADDR_W-1:0]                  fill_addr;
 
@@ -148,29 +171,49 @@ module pgo_own
   logic                                           resp_take;
   logic        [     READ_W-1:0]                  resp_read;
   logic                                           resp_current;
+  logic        [      VIEWS-1:0]                  resp_names;
+
+  // Views of the returning word that name an enclave
+  always_comb begin
+    for (int unsigned lane = 0; lane < ENTRIES_PER_WORD; lane++) begin
+      resp_names[lane] = axi_own_resp_i.data[lane*ENTRY_W+ENTRY_W-1];
+    end
+    resp_names[VIEW_DESC] =
+        (axi_own_resp_i.data[DESC_KIND_LSB+:2] == REGION_TABLE)
+        || ((axi_own_resp_i.data[DESC_KIND_LSB+:2] == REGION_UNIFORM)
+            && axi_own_resp_i.data[DESC_ENTRY_LSB+ENTRY_W-1]);
+  end
 
   // A marked read feeds the slots waiting on it but fills nothing. Data returning in a bump's
-  // broadcast cycle counts as marked, since the flush of that cycle would not cover it.
+  // broadcast cycle counts as marked, since the flush of that cycle would not cover it. A word
+  // with no view that names an enclave is of no use to any later check.
   assign resp_take = axi_own_resp_valid_i;
   assign resp_read = axi_own_resp_i.tag[READ_W-1:0];
   assign resp_current = resp_take && !read_stale_q[resp_read] && !stale;
   assign fill_valid   = resp_current && !read_marked_q[resp_read] && !epoch_bump_valid_i
-                        && !axi_own_resp_i.error;
+                        && !axi_own_resp_i.error && read_fill_q[resp_read] && (resp_names != '0);
   assign fill_addr = read_addr_q[resp_read];
 
   pgo_own_cache #(
       .ENTRIES(OWN_CACHE_ENTRIES),
-      .PORTS  (2)
+      .PORTS  (2),
+      .VIEWS  (VIEWS)
   ) u_cache (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .lookup_addr_i(cache_lookup_addr),
-      .lookup_hit_o (cache_hit),
-      .lookup_data_o(cache_data),
-      .fill_valid_i (fill_valid),
-      .fill_addr_i  (fill_addr),
-      .fill_data_i  (axi_own_resp_i.data),
-      .flush_i      (cache_flush)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lookup_addr_i   (cache_lookup_addr),
+      .lookup_view_i   (cache_lookup_view),
+      .lookup_hit_o    (cache_hit),
+      .lookup_data_o   (cache_data),
+      .lookup_present_o(cache_present),
+      .lookup_index_o  (cache_line),
+      .fill_valid_i    (fill_valid),
+      .fill_addr_i     (fill_addr),
+      .fill_data_i     (axi_own_resp_i.data),
+      .fill_names_i    (resp_names),
+      .fill_refill_i   (read_refill_q[resp_read]),
+      .fill_index_i    (read_line_q[resp_read]),
+      .flush_i         (cache_flush)
   );
 
   // Pipeline launch: replays first, then new checks. Under the hold only checks sent again
@@ -212,6 +255,8 @@ module pgo_own
   logic   [     PPN_W-1:0] p1_ppn_q;
   carry_e                  p1_carry_q;
   logic   [AXI_DATA_W-1:0] p1_data_q;
+  logic                    p1_fresh_q;
+  logic                    p1_fresh_only_q;
   logic                    p1_redo_q;
 
   // A launch in a stale cycle may carry data read before the register write, so it is redone.
@@ -227,14 +272,18 @@ module pgo_own
 
   always_ff @(posedge clk_i) begin
     if (launch_replay) begin
-      p1_slot_q  <= ready_slot;
-      p1_ppn_q   <= slot_ppn_q[ready_slot];
-      p1_carry_q <= slot_carry_q[ready_slot];
-      p1_data_q  <= slot_data_q[ready_slot];
+      p1_slot_q       <= ready_slot;
+      p1_ppn_q        <= slot_ppn_q[ready_slot];
+      p1_carry_q      <= slot_carry_q[ready_slot];
+      p1_data_q       <= slot_data_q[ready_slot];
+      p1_fresh_q      <= slot_fresh_q[ready_slot];
+      p1_fresh_only_q <= slot_fresh_only_q[ready_slot];
     end else if (launch_new) begin
-      p1_slot_q  <= free_slot;
-      p1_ppn_q   <= ptw_own_req_i.ppn;
-      p1_carry_q <= CARRY_NONE;
+      p1_slot_q       <= free_slot;
+      p1_ppn_q        <= ptw_own_req_i.ppn;
+      p1_carry_q      <= CARRY_NONE;
+      p1_fresh_q      <= 1'b0;
+      p1_fresh_only_q <= 1'b0;
     end
   end
 
@@ -255,7 +304,10 @@ module pgo_own
   assign p1_entry_select = p1_ppn_q[ENTRY_SELECT_W-1:0];
   assign p1_desc_addr = regs_own_config_i.base[PA_W-1:3] + WORD_ADDR_W'(p1_region);
   assign cache_lookup_addr[0] = p1_desc_addr;
-  assign p1_desc_hit = cache_hit[0] || (fill_valid && (fill_addr == p1_desc_addr));
+  assign cache_lookup_view[0] = p1_fresh_only_q ? '0 : VIEWS'(1) << VIEW_DESC;
+  assign p1_desc_hit = cache_hit[0]
+                       || (fill_valid && (fill_addr == p1_desc_addr)
+                           && ((resp_names & cache_lookup_view[0]) != '0));
   assign p1_desc           = (p1_carry_q == CARRY_DESC) ? p1_data_q :
                              cache_hit[0] ? cache_data[0] : axi_own_resp_i.data;
   assign p1_desc_kind = region_kind_e'(p1_desc[DESC_KIND_LSB+:2]);
@@ -314,6 +366,8 @@ module pgo_own
   logic                                 p2_error_q;
   logic                                 p2_uniform_q;
   logic                                 p2_carried_word_q;
+  logic                                 p2_desc_fresh_q;
+  logic                                 p2_fresh_only_q;
   logic            [   WORD_ADDR_W-1:0] p2_addr_q;
   logic            [ENTRY_SELECT_W-1:0] p2_entry_select_q;
 
@@ -336,6 +390,8 @@ module pgo_own
       p2_error_q        <= p1_error;
       p2_uniform_q      <= p1_uniform;
       p2_carried_word_q <= (p1_carry_q == CARRY_WORD);
+      p2_desc_fresh_q   <= (p1_carry_q == CARRY_DESC) && p1_fresh_q;
+      p2_fresh_only_q   <= p1_fresh_only_q;
       p2_addr_q         <= p1_addr;
       p2_entry_select_q <= p1_entry_select;
     end
@@ -349,12 +405,23 @@ module pgo_own
   logic                  p2_miss;
   logic                  merge_any;
   logic [    READ_W-1:0] merge_read;
+  logic                  twin_any;
   logic                  read_free_any;
   logic [    READ_W-1:0] read_free;
   logic                  p2_allocate;
 
+  // A fresh-only slot looks its descriptor up with no view, so that it always misses
+  always_comb begin
+    cache_lookup_view[1] = VIEWS'(1) << p2_entry_select_q;
+    if (p2_step_q == STEP_DESC_MISS) begin
+      cache_lookup_view[1] = p2_fresh_only_q ? '0 : VIEWS'(1) << VIEW_DESC;
+    end
+  end
+
   assign cache_lookup_addr[1] = p2_addr_q;
-  assign p2_hit = cache_hit[1] || (fill_valid && (fill_addr == p2_addr_q));
+  assign p2_hit = cache_hit[1]
+                  || (fill_valid && (fill_addr == p2_addr_q)
+                      && ((resp_names & cache_lookup_view[1]) != '0));
   assign p2_word = cache_hit[1] ? cache_data[1] : axi_own_resp_i.data;
   assign p2_live = p2_valid_q && !p2_redo_q && !stale;
 
@@ -392,18 +459,24 @@ module pgo_own
                       && (p2_requester_hit || p2_entry_hit || p2_pointer_hit);
   assign p2_respond = p2_answer && !p2_discard;
 
-  // Nothing merges onto a stale or marked read, nor onto one whose data is returning now
+  // Nothing merges onto a stale or marked read, nor onto one whose data is returning now. A
+  // fresh-only slot passes over a read that is not fresh for it, and its own read then fills
+  // nothing, so that the word is not cached twice.
   always_comb begin
     merge_any     = 1'b0;
     merge_read    = '0;
+    twin_any      = 1'b0;
     read_free_any = 1'b0;
     read_free     = '0;
     for (int unsigned r = READS; r > 0; r--) begin
       if (read_valid_q[r-1] && !read_stale_q[r-1] && !read_marked_q[r-1]
           && (read_addr_q[r-1] == p2_addr_q)
           && !(resp_take && (resp_read == READ_W'(r - 1)))) begin
-        merge_any  = 1'b1;
-        merge_read = READ_W'(r - 1);
+        twin_any = 1'b1;
+        if (!p2_fresh_only_q || read_fresh_q[r-1][p2_slot_q]) begin
+          merge_any  = 1'b1;
+          merge_read = READ_W'(r - 1);
+        end
       end
       if (!read_valid_q[r-1]) begin
         read_free_any = 1'b1;
@@ -483,6 +556,21 @@ module pgo_own
     end
   end
 
+  // Going back for data that names no enclave, read before the check started: a descriptor from
+  // a read that is not fresh for the slot, or a free entry whose word or descriptor was not
+  always_comb begin
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      slot_back[i] = (slot_state_q[i] == SLOT_WAIT_READ) && resp_current
+                     && (slot_read_q[i] == resp_read) && !axi_own_resp_i.error;
+      if (slot_word_level_q[i]) begin
+        slot_back[i] = slot_back[i] && !resp_names[VIEW_W'(slot_ppn_q[i][ENTRY_SELECT_W-1:0])]
+                       && !(slot_fresh_q[i] && slot_desc_fresh_q[i]);
+      end else begin
+        slot_back[i] = slot_back[i] && !resp_names[VIEW_DESC] && !slot_fresh_q[i];
+      end
+    end
+  end
+
   // Slot contents; a slot that is sent back to the start carries nothing
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < SLOTS; i++) begin
@@ -498,11 +586,13 @@ module pgo_own
         slot_data_q[i]       <= p2_word;
         slot_read_q[i]       <= merge_any ? merge_read : read_free;
         slot_word_level_q[i] <= (p2_step_q == STEP_WORD);
+        slot_fresh_q[i]      <= !p2_desc_found && (!merge_any || read_fresh_q[merge_read][i]);
+        slot_desc_fresh_q[i] <= p2_desc_fresh_q;
       end else if (stale && (slot_state_q[i] != SLOT_PIPE)) begin
         slot_carry_q[i] <= CARRY_NONE;
       end else if ((slot_state_q[i] == SLOT_WAIT_READ) && resp_take
                    && (slot_read_q[i] == resp_read)) begin
-        slot_carry_q[i] <= !resp_current ? CARRY_NONE :
+        slot_carry_q[i] <= !resp_current || slot_back[i] ? CARRY_NONE :
                            axi_own_resp_i.error ? CARRY_ERROR :
                            slot_word_level_q[i] ? CARRY_WORD : CARRY_DESC;
         slot_data_q[i] <= axi_own_resp_i.data;
@@ -528,11 +618,19 @@ module pgo_own
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_pass_q    <= {SLOTS{PASS_FIRST}};
-      slot_mark_q    <= '0;
-      slot_pointer_q <= '0;
+      slot_pass_q       <= {SLOTS{PASS_FIRST}};
+      slot_mark_q       <= '0;
+      slot_pointer_q    <= '0;
+      slot_fresh_only_q <= '0;
     end else begin
       for (int unsigned i = 0; i < SLOTS; i++) begin
+        // A discarded check, and one that went back, reads every descriptor anew
+        if (launch_new && (free_slot == SLOT_W'(i))) begin
+          slot_fresh_only_q[i] <= 1'b0;
+        end else if ((p2_valid_q && (p2_slot_q == SLOT_W'(i)) && p2_discard) || slot_back[i]) begin
+          slot_fresh_only_q[i] <= 1'b1;
+        end
+
         if (launch_new && (free_slot == SLOT_W'(i))) begin
           slot_pass_q[i]    <= PASS_FIRST;
           slot_mark_q[i]    <= '0;
@@ -606,10 +704,25 @@ module pgo_own
     end
   end
 
+  // A read of a word that the cache holds refills that line. One allocated while the word is
+  // filled, or while another read of it is in flight, fills nothing.
   always_ff @(posedge clk_i) begin
     if (p2_allocate) begin
       read_addr_q[read_free]      <= p2_addr_q;
+      read_fill_q[read_free]      <= !twin_any && !(fill_valid && (fill_addr == p2_addr_q));
+      read_refill_q[read_free]    <= cache_present[1];
+      read_line_q[read_free]      <= cache_line[1];
       issue_queue_q[issue_tail_q] <= read_free;
+    end
+
+    for (int unsigned r = 0; r < READS; r++) begin
+      for (int unsigned i = 0; i < SLOTS; i++) begin
+        if (p2_allocate && (read_free == READ_W'(r))) begin
+          read_fresh_q[r][i] <= 1'b1;
+        end else if (launch_new && (free_slot == SLOT_W'(i))) begin
+          read_fresh_q[r][i] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -632,6 +745,7 @@ module pgo_own
   logic unused_request;
   assign unused_request = ^{axi_own_resp_i.tag[READ_TAG_W-1:READ_W],
                             regs_own_config_i.base[2:0],
-                            p1_desc[AXI_DATA_W-1:PA_W], p1_desc[DESC_TABLE_LSB-1:2]};
+                            p1_desc[AXI_DATA_W-1:PA_W], p1_desc[DESC_TABLE_LSB-1:2],
+                            cache_present[0], cache_line[0]};
 
 endmodule
