@@ -5,6 +5,7 @@ rtl/checkers/pgo_l2tlb_checker.sv
 rtl/checkers/pgo_ptw_checker.sv
 rtl/checkers/pgo_pwc_checker.sv
 rtl/checkers/pgo_own_checker.sv
+rtl/checkers/pgo_own_cache_checker.sv
 rtl/checkers/pgo_epoch_checker.sv
 rtl/checkers/pgo_epoch_props.sv
 rtl/checkers/pgo_sdn_checker.sv

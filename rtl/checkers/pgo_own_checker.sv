@@ -1,10 +1,12 @@
-// Assertions on the ownership checker: the stale rules, the marks and discards, and the bump wait
+// Assertions on the ownership checker: the stale rules, the marks and discards, data that names
+// no enclave, and the bump wait
 
 module pgo_own_checker
   import pgo_pkg::*;
 #(
     parameter int unsigned SLOTS = 8,
-    parameter int unsigned READS = OWN_READS
+    parameter int unsigned READS = OWN_READS,
+    localparam int unsigned REGION_W = PPN_W - (21 - OFFSET_W)
 ) (
     input logic        clk_i,
     input logic        rst_ni,
@@ -55,14 +57,32 @@ module pgo_own_checker
     input logic                                               launch_replay,
     input logic                                               launch_resend,
     input logic            [$clog2(SLOTS)-1:0]                free_slot,
-    input logic            [$clog2(SLOTS)-1:0]                ready_slot
+    input logic            [$clog2(SLOTS)-1:0]                ready_slot,
+
+    // Where the data of each check comes from
+    input logic            [              1:0]                    p1_carry,
+    input logic            [     REGION_W-1:0]                    p1_region,
+    input logic            [              1:0]                    p2_step,
+    input own_page_entry_t                                        p2_entry_q,
+    input logic                                                   p2_desc_found,
+    input logic                                                   p2_allocate,
+    input logic            [$clog2(READS)-1:0]                    read_free,
+    input logic                                                   resp_take,
+    input logic            [$clog2(READS)-1:0]                    resp_read,
+    input logic            [        SLOTS-1:0][$clog2(READS)-1:0] slot_read_q,
+    input logic            [        SLOTS-1:0]                    slot_word_level_q,
+    input logic            [        SLOTS-1:0]                    slot_fresh_only_q,
+    input logic            [        SLOTS-1:0]                    slot_back
 );
 
   localparam int unsigned TAGS = 1 << READ_TAG_W;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam logic [2:0] SLOT_FREE = 3'd0;
   localparam logic [2:0] SLOT_PIPE = 3'd1;
+  localparam logic [2:0] SLOT_WAIT_READ = 3'd2;
   localparam logic [1:0] CARRY_NONE = 2'd0;
+  localparam logic [1:0] CARRY_ERROR = 2'd3;
+  localparam logic [1:0] STEP_WORD = 2'd2;
   localparam logic [1:0] PASS_RESENT = 2'd2;
 
   logic req_fire;
@@ -257,9 +277,102 @@ module pgo_own_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     epoch_bump_valid_i |-> !own_epoch_resent_o);
 
+  // Age of the data that each check uses, kept from the events alone. A read allocated before
+  // a check was accepted is old for that check, and so is anything taken from the cache or the
+  // fill forward. A word is old when its descriptor was.
+  logic [READS-1:0][SLOTS-1:0] read_older_q;
+  logic [SLOTS-1:0]            carried_old_q;
+  logic [SLOTS-1:0]            desc_old_q;
+  logic                        p1_carried_old_q;
+  logic                        p2_old_q;
+  logic                        p2_exempt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_older_q     <= '0;
+      carried_old_q    <= '0;
+      desc_old_q       <= '0;
+      p1_carried_old_q <= 1'b0;
+      p2_old_q         <= 1'b0;
+      p2_exempt_q      <= 1'b0;
+    end else begin
+      for (int unsigned r = 0; r < READS; r++) begin
+        for (int unsigned i = 0; i < SLOTS; i++) begin
+          if (p2_allocate && (read_free == $clog2(READS)'(r))) begin
+            read_older_q[r][i] <= 1'b0;
+          end else if (launch_new && (free_slot == SLOT_W'(i))) begin
+            read_older_q[r][i] <= read_valid_q[r];
+          end
+        end
+      end
+
+      if (launch_replay) begin
+        p1_carried_old_q <= carried_old_q[ready_slot];
+      end
+
+      // Stage 1 takes its descriptor from the cache unless it carries data. Pages beyond the
+      // limit, read errors and disabled checks read nothing.
+      if (p1_valid_q) begin
+        p2_old_q <= (p1_carry == CARRY_NONE) || p1_carried_old_q;
+        p2_exempt_q <= !regs_own_config_i.enable || (p1_carry == CARRY_ERROR)
+                       || ((p1_carry == CARRY_NONE)
+                           && (PA_W'(p1_region) >= regs_own_config_i.limit));
+      end
+
+      for (int unsigned i = 0; i < SLOTS; i++) begin
+        if (p2_valid_q && (p2_slot_q == SLOT_W'(i))) begin
+          desc_old_q[i] <= p2_old_q;
+          if (p2_desc_found) begin
+            carried_old_q[i] <= 1'b1;
+          end
+        end else if (resp_take && (slot_state_q[i] == SLOT_WAIT_READ)
+                     && (slot_read_q[i] == resp_read)) begin
+          carried_old_q[i] <= read_older_q[resp_read][i] || (slot_word_level_q[i] && desc_old_q[i]);
+        end
+      end
+    end
+  end
+
+  // No answer names no enclave from old data: a word from the cache gives an owned entry, and
+  // so do a descriptor from the cache and data carried from an old read
+  nameless_word_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    p2_respond && !p2_drop && (p2_step == STEP_WORD) |-> p2_found.owned);
+
+  nameless_answer_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    p2_respond && !p2_drop && (p2_step != STEP_WORD) && p2_old_q && !p2_exempt_q
+      |-> p2_entry_q.owned);
+
+  // A check sent again reads only data that is fresh for it, so it never goes back and makes
+  // at most two reads; a check goes back at most once
+  logic resent_old;
+
+  always_comb begin
+    resent_old = 1'b0;
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      if (resp_take && (slot_state_q[i] == SLOT_WAIT_READ) && (slot_read_q[i] == resp_read)
+          && (slot_pass_q[i] == PASS_RESENT)
+          && (read_older_q[resp_read][i] || (slot_word_level_q[i] && desc_old_q[i]))) begin
+        resent_old = 1'b1;
+      end
+    end
+  end
+
+  resent_reads_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !resent_old);
+
+  back_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (slot_back & slot_fresh_only_q) == '0);
+
   logic unused_fields;
-  assign unused_fields = ^{ptw_own_req_i, axi_own_resp_i, regs_own_config_i, p2_found};
+  assign unused_fields = ^{ptw_own_req_i, axi_own_resp_i, regs_own_config_i, p2_found, p2_entry_q};
 
 endmodule
 
-bind pgo_own pgo_own_checker u_own_checker (.*);
+// The stage's carry and step are enums of the design, so they are connected by name
+bind pgo_own pgo_own_checker u_own_checker (
+    .*,
+    .p1_carry(p1_carry_q),
+    .p2_step (p2_step_q)
+);
