@@ -3,7 +3,7 @@
 import cocotb
 
 from model import (FREE, Access, CsrSelect, FaultKind, FenceKind, GMode, OwnState, PageSize, Priv,
-                   S1Mode, make_pte, owned_by, translate)
+                   RegionKind, S1Mode, make_pte, owned_by, translate)
 from model import Request as ModelRequest
 from model.constants import L2Status
 from model.packing import L2_LOOKUP_RESP, L2_SLOT, WALK_RESP, unpack, width
@@ -4015,4 +4015,289 @@ async def lc2_super_fill_victim(dut):
     if not set(range(5)) <= seen | steered or not set(range(2, 5)) <= seen:
         problems.append(f"fill steps never met by the lookup of the replaced page: p+{sorted(set(range(5)) - seen)}")
     require(env, not problems, "; ".join(problems))
+    await env.finish()
+
+
+# Entries given out without a bump
+
+GIVEN = owned_by(5, key=17)
+MOVED = owned_by(9, key=23)
+
+
+def bare_space(env, enclave):
+    return env.space(enclave, S1Mode.BARE, GMode.BARE, asid=0)
+
+
+def model_outcome(env, node, va, access=Access.LOAD):
+    """The model's outcome of a check made now, with the enclave that its epoch tag names."""
+    result = expected(env, node, va, access)
+    return result, result.owner if result.ok else env.model.context(node).enclave
+
+
+def granted_with(env, outcome, entry, what):
+    result = outcome[0]
+    require(env, result.ok and result.key == entry.key and result.owner == entry.owner,
+            f"{what}: the model gives {result.describe()}, so the case does not test a grant")
+
+
+def denied(env, outcome, what):
+    require(env, not outcome[0].ok, f"{what}: the model gives {outcome[0].describe()}, "
+                                    f"so the case does not test a denial")
+
+
+class Answers:
+    """Responses compared with the model's outcomes, failed together at the end of a test."""
+
+    def __init__(self, env):
+        self.env = env
+        self.problems = []
+        self.count = 0
+
+    def check(self, request, outcome, what):
+        result, enclave = outcome
+        epochs = self.env.model.epochs_between(request.node, enclave, request.resp_cycle,
+                                               request.resp_cycle)
+        wanted = {"fault": int(not result.ok), "tag_enclave": enclave}
+        if result.ok:
+            wanted.update(paddr=result.paddr, key=result.key)
+        else:
+            wanted.update(cause=result.cause, tval=request.vaddr)
+        shown = {"paddr": hex, "tval": hex}
+        wrong = [f"{name} {shown.get(name, str)(request.resp[name])} where the model gives "
+                 f"{shown.get(name, str)(value)}"
+                 for name, value in wanted.items() if request.resp[name] != value]
+        if request.resp["tag_epoch"] not in epochs:
+            wrong.append(f"tag epoch {request.resp['tag_epoch']} where the model gives "
+                         f"{sorted(epochs)}")
+        self.count += 1
+        if wrong:
+            self.problems.append(f"{what}: {request.describe()}: {', '.join(wrong)} "
+                                 f"(model: {result.describe()})")
+
+    def finish(self):
+        require(self.env, not self.problems, f"{len(self.problems)} of {self.count} answers "
+                                             f"differ from the model: " + "; ".join(self.problems))
+
+
+async def load_later(env, node, va, gap):
+    request = env.bench.cores[node].load(va, at_cycle=env.bench.cycle + gap)
+    await env.bench.wait_request(request)
+    return request
+
+
+@cocotb.test()
+async def own_free_entry_given_out(dut):
+    env = await begin(dut, 213)
+    node = 0
+    answers = Answers(env)
+    await env.select(node, bare_space(env, GIVEN.owner))
+    region = env.data(PageSize.SIZE_2M)
+    env.own.set_table(env.own.region_of(region), FREE)
+    await env.flush_ownership()
+
+    # Each round denies a page, then gives it and its neighbour in the same word of entries
+    # to the enclave with no bump. Odd rounds give both before the first of the later loads.
+    for round_index, gap in enumerate((1, 3, 6, 12, 40, 2)):
+        page = region + (8 * round_index + 1) * KB4
+        neighbour = page + KB4
+        outcome = model_outcome(env, node, page + 0x18)
+        denied(env, outcome, "free page")
+        request = await access(env, node, LOAD, page + 0x18)
+        answers.check(request, outcome, "free page")
+
+        together = round_index % 2 == 1
+        if together:
+            env.own.set_page(page, GIVEN)
+            env.own.set_page(neighbour, GIVEN)
+        for target in (page, neighbour):
+            if not together:
+                env.own.set_page(target, GIVEN)
+            what = f"round {round_index}, page {target:#x} given out without a bump"
+            outcome = model_outcome(env, node, target + 0x20)
+            granted_with(env, outcome, GIVEN, what)
+            request = await load_later(env, node, target + 0x20, gap)
+            answers.check(request, outcome, what)
+    answers.finish()
+    await env.finish()
+
+
+@cocotb.test()
+async def own_invalid_region_made_uniform(dut):
+    env = await begin(dut, 214)
+    node = 0
+    answers = Answers(env)
+    await env.select(node, bare_space(env, GIVEN.owner))
+
+    # Regions 2 and 5 start with a reserved descriptor, the others with an invalid one
+    regions = [env.data(PageSize.SIZE_2M) for _ in range(6)]
+    for index in (2, 5):
+        env.own.set_descriptor(env.own.region_of(regions[index]), int(RegionKind.RSVD))
+    await env.flush_ownership()
+
+    for index, base in enumerate(regions):
+        first = base + (37 * index % 512) * KB4 + 0x30
+        what = f"region {base:#x} before it is given out"
+        outcome = model_outcome(env, node, first)
+        denied(env, outcome, what)
+        request = await access(env, node, LOAD, first)
+        answers.check(request, outcome, what)
+
+        env.own.set_uniform(env.own.region_of(base), GIVEN)
+        later = base + ((37 * index + 200) % 512) * KB4 + 0x48
+        what = f"region {base:#x} made uniform without a bump"
+        outcome = model_outcome(env, node, later)
+        granted_with(env, outcome, GIVEN, what)
+        request = await load_later(env, node, later, 2 + 5 * index)
+        answers.check(request, outcome, what)
+    answers.finish()
+    await env.finish()
+
+
+async def later_check_beside_held_read(env, node, held_address, first_va, change, later_va, what):
+    """Hold the table read of a first check, change the table, and start a later check.
+
+    The read takes its data when its address is accepted, so it holds the table as it stood
+    before the change. The later check is given time to merge onto it before it is let go.
+    """
+    reads = env.bench.reads[node]
+    first_outcome = model_outcome(env, node, first_va)
+    reads.hold = lambda item: item["addr"] & ~7 == held_address
+    first = env.bench.cores[node].load(first_va)
+    await env.bench.wait_for(lambda: reads.held, 2000, f"{what}: the read of {held_address:#x}")
+    reads.hold = None
+    issued = reads.held[0]["cycle"]
+    await env.bench.cycles(2)
+
+    await change()
+    changed = env.bench.cycle
+    outcome = model_outcome(env, node, later_va)
+    later = env.bench.cores[node].load(later_va, at_cycle=changed + 3)
+    await env.bench.wait_for(lambda: later.accept_cycle is not None, 200, f"{what}: the later load")
+    await env.bench.cycles(60)
+    require(env, reads.held, f"{what}: the held read was let go early")
+    reads.release()
+    await env.bench.wait_request(first)
+    await env.bench.wait_request(later)
+    env.bench.log.info("%s: read issued in cycle %d, table changed in %d, later load accepted "
+                       "in %d", what, issued, changed, later.accept_cycle)
+    return first, first_outcome, later, outcome
+
+
+@cocotb.test()
+async def own_free_entry_read_in_flight(dut):
+    env = await begin(dut, 215)
+    node = 0
+    answers = Answers(env)
+    await env.select(node, bare_space(env, GIVEN.owner))
+    region = env.data(PageSize.SIZE_2M)
+    env.own.set_table(env.own.region_of(region), FREE)
+    await env.flush_ownership()
+
+    # The word of entries of a free page is in flight when its neighbour is given out
+    page = region + 5 * KB4
+    neighbour = region + 4 * KB4
+    word = env.own.page_entry_address(page) & ~7
+
+    async def give_page():
+        env.own.set_page(page, GIVEN)
+
+    what = "entry given out while its word is read"
+    first, first_outcome, later, outcome = await later_check_beside_held_read(
+        env, node, word, neighbour + 0x10, give_page, page + 0x28, what)
+    denied(env, first_outcome, f"{what}, the free neighbour")
+    answers.check(first, first_outcome, f"{what}, the free neighbour")
+    granted_with(env, outcome, GIVEN, what)
+    answers.check(later, outcome, what)
+
+    # The descriptor of an invalid region is in flight when the region is made uniform.
+    # The first check began before the change, so the model takes either answer from it.
+    region = env.data(PageSize.SIZE_2M)
+    descriptor = env.own.descriptor_address(env.own.region_of(region))
+
+    async def give_region():
+        env.own.set_uniform(env.own.region_of(region), GIVEN)
+
+    what = "region made uniform while its descriptor is read"
+    _, _, later, outcome = await later_check_beside_held_read(
+        env, node, descriptor, region + 3 * KB4 + 0x10, give_region, region + 0x40 * KB4 + 0x28,
+        what)
+    granted_with(env, outcome, GIVEN, what)
+    answers.check(later, outcome, what)
+    answers.finish()
+    await env.finish()
+
+
+@cocotb.test()
+async def own_owned_entry_moved_with_bump(dut):
+    env = await begin(dut, 216)
+    node = 0
+    answers = Answers(env)
+    owner = bare_space(env, GIVEN.owner)
+    taker = bare_space(env, MOVED.owner)
+    await env.select(node, owner)
+
+    async def owned(va, entry, what):
+        outcome = model_outcome(env, node, va)
+        granted_with(env, outcome, entry, what)
+        answers.check(await load_later(env, node, va, 3), outcome, what)
+
+    async def after_move(moved, kept, what):
+        outcome = model_outcome(env, node, moved + 0x30)
+        denied(env, outcome, f"{what}, old owner")
+        answers.check(await load_later(env, node, moved + 0x30, 3), outcome, f"{what}, old owner")
+        if kept is not None:
+            await owned(kept + 0x30, GIVEN, f"{what}, page kept")
+        await env.select(node, taker)
+        await owned(moved + 0x38, MOVED, f"{what}, new owner")
+        await env.select(node, owner)
+
+    # A page entry moves to another owner, with the old owner bumped
+    region = env.data(PageSize.SIZE_2M)
+    env.own.set_table(env.own.region_of(region), FREE)
+    page = region + 9 * KB4
+    neighbour = region + 10 * KB4
+    env.own.set_page(page, GIVEN)
+    env.own.set_page(neighbour, GIVEN)
+    await env.flush_ownership()
+    for target in (page, neighbour):
+        await owned(target + 0x18, GIVEN, "owned page")
+    env.own.set_page(page, MOVED)
+    await env.shootdown(node, GIVEN.owner)
+    await after_move(page, neighbour, "page entry moved with a bump")
+
+    # A uniform region moves to another owner, with the old owner bumped
+    region = env.data(PageSize.SIZE_2M)
+    env.own.set_uniform(env.own.region_of(region), GIVEN)
+    await env.flush_ownership()
+    await owned(region + 0x18, GIVEN, "owned region")
+    env.own.set_uniform(env.own.region_of(region), MOVED)
+    await env.shootdown(node, GIVEN.owner)
+    await after_move(region + 0x55 * KB4, None, "region moved with a bump")
+
+    # The word of entries is in flight when a page in it moves, and the old owner's bump takes
+    # effect before the new owner's check starts
+    region = env.data(PageSize.SIZE_2M)
+    env.own.set_table(env.own.region_of(region), FREE)
+    page = region + 13 * KB4
+    neighbour = region + 12 * KB4
+    env.own.set_page(page, GIVEN)
+    env.own.set_page(neighbour, GIVEN)
+    await env.flush_ownership()
+    word = env.own.page_entry_address(page) & ~7
+
+    async def move_and_bump():
+        env.own.set_page(page, MOVED)
+        await env.epoch_bump(node, GIVEN.owner)
+        await env.select(node, taker)
+
+    what = "page moved with a bump while its word is read"
+    first, first_outcome, later, outcome = await later_check_beside_held_read(
+        env, node, word, neighbour + 0x10, move_and_bump, page + 0x28, what)
+    granted_with(env, first_outcome, GIVEN, f"{what}, the old owner's neighbour")
+    answers.check(first, first_outcome, f"{what}, the old owner's neighbour")
+    granted_with(env, outcome, MOVED, what)
+    answers.check(later, outcome, what)
+    await env.select(node, owner)
+    await env.shootdown(node, GIVEN.owner)
+    answers.finish()
     await env.finish()
