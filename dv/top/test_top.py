@@ -4193,13 +4193,16 @@ async def own_free_entry_read_in_flight(dut):
     env.own.set_table(env.own.region_of(region), FREE)
     await env.flush_ownership()
 
-    # The word of entries of a free page is in flight when its neighbour is given out
+    # The word of entries of a free page is in flight when two pages beside it are given out.
+    # The second is loaded once the held read has ended.
     page = region + 5 * KB4
     neighbour = region + 4 * KB4
+    third = region + 6 * KB4
     word = env.own.page_entry_address(page) & ~7
 
     async def give_page():
         env.own.set_page(page, GIVEN)
+        env.own.set_page(third, GIVEN)
 
     what = "entry given out while its word is read"
     first, first_outcome, later, outcome = await later_check_beside_held_read(
@@ -4208,6 +4211,10 @@ async def own_free_entry_read_in_flight(dut):
     answers.check(first, first_outcome, f"{what}, the free neighbour")
     granted_with(env, outcome, GIVEN, what)
     answers.check(later, outcome, what)
+    what = "entry given out while its word was read, loaded after the read"
+    outcome = model_outcome(env, node, third + 0x30)
+    granted_with(env, outcome, GIVEN, what)
+    answers.check(await load_later(env, node, third + 0x30, 3), outcome, what)
 
     # The descriptor of an invalid region is in flight when the region is made uniform.
     # The first check began before the change, so the model takes either answer from it.
