@@ -20,122 +20,174 @@ set data_inputs [all_inputs -no_clocks]
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X $data_inputs
 set_load 0.020 [all_outputs]
 
+# Unit reference register
+# A unit laid out alone has a clock tree of its own, which the block's tree
+# balances against the other units' trees. So every port delay of a unit
+# counts from the clock pin of one of its registers (-reference_pin), and
+# the timer adds that pin's propagated arrival to the delay, the late one
+# for setup and the early one for hold, at each corner. Before the clock
+# tree is built every register sees the ideal clock, so we name the register
+# that sorts first here. Once the tree is built, the layout moves every port
+# to the register whose arrival is the median of the registers at the
+# unit's ports. A unit without registers (the rest of the L2) keeps the
+# ideal clock, which cancels out for a signal that only passes through it.
+set unit_reference {}
+set register_clocks {}
+foreach pin [all_registers -clock_pins] {
+  set name [get_full_name $pin]
+  if {[string match */CLK $name]} {
+    lappend register_clocks $name
+  }
+}
+if {[llength $register_clocks] > 0} {
+  set unit_reference [list -reference_pin [get_pins [lindex [lsort $register_clocks] 0]]]
+}
+
+# Skew between two units' references
+# The block's tree balances the units' reference registers to within this
+# bound, which no layout of one unit can see. It goes into the uncertainty
+# of every cut between two units, or two parts of the L2, as a later setup
+# arrival and an earlier hold arrival at the receiving side. A side without
+# registers passes its inputs on, so the bound is taken where they end.
+set skew_bound 0.10
+set receiving_skew [expr {[llength $unit_reference] > 0 ? $skew_bound : 0.0}]
+
+proc input_budget {latest earliest ports} {
+  global unit_reference
+  if {[llength $ports] > 0} {
+    set_input_delay -max $latest -clock clk_i {*}$unit_reference $ports
+    set_input_delay -min $earliest -clock clk_i {*}$unit_reference $ports
+  }
+}
+
+proc output_budget {latest earliest ports} {
+  global unit_reference
+  if {[llength $ports] > 0} {
+    set_output_delay -max $latest -clock clk_i {*}$unit_reference $ports
+    set_output_delay -min $earliest -clock clk_i {*}$unit_reference $ports
+  }
+}
+
 # Earliest arrival on every port
 # A flop's clock-to-output right at the boundary, which the budgets below keep.
-set_input_delay -min 0.20 -clock clk_i $data_inputs
-set_output_delay -min -0.10 -clock clk_i [all_outputs]
+set earliest_in 0.20
+set earliest_out -0.10
+set_input_delay -min $earliest_in -clock clk_i {*}$unit_reference $data_inputs
+set_output_delay -min $earliest_out -clock clk_i {*}$unit_reference [all_outputs]
 
 # Core requests, retire tokens, fences and context writes
 # The core launches these from the register at the end of its address stage,
 # so they arrive after clock-to-output and the route into the block.
 set core_inputs [get_ports -quiet core_*_i]
-if {[llength $core_inputs] > 0} {
-  set_input_delay -max 2.50 -clock clk_i $core_inputs
-  set_input_delay -min 0.20 -clock clk_i $core_inputs
-}
+input_budget 2.50 $earliest_in $core_inputs
 
 # Core responses, ready and enclave ID
 # Responses and ready feed the core's own memory-stage selection and stall logic,
 # which needs about 40% of the cycle before its registers.
 set core_outputs [get_ports -quiet core_*_o]
-if {[llength $core_outputs] > 0} {
-  set_output_delay -max [expr {$clock_period * 0.40}] -clock clk_i $core_outputs
-  set_output_delay -min -0.10 -clock clk_i $core_outputs
-}
+output_budget [expr {$clock_period * 0.40}] $earliest_out $core_outputs
 
 # Monitor port
 # The APB bridge decodes the address and selects among its completers before
 # PSEL and the write data reach us, and muxes PRDATA back on the return path.
 set apb_inputs [get_ports -quiet apb_*_i]
-if {[llength $apb_inputs] > 0} {
-  set_input_delay -max 4.00 -clock clk_i $apb_inputs
-  set_input_delay -min 0.20 -clock clk_i $apb_inputs
-}
+input_budget 4.00 $earliest_in $apb_inputs
 set apb_outputs [get_ports -quiet apb_*_o]
-if {[llength $apb_outputs] > 0} {
-  set_output_delay -max 4.00 -clock clk_i $apb_outputs
-  set_output_delay -min -0.10 -clock clk_i $apb_outputs
-}
+output_budget 4.00 $earliest_out $apb_outputs
 
 # Memory port
 # The interconnect places a register slice at each manager port, so both
 # directions see a flop with its route and the slice's handshake logic. The
 # patterns name the five AXI channels only, not the manager's internal ports.
 set axi_inputs [get_ports -quiet {axi_a*_i axi_w*_i axi_b*_i axi_r*_i}]
-if {[llength $axi_inputs] > 0} {
-  set_input_delay -max 3.00 -clock clk_i $axi_inputs
-  set_input_delay -min 0.20 -clock clk_i $axi_inputs
-}
+input_budget 3.00 $earliest_in $axi_inputs
 set axi_outputs [get_ports -quiet {axi_a*_o axi_w*_o axi_b*_o axi_r*_o}]
-if {[llength $axi_outputs] > 0} {
-  set_output_delay -max 3.00 -clock clk_i $axi_outputs
-  set_output_delay -min -0.10 -clock clk_i $axi_outputs
-}
+output_budget 3.00 $earliest_out $axi_outputs
 
 # Shootdown ring
 # Each link runs from one instance's output register to the next one's input
 # register, across the die. We give each side 40% for the long route.
 set ring_inputs [get_ports -quiet {ring_i ring_quiesce_i}]
-if {[llength $ring_inputs] > 0} {
-  set_input_delay -max [expr {$clock_period * 0.40}] -clock clk_i $ring_inputs
-  set_input_delay -min 0.20 -clock clk_i $ring_inputs
-}
+input_budget [expr {$clock_period * 0.40}] $earliest_in $ring_inputs
 set ring_outputs [get_ports -quiet ring_o]
-if {[llength $ring_outputs] > 0} {
-  set_output_delay -max [expr {$clock_period * 0.40}] -clock clk_i $ring_outputs
-  set_output_delay -min -0.10 -clock clk_i $ring_outputs
-}
+output_budget [expr {$clock_period * 0.40}] $earliest_out $ring_outputs
 
 # Node ID strap
 # The strap is tied at integration and never changes while the block runs, but
 # we still time it with a small budget instead of cutting its paths.
 set strap_inputs [get_ports -quiet node_id_i]
-if {[llength $strap_inputs] > 0} {
-  set_input_delay -max 1.00 -clock clk_i $strap_inputs
-  set_input_delay -min 0.00 -clock clk_i $strap_inputs
-}
+input_budget 1.00 0.00 $strap_inputs
 
 # Reset
 # The reset is released by a synchronizer flop outside the block on this clock,
 # so its release is timed as a recovery check like a data input.
 set reset_inputs [get_ports -quiet rst_ni]
-if {[llength $reset_inputs] > 0} {
-  set_input_delay -max 2.50 -clock clk_i $reset_inputs
-  set_input_delay -min 0.20 -clock clk_i $reset_inputs
-}
+input_budget 2.50 $earliest_in $reset_inputs
 
 # Interrupt
 # The platform's interrupt controller registers the line after a route.
 set irq_outputs [get_ports -quiet irq_o]
-if {[llength $irq_outputs] > 0} {
-  set_output_delay -max 3.00 -clock clk_i $irq_outputs
-  set_output_delay -min -0.10 -clock clk_i $irq_outputs
-}
+output_budget 3.00 $earliest_out $irq_outputs
 
 # Budgets between units
 # These apply when a unit is synthesized or laid out alone, where its ports
 # face other units, and the full design times the same paths whole. Each
 # signal between two units is one path cut at the port. The time given is
-# when the signal is valid at the boundary, which becomes the receiving
-# unit's input delay, and the rest of the period less the setup uncertainty
-# becomes the driving unit's output delay, so the two sides of a path add up
-# to exactly that. A signal that passes through a unit arrives later on its
-# way out, so the chains below are read in order. Names are given without
-# their _i or _o suffix, with both sides' spellings where they differ.
+# when the signal is valid at the boundary, after the driving unit's
+# reference. The rest of the period less the setup uncertainty becomes the
+# driving unit's output delay, and the receiving unit takes the time plus
+# the skew bound as its input delay. The timer takes the clock uncertainty
+# off both sides, so the driving share (the time given) and the receiving
+# share add up to exactly one period less the clock uncertainty and the skew
+# bound. A signal that passes through a unit arrives later on its way out,
+# so the chains below are read in order. Names are given without their _i
+# or _o suffix, with both sides' spellings where they differ.
 set path_time [expr {$clock_period - $setup_uncertainty}]
 
+proc cut_budget {arrival outputs inputs} {
+  global path_time earliest_in earliest_out receiving_skew
+  output_budget [expr {$path_time - $arrival}] $earliest_out [get_ports -quiet $outputs]
+  input_budget [expr {$arrival + $receiving_skew}] [expr {$earliest_in - $receiving_skew}] \
+    [get_ports -quiet $inputs]
+}
+
 proc boundary {arrival names} {
-  global path_time
   foreach name $names {
-    set outputs [get_ports -quiet ${name}_o]
-    if {[llength $outputs] > 0} {
-      set_output_delay -max [expr {$path_time - $arrival}] -clock clk_i $outputs
-    }
-    set inputs [get_ports -quiet ${name}_i]
-    if {[llength $inputs] > 0} {
-      set_input_delay -max $arrival -clock clk_i $inputs
+    cut_budget $arrival ${name}_o ${name}_i
+  }
+}
+
+# Lanes and L1 slots
+# A port's width in bits, counted on its bit ports
+proc port_bits {name} {
+  set count 0
+  while {[llength [get_ports -quiet "${name}\[$count\]"]] > 0} {
+    incr count
+  }
+  return $count
+}
+
+# The L2's lanes, from a port with one valid bit or two status bits a lane
+proc lane_count {} {
+  foreach {name bits_per_lane} {l2_tlb_lookup_valid_i 1 l2_tlb_lookup_valid_o 1 lane_valid_i 1
+                                from_u_answer_answer_status_o 2} {
+    set bits [port_bits $name]
+    if {$bits > 0} {
+      return [expr {$bits / $bits_per_lane}]
     }
   }
+  error "no port gives the number of L2 lanes"
+}
+
+# One L1 slot's width, from a port with one slot a lane
+proc slot_bits {} {
+  foreach name {l2_tlb_compare_i l2_tlb_compare_o answer_slot_o from_u_answer_answer_slot_o} {
+    set bits [port_bits $name]
+    if {$bits > 0} {
+      return [expr {$bits / [lane_count]}]
+    }
+  }
+  error "no port gives the width of an L1 slot"
 }
 
 # A register's output at a port is valid after its clock-to-output (about
@@ -236,27 +288,26 @@ boundary 5.50 l2_tlb_lookup_resp
 boundary $register_broadcast {tlb_epoch_count_valid tlb_epoch_count_tag}
 boundary 5.00 epoch_sdn_prev_zero
 
-# Each lane of the answer holds the TLB bit, the slot and the two status
-# bits above the entry, and everything but the status gets the earlier time.
+# Each lane of the answer holds an L1 slot (the TLB bit and the slot
+# number), the two status bits and the entry, from the top down, and all
+# but the status get the entry's earlier time. The slot's width follows the
+# L1 sizes of the build, so the status bits are found from the lane count
+# and the width of a port that carries one slot per lane.
 set answer_entry_time 3.50
-set answer_head_bits 7
-foreach name {l2_tlb_lookup_resp_o l2_tlb_lookup_resp_i} {
-  set bits {}
-  for {set index 0} {[llength [get_ports -quiet "${name}\[$index\]"]] > 0} {incr index} {
-    lappend bits $index
-  }
-  set lane_bits [expr {[llength $bits] / 2}]
-  set status_low [expr {$lane_bits - $answer_head_bits}]
-  foreach index $bits {
+set answer_status_bits 2
+set answer_bits [port_bits l2_tlb_lookup_resp_o]
+set answer_name l2_tlb_lookup_resp_o
+if {$answer_bits == 0} {
+  set answer_bits [port_bits l2_tlb_lookup_resp_i]
+  set answer_name l2_tlb_lookup_resp_i
+}
+if {$answer_bits > 0} {
+  set lane_bits [expr {$answer_bits / [lane_count]}]
+  set status_low [expr {$lane_bits - [slot_bits] - $answer_status_bits}]
+  for {set index 0} {$index < $answer_bits} {incr index} {
     set offset [expr {$index % $lane_bits}]
-    if {$offset == $status_low || $offset == $status_low + 1} {
-      continue
-    }
-    set port [get_ports "${name}\[$index\]"]
-    if {$name eq "l2_tlb_lookup_resp_o"} {
-      set_output_delay -max [expr {$path_time - $answer_entry_time}] -clock clk_i $port
-    } else {
-      set_input_delay -max $answer_entry_time -clock clk_i $port
+    if {$offset < $status_low || $offset >= $status_low + $answer_status_bits} {
+      cut_budget $answer_entry_time "l2_tlb_lookup_resp_o\[$index\]" "l2_tlb_lookup_resp_i\[$index\]"
     }
   }
 }
@@ -309,65 +360,10 @@ boundary 2.50 axi_fault_write_ready
 # ports and the receiving side's. A signal between two parts passes
 # through the rest on its way, and we give the rest 0.5 ns for those
 # buffers and routes, so such a signal has two lines. A signal that goes
-# straight out of the L2 keeps the L2's own budget above.
-#
-# A part laid out alone has a clock tree of its own, which the L2's tree
-# would balance against the other parts' when they are put together. So a
-# part times its cut ports against its own clock, by giving every cut delay
-# relative to the clock pin of one of its registers (-reference_pin). The
-# timer then adds that pin's propagated clock arrival to the port's delay,
-# at each corner and for setup and hold alike, so the delay is always the
-# one of the layout being signed off and we need no margin for an assumed
-# value. We take the register with the first name, because the part's tree
-# balances all of its registers and the timer still times each path from
-# its own register. The rest of the L2 has no register and no tree, so its
-# side of every cut stays on the ideal clock, which a signal passing
-# through it cancels out.
-#
-# What the parts' own timing cannot see is the skew that the L2's tree
-# leaves between the reference registers of two parts. We bound it by
-# 0.10 ns, and the layout report checks the bound from the parts' measured
-# insertion delays. The bound and the margin go into the uncertainty of
-# every cut whose receiving side is a part, as a later setup arrival and an
-# earlier hold arrival at that side. The timer already subtracts the
-# clock's own uncertainty on both sides of the cut, so the driving side's
-# share (the time at the cut) and the receiving side's share (the rest of
-# the period after its own uncertainty) add up to exactly one period less
-# that cut's uncertainty. A register output of a part counts as valid
-# 2.0 ns after the part's own clock, like a unit's.
-set cut_margin 0.00
-set cut_skew_bound 0.10
-set cut_extra [expr {$cut_margin + $cut_skew_bound}]
-
-set cut_reference {}
-set register_clocks {}
-foreach pin [all_registers -clock_pins] {
-  set name [get_full_name $pin]
-  if {[string match */CLK $name]} {
-    lappend register_clocks $name
-  }
-}
-if {[llength $register_clocks] > 0} {
-  set cut_reference [list -reference_pin [get_pins [lindex [lsort $register_clocks] 0]]]
-}
-
-proc cut_budget {arrival outputs inputs} {
-  global path_time cut_reference cut_extra
-  set driving [get_ports -quiet $outputs]
-  if {[llength $driving] > 0} {
-    set_output_delay -max [expr {$path_time - $arrival}] -clock clk_i {*}$cut_reference $driving
-    set_output_delay -min -0.10 -clock clk_i {*}$cut_reference $driving
-  }
-  set receiving [get_ports -quiet $inputs]
-  if {[llength $receiving] > 0} {
-    if {[llength $cut_reference] > 0} {
-      set_input_delay -max [expr {$arrival + $cut_extra}] -clock clk_i {*}$cut_reference $receiving
-      set_input_delay -min [expr {0.20 - $cut_extra}] -clock clk_i {*}$cut_reference $receiving
-    } else {
-      set_input_delay -max $arrival -clock clk_i $receiving
-    }
-  }
-}
+# straight out of the L2, or comes straight in, keeps the L2's own budget
+# above. Like a unit, each part counts its delays from its own reference
+# register, and the rest, which has no registers, passes the references
+# through on the ideal clock.
 set rest_passage 0.50
 
 # Channel heads to the superpage compare
@@ -392,14 +388,9 @@ cut_budget [expr {$register_out + $rest_passage}] \
 # The port bit and the L1 slot at the top of each lane's request also form
 # the L2's compare port, so they leave the SRAM side on the L2's own wires
 # and reach the answer stage with no buffer of the rest between, like valid.
-set compare_slot_bits 5
-set lane_inputs {}
-for {set index 0} {[llength [get_ports -quiet "lane_req_i\[$index\]"]] > 0} {incr index} {
-  lappend lane_inputs $index
-}
-set lane_width [expr {[llength $lane_inputs] / 2}]
-foreach index $lane_inputs {
-  if {$index % $lane_width >= $lane_width - $compare_slot_bits} {
+set lane_bits [expr {[port_bits lane_req_i] / max(1, [port_bits lane_valid_i])}]
+for {set index 0} {$index < [port_bits lane_req_i]} {incr index} {
+  if {$index % $lane_bits >= $lane_bits - [slot_bits]} {
     cut_budget $register_out {} "lane_req_i\[$index\]"
   }
 }
@@ -443,10 +434,6 @@ cut_budget [expr {7.50 + $rest_passage}] to_u_answer_fill_release_i fill_release
 # Bumps and invalidations
 # The broadcast reaches every part straight from the L2's ports, and the
 # SRAM side's invalidation ready is a sweep register that the L2 also
-# drives out. Both come in on the L2's own budgets, which the driving
-# units and the SRAM side's ready port keep on the ideal clock, so these
-# part inputs stay on it too.
-set broadcast_inputs [get_ports -quiet {bump_valid_i bump_i inval_i inval_ready_i}]
-if {[llength $broadcast_inputs] > 0} {
-  set_input_delay -max $register_broadcast -clock clk_i $broadcast_inputs
-}
+# drives out, so these part inputs take the L2's own budgets.
+boundary $register_broadcast {bump_valid bump inval}
+cut_budget $register_broadcast {} inval_ready_i
