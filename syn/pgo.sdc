@@ -239,11 +239,12 @@ boundary $register_out {epoch_parked epoch_regs_parked epoch_sdn_parked epoch_re
 
 # Bump broadcast, hold and the busy flags
 # The bump leaves registers and reaches every TLB level, the walkers, the
-# ownership checker and the ring node. The busy flags are decodes of state
-# registers, which the epoch unit registers after an OR.
+# ownership checker and the ring node. The busy flags, and the ownership
+# checker's flag of checks sent again, are decodes of state registers, which
+# the epoch unit registers after an OR.
 boundary $register_broadcast {epoch_bump_valid epoch_bump}
 boundary $register_out {epoch_hold epoch_tlb_accept l2_epoch_busy}
-boundary 3.00 {own_epoch_busy ptw_epoch_busy tlb_epoch_busy itlb_epoch_busy dtlb_epoch_busy}
+boundary 3.00 {own_epoch_busy own_epoch_resent ptw_epoch_busy tlb_epoch_busy itlb_epoch_busy dtlb_epoch_busy}
 
 # Invalidations
 # The fence queue's head entry is read through its pointer, and the L2's
