@@ -37,6 +37,11 @@ export PRE_FLOORPLAN_TCL = $(pnr_here)/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(pnr_here)/floorplan_post.tcl
 export POST_FINAL_REPORT_TCL = $(pnr_here)/signoff.tcl
 
+# The port delays move to the unit's reference register once the clock tree
+# is built, so the repair that follows the tree runs after that move.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(pnr_here)/cts_post.tcl
+
 # Unit sizes
 # Small units keep the default utilization. The TLBs and walkers are mostly
 # flops in wide compare trees and get more room to route.
@@ -87,10 +92,8 @@ export CORE_AREA = 40 40 2960 2960
 export PLACE_DENSITY_LB_ADDON = 0.05
 endif
 # The SRAM side's tree reaches 17,500 registers across the die, 1.1 to 2.1 ns
-# deep at the slow corner, while its ports toward the L1s, the walkers and
-# the fence unit stay on the ideal clock. The tree may skew a register by up
-# to a tenth of the period where a data path gains, so that the registers at
-# those ports get their clock earlier or later than the rest.
+# deep at the slow corner. The tree may skew a register by up to a tenth of
+# the period where a data path gains.
 # Its repair also aims a fifth under the capacitance and slew limits, because
 # routing adds wire to the macros' read data that placement leaves out.
 ifeq ($(PNR_UNIT),pgo_l2_sram)

@@ -112,57 +112,37 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Constraints as applied, for the cut budgets between parts
+# Constraints as applied, for the port and cut budgets
 write_sdc -no_timestamp $::env(REPORTS_DIR)/signoff.sdc
 
-# Clock offset applied at ports timed against a reference pin
-# The time of a port's input external delay in its path report, less the
-# delay, is the clock arrival that the constraints took at the reference
-# pin, the latest for setup and the earliest for hold. The port's own
-# arrival would also hold the delay of its driving cell. A port bit that
-# synthesis left without a load has no path, so we try the ports in turn.
-proc external_arrival { port corner min_max report_file } {
-  report_checks -from [get_ports $port] -corner $corner -path_delay $min_max -format full -digits 4 \
-    > $report_file
-  set stream [open $report_file r]
-  set text [read $stream]
-  close $stream
-  if { [regexp -line {^\s*-?[0-9.]+\s+(-?[0-9.]+) [v^] input external delay$} $text -> time] } {
-    return $time
-  }
-  return ""
-}
-
-set stream [open $::env(REPORTS_DIR)/signoff.sdc r]
-set references {}
-foreach line [split [read $stream] "\n"] {
-  if { [regexp {^set_input_delay (-?[0-9.]+) .*-(max|min) .*-reference_pin \[get_pins \{([^\}]+)\}\] \[get_ports \{([^\} ]+)} $line -> delay min_max pin port] } {
-    dict lappend references [list $pin $min_max] [list $port $delay]
-  }
-}
-close $stream
-set pins [lsort -unique [lmap key [dict keys $references] { lindex $key 0 }]]
-foreach pin $pins {
+# Reference register of the port delays, and the flops at the ports
+# The reference's arrival is given early and late at each corner. The flops
+# at the ports are ranked by their late arrival at the slow corner and their
+# early one at the fast corner, the arrivals that setup and hold paths take.
+source [file join [file dirname [info script]] reference.tcl]
+set reference [reference_pin $::env(REPORTS_DIR)/signoff.sdc]
+if {$reference eq ""} {
+  puts $signoff_file "reference none"
+} else {
+  puts $signoff_file "reference $reference"
   foreach corner $::env(CORNERS) {
-    foreach min_max {max min} {
-      set offset ""
-      set report_file $::env(REPORTS_DIR)/signoff_reference_${corner}_${min_max}.rpt
-      if { [dict exists $references [list $pin $min_max]] } {
-        foreach sample [lrange [dict get $references [list $pin $min_max]] 0 99] {
-          lassign $sample port delay
-          set time [external_arrival $port $corner $min_max $report_file]
-          if { $time != "" } {
-            set offset [format "%.4f %s" [expr { $time - $delay }] $port]
-            break
-          }
-        }
-      }
-      if { $offset == "" } {
-        puts $signoff_file "reference_offset $pin $corner $min_max missing"
-      } else {
-        puts $signoff_file "reference_offset $pin $corner $min_max $offset"
-      }
+    set arrival [clock_arrival $reference $corner]
+    if {[llength $arrival] == 2} {
+      puts $signoff_file [format "reference_arrival %s %.4f %.4f" $corner {*}$arrival]
+    } else {
+      puts $signoff_file "reference_arrival $corner missing"
     }
+  }
+  set flops [port_register_clocks]
+  foreach {corner property} {slow arrival_max_rise fast arrival_min_rise} {
+    set arrivals [lsort -real [lmap pin $flops { get_property [get_pins $pin] $property }]]
+    set count [llength $arrivals]
+    if {$count == 0} {
+      puts $signoff_file "port_flops $corner missing"
+      continue
+    }
+    set quartiles [lmap share {0 0.25 0.5 0.75 1} { lindex $arrivals [expr {int(round($share * ($count - 1)))}] }]
+    puts $signoff_file [format "port_flops %s %d %.4f %.4f %.4f %.4f %.4f" $corner $count {*}$quartiles]
   }
 }
 
