@@ -38,9 +38,14 @@ def read_signoff(path):
                 figures[(words[0], words[1])] = int(words[2])
             elif len(words) == 4 and words[0] == "clock_latency" and words[1] in CORNERS:
                 figures[("clock_latency", words[1])] = (float(words[2]), float(words[3]))
-            elif len(words) == 6 and words[0] == "reference_offset" and words[2] in CORNERS \
-                    and words[3] in ("max", "min"):
-                figures.setdefault("reference_offsets", {})[(words[1], words[2], words[3])] = float(words[4])
+            elif len(words) == 2 and words[0] == "reference":
+                figures["reference"] = None if words[1] == "none" else words[1]
+            elif words[:1] == ["reference_arrival"] and len(words) in (3, 4) and words[1] in CORNERS:
+                figures[("reference_arrival", words[1])] = \
+                    None if words[2:] == ["missing"] else (float(words[2]), float(words[3]))
+            elif words[:1] == ["port_flops"] and len(words) in (3, 8) and words[1] in CORNERS:
+                figures[("port_flops", words[1])] = \
+                    None if words[2:] == ["missing"] else (int(words[2]), *map(float, words[3:]))
             elif len(words) == 2 and words[0] in COUNTS:
                 figures[words[0]] = int(words[1])
             elif len(words) == 2 and words[0] in AREAS:
@@ -50,9 +55,11 @@ def read_signoff(path):
         except ValueError:
             raise ReportError(f"{path}:{number}: line not understood: {line!r}") from None
     wanted = [(name, corner) for name in PER_CORNER + LIMITS for corner in CORNERS]
-    wanted += list(COUNTS) + list(AREAS)
+    wanted += list(COUNTS) + list(AREAS) + ["reference"]
     if figures.get("registers", 0) > 0:
         wanted += [("clock_latency", corner) for corner in CORNERS]
+    if figures.get("reference"):
+        wanted += [(name, corner) for name in ("reference_arrival", "port_flops") for corner in CORNERS]
     missing = [str(key) for key in wanted if key not in figures]
     if missing or not ended:
         raise ReportError(f"{path}: incomplete, missing {', '.join(missing) or 'the end line'}")
@@ -121,6 +128,31 @@ def read_status(path, what):
     return path.read_text().strip()
 
 
+# Port declarations at the head of a routed netlist
+PORT_LINE = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?([A-Za-z_][A-Za-z0-9_$]*)\s*;")
+
+
+def read_ports(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    ports = {}
+    with path.open() as netlist:
+        for line in netlist:
+            match = PORT_LINE.match(line)
+            if match:
+                direction, high, low, name = match.groups()
+                if high is None:
+                    ports[name] = direction
+                else:
+                    for bit in range(min(int(high), int(low)), max(int(high), int(low)) + 1):
+                        ports[f"{name}[{bit}]"] = direction
+            elif ports and re.match(r"^\s*(wire|sg13g2_|RM_IHPSG13|assign)", line):
+                break
+    if not ports:
+        raise ReportError(f"{path}: no port declarations found")
+    return ports
+
+
 def unit_row(unit_dir, unit):
     layout_status = read_status(unit_dir / "layout.status", "layout")
     if layout_status == str(TIME_OUT):
@@ -128,11 +160,13 @@ def unit_row(unit_dir, unit):
     if layout_status != "0":
         raise ReportError(f"{unit}: the layout failed with exit status {layout_status}")
     reports = unit_dir / "flow" / "reports" / "ihp-sg13g2" / unit / "base"
+    results = unit_dir / "flow" / "results" / "ihp-sg13g2" / unit / "base"
     figures = read_signoff(reports / "signoff.txt")
     figures["route_drc"] = count_violations(reports / "5_route_drc.rpt")
     figures["final_drc"] = count_violations(reports / "signoff_drc.rpt")
     figures["equivalence"] = read_status(unit_dir / "equivalence.status", "equivalence check")
     figures["applied"] = read_applied_constraints(reports / "signoff.sdc")
+    figures["ports"] = read_ports(results / "6_final.v")
     return figures
 
 
@@ -200,11 +234,11 @@ def bus(port):
     return port.split("[")[0]
 
 
-def check_cuts(rest, rows, carve, margin, skew_bound, listing):
+def check_cuts(rest, rows, carve, skew_bound, listing):
     """Each cut's two shares against one period less its uncertainty, and each side on its own clock."""
     problems = []
     groups = {}
-    extra = margin + skew_bound
+    extra = skew_bound
     for (driver_unit, driver), (receiver_unit, receiver), through_rest in cut_pairs(rest, rows, carve, problems):
         driving = rows[driver_unit]["applied"]
         receiving = rows[receiver_unit]["applied"]
@@ -272,62 +306,195 @@ def check_cuts(rest, rows, carve, margin, skew_bound, listing):
     return problems
 
 
-def check_insertion(unit, figures, margin):
-    """The clock offset taken at the cut ports against the range of the piece's own tree."""
+def check_ports(unit, figures, listing):
+    """Both delays on every port but the clock, each counted from the unit's reference."""
     problems = []
-    references = {reference for entry in figures["applied"]["delays"].values()
-                  for min_max in ("max", "min") if min_max in entry for reference in [entry[min_max][1]]
-                  if reference is not None}
-    if not references:
-        return problems, None
-    if figures["registers"] == 0:
-        return [f"{unit}: cut ports timed against a reference pin in a piece without registers"], None
-    if len(references) > 1:
-        problems.append(f"{unit}: cut ports timed against {len(references)} reference pins")
-    offsets = figures.get("reference_offsets", {})
-    taken = {}
-    for reference in sorted(references):
-        for corner in CORNERS:
-            early, late = figures[("clock_latency", corner)]
-            line = f"  {unit} {corner}: insertion delay {early:.3f} to {late:.3f} ns"
-            for min_max in ("max", "min"):
-                offset = offsets.get((reference, corner, min_max))
-                if offset is None:
-                    problems.append(f"{unit}: no clock offset for {min_max} delays at the {corner} corner")
-                    continue
-                taken[(corner, min_max)] = offset
-                line += f", {'setup' if min_max == 'max' else 'hold'} offset {offset:.3f} ns"
-                if offset < early - margin - TOLERANCE or offset > late + margin + TOLERANCE:
-                    problems.append(f"{unit}: {min_max} delays at the {corner} corner taken {offset:.3f} ns after "
-                                    f"the clock, outside the tree's {early:.3f} to {late:.3f} ns by more than "
-                                    f"the margin ({margin:.3f} ns)")
-            print(line + f" (reference {reference})")
-    return problems, taken
+    applied = figures["applied"]
+    reference = figures["reference"]
+    if figures["registers"] > 0 and reference is None:
+        problems.append(f"{unit}: no reference register for its port delays")
+    if figures["registers"] == 0 and reference is not None:
+        problems.append(f"{unit}: port delays count from {reference} in a unit without registers")
+    unbudgeted = {"max": [], "min": []}
+    other_origin = []
+    for port, direction in sorted(figures["ports"].items()):
+        if port == applied["clock_port"]:
+            continue
+        entry = applied["delays"].get(port, {})
+        if entry and entry["direction"] != direction:
+            problems.append(f"{unit}: {port} is an {direction} with {entry['direction']} delays")
+        for min_max in ("max", "min"):
+            if min_max not in entry:
+                unbudgeted[min_max].append(port)
+            elif entry[min_max][1] != reference:
+                other_origin.append(f"{port} ({min_max} from {entry[min_max][1] or 'the ideal clock'})")
+        listing.append(f"{unit} {direction} {port}: " + ", ".join(
+            f"{min_max} {entry[min_max][0]:.4f}" if min_max in entry else f"no {min_max}"
+            for min_max in ("max", "min")) + f", from {reference or 'the ideal clock'}")
+    for min_max, ports in unbudgeted.items():
+        if ports:
+            problems.append(f"{unit}: {len(ports)} ports without a {min_max}imum delay, such as "
+                            + ", ".join(ports[:4]))
+    if other_origin:
+        problems.append(f"{unit}: {len(other_origin)} port delays not counted from the unit's reference, such as "
+                        + ", ".join(other_origin[:4]))
+    stray = sorted(set(applied["delays"]) - set(figures["ports"]))
+    if stray:
+        problems.append(f"{unit}: delays on {len(stray)} names that are not ports, such as {', '.join(stray[:4])}")
+    return problems
 
 
-def check_skew(rest, parts, taken, skew_bound):
-    """Skew left between the parts' trees when the L2's tree balances them at the slow corner."""
-    timed = {part: taken[part] for part in parts if taken.get(part)}
-    if not timed or any(("slow", "max") not in offsets or ("fast", "max") not in offsets
-                        for offsets in timed.values()):
-        return [f"{rest}: the parts' clock offsets are not all known, so their skew is not checked"]
-    latest = max(timed, key=lambda part: timed[part][("slow", "max")])
-    scale = timed[latest][("fast", "max")] / timed[latest][("slow", "max")]
-    residuals = {part: offsets[("fast", "max")] - scale * offsets[("slow", "max")]
-                 for part, offsets in timed.items()}
+def check_reference(unit, figures):
+    """The reference's arrival at both corners, and where it lies among the flops at the ports."""
+    problems = []
+    if figures["reference"] is None:
+        return problems
+    for corner, edge, name in (("slow", 1, "late"), ("fast", 0, "early")):
+        arrival = figures[("reference_arrival", corner)]
+        flops = figures[("port_flops", corner)]
+        if arrival is None:
+            problems.append(f"{unit}: no arrival of its reference at the {corner} corner")
+            continue
+        if flops is None:
+            problems.append(f"{unit}: no flop at its ports at the {corner} corner")
+            continue
+        count, lowest, lower, median, upper, highest = flops
+        print(f"  {unit} {corner}: reference {arrival[0]:.3f} early, {arrival[1]:.3f} late; {count} flops at the "
+              f"ports, {name} {lowest:.3f} / {lower:.3f} / {median:.3f} / {upper:.3f} / {highest:.3f} ns "
+              f"(least, quartiles, most)")
+        if not lower - TOLERANCE <= arrival[edge] <= upper + TOLERANCE:
+            problems.append(f"{unit}: reference {name} at the {corner} corner {arrival[edge]:.3f} ns, outside the "
+                            f"middle half of the flops at its ports ({lower:.3f} to {upper:.3f} ns)")
+    return problems
+
+
+def package_values(paths, defines):
+    """Integer localparams, enum widths and packed structs of packages, with ifdef branches taken for the defines."""
+    values = {"$clog2": lambda value: max(0, (int(value) - 1).bit_length())}
+    types = {}
+    taking = [True]
+    text = "\n".join(re.sub(r"//[^\n]*", "", path.read_text()) for path in paths)
+    for line in text.splitlines():
+        words = line.split()
+        if words[:1] in (["`ifdef"], ["`ifndef"]):
+            taking.append(taking[-1] and ((words[1] in defines) == (words[0] == "`ifdef")))
+        elif words[:1] == ["`else"]:
+            taking[-1] = not taking[-1] and taking[-2]
+        elif words[:1] == ["`endif"]:
+            taking.pop()
+        elif taking[-1]:
+            match = re.match(r"^\s*localparam\s+(?:int\s+unsigned\s+|int\s+)?(\w+)\s*=\s*([^;]+);", line)
+            if match:
+                expression = re.sub(r"\$clog2", "clog2", match.group(2))
+                try:
+                    values[match.group(1)] = int(eval(expression, {"__builtins__": {}},
+                                                      {"clog2": values["$clog2"], **values}))
+                except Exception:
+                    pass
+    structs = {}
+    for match in re.finditer(r"typedef\s+struct\s+packed\s*\{(.*?)\}\s*(\w+)\s*;", text, re.S):
+        structs[match.group(2)] = [field.split() for field in match.group(1).split(";") if field.strip()]
+    for match in re.finditer(r"typedef\s+enum\s+logic\s*\[(\d+):0\][^}]*\}\s*(\w+)\s*;", text, re.S):
+        types[match.group(2)] = int(match.group(1)) + 1
+    return values, types, structs
+
+
+def answer_layout(packages, defines):
+    """Lanes of the lookup answer, the bits above the status field in each, and the status field's width."""
+    values, types, structs = package_values(packages, defines)
+    package = " and ".join(str(path) for path in packages)
+    fields = structs.get("l2_lookup_resp_t")
+    if not fields or "L2_LANES" not in values:
+        raise ReportError(f"{package}: no l2_lookup_resp_t or L2_LANES")
+    above = 0
+    for field in fields:
+        kind, name = field[0], field[-1]
+        if name == "status":
+            if kind not in types:
+                raise ReportError(f"{package}: width of the answer's status type {kind} not found")
+            return values["L2_LANES"], above, types[kind]
+        if kind != "logic":
+            raise ReportError(f"{package}: answer field {name} above the status is of type {kind}")
+        width = 1
+        if len(field) == 3:
+            bounds = re.fullmatch(r"\[(\w+)-1:0\]", field[1])
+            if not bounds or bounds.group(1) not in values:
+                raise ReportError(f"{package}: width of the answer field {name} not understood")
+            width = values[bounds.group(1)]
+        above += width
+    raise ReportError(f"{package}: no status field in l2_lookup_resp_t")
+
+
+def check_answer(unit, figures, package, defines, times, skew_bound):
+    """The two status bits of each lane of the lookup answer at the status time, every other bit at the entry's."""
+    problems = []
+    applied = figures["applied"]
+    for direction, name in (("output", "l2_tlb_lookup_resp_o"), ("input", "l2_tlb_lookup_resp_i")):
+        width = sum(1 for port in figures["ports"] if port.startswith(name + "["))
+        if width == 0:
+            continue
+        lanes, above, status_bits = answer_layout(package, defines)
+        if width % lanes:
+            problems.append(f"{unit}: {name} has {width} bits, not a whole number of {lanes} lanes")
+            continue
+        lane = width // lanes
+        status_low = lane - above - status_bits
+        path_time = applied["period"] - applied["setup"]
+        extra = skew_bound if figures["reference"] is not None and direction == "input" else 0.0
+        wrong = []
+        for bit in range(width):
+            delay = applied["delays"].get(f"{name}[{bit}]", {}).get("max")
+            kind = "status" if status_low <= bit % lane < status_low + status_bits else "entry"
+            wanted = times[kind] + extra if direction == "input" else path_time - times[kind]
+            if delay is None or abs(delay[0] - wanted) > TOLERANCE:
+                wrong.append(f"{bit} ({kind}, {'none' if delay is None else f'{delay[0]:.3f}'} for {wanted:.3f})")
+        print(f"  {unit} {name}: {lanes} lanes of {lane} bits, status at lane bits {status_low} to "
+              f"{status_low + status_bits - 1} from {times['status']:.2f} ns, the rest from {times['entry']:.2f} ns"
+              + (f", {len(wrong)} bits wrong" if wrong else ""))
+        if wrong:
+            problems.append(f"{unit}: {len(wrong)} bits of {name} with the wrong delay, such as {', '.join(wrong[:4])}")
+    return problems
+
+
+def check_skew(rows, skew_bound):
+    """Spread of the units' references, and the skew left when the block's tree balances them."""
+    timed = {unit: figures for unit, figures in rows.items()
+             if figures["reference"] is not None
+             and all(figures[("reference_arrival", corner)] is not None for corner in CORNERS)}
+    if not timed:
+        return ["no unit has a reference arrival at both corners, so the skew between units is not checked"]
+    print("reference insertion delay of each unit, early and late, at both corners")
+    for unit, figures in sorted(timed.items()):
+        slow, fast = (figures[("reference_arrival", corner)] for corner in CORNERS)
+        print(f"  {unit:>16}  slow {slow[0]:.3f} {slow[1]:.3f}  fast {fast[0]:.3f} {fast[1]:.3f}  "
+              f"{figures['reference']}")
+    late = {unit: figures[("reference_arrival", "slow")][1] for unit, figures in timed.items()}
+    early = {unit: figures[("reference_arrival", "fast")][0] for unit, figures in timed.items()}
+    print(f"  spread between units: {max(late.values()) - min(late.values()):.3f} ns late at the slow corner, "
+          f"{max(early.values()) - min(early.values()):.3f} ns early at the fast corner")
+    # We take it that the block's tree balances the references at the slow
+    # corner, with delay that scales between the corners like the tree of
+    # the unit with the latest reference.
+    latest = max(late, key=late.get)
+    scale = early[latest] / late[latest]
+    residuals = {unit: early[unit] - scale * late[unit] for unit in timed}
     skew = max(residuals.values()) - min(residuals.values())
-    print(f"  skew between the parts' trees at the fast corner, balanced at the slow one: {skew:.3f} ns "
-          f"(bound {skew_bound:.3f} ns; " +
-          ", ".join(f"{part} {value:+.3f}" for part, value in sorted(residuals.items())) + ")")
+    print(f"  skew between the units' references at the fast corner, balanced at the slow one: {skew:.3f} ns "
+          f"(bound {skew_bound:.3f} ns; least {min(residuals, key=residuals.get)}, "
+          f"most {max(residuals, key=residuals.get)})")
     if skew > skew_bound + TOLERANCE:
-        return [f"{rest}: skew between the parts' trees {skew:.3f} ns, over the bound of {skew_bound:.3f} ns"]
+        return [f"skew between the units' references {skew:.3f} ns, over the bound of {skew_bound:.3f} ns"]
     return []
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", type=Path, required=True, help="layout folder with one folder per unit")
-    parser.add_argument("--sdc", type=Path, help="constraints that state the cut margin and skew bound")
+    parser.add_argument("--sdc", type=Path, required=True, help="constraints that state the skew bound and answer times")
+    parser.add_argument("--package", type=Path, action="append", required=True,
+                        help="package that defines the lookup answer and the L2 lanes")
+    parser.add_argument("--reduced", action="append", default=[], help="unit laid out at the reduced sizes")
+    parser.add_argument("--reduced-define", default="", help="define that selects the reduced sizes")
     parser.add_argument("--cut-rest", action="append", default=[],
                         help="rest of a unit laid out in parts, whose cuts are checked")
     parser.add_argument("units", nargs="+")
@@ -356,17 +523,34 @@ def main():
         print("  ".join(f"{str(value):>11}" for value in row))
         problems += failures(unit, figures)
 
+    try:
+        skew_bound = stated_figure(args.sdc, "skew_bound")
+        times = {"status": stated_figure(args.sdc, "answer_status_time"),
+                 "entry": stated_figure(args.sdc, "answer_entry_time")}
+    except ReportError as error:
+        problems.append(str(error))
+        skew_bound = times = None
+
+    # Port delays and references of every unit
+    listing = []
+    print("port delays of each unit, counted from its reference register, and where that lies")
+    for unit, figures in rows.items():
+        problems += check_ports(unit, figures, listing)
+        problems += check_reference(unit, figures)
+        if times is not None:
+            defines = {args.reduced_define} if unit in args.reduced else set()
+            try:
+                problems += check_answer(unit, figures, args.package, defines, times, skew_bound)
+            except ReportError as error:
+                problems.append(str(error))
+    (args.dir / "ports.txt").write_text("\n".join(listing) + "\n")
+    print(f"every port's delays and reference are listed in {args.dir / 'ports.txt'}")
+    if skew_bound is not None:
+        problems += check_skew(rows, skew_bound)
+
     # Cuts inside units laid out in parts
-    if args.cut_rest:
+    if args.cut_rest and skew_bound is not None:
         listing = []
-        try:
-            if args.sdc is None:
-                raise ReportError("the cuts need --sdc for the stated margin and skew bound")
-            margin = stated_figure(args.sdc, "cut_margin")
-            skew_bound = stated_figure(args.sdc, "cut_skew_bound")
-        except ReportError as error:
-            problems.append(str(error))
-            args.cut_rest = []
         for rest in args.cut_rest:
             carve_path = args.dir / rest / "synth" / "carve.json"
             if rest not in rows or not carve_path.is_file():
@@ -377,14 +561,7 @@ def main():
             if any(part not in rows for part in parts):
                 problems.append(f"{rest}: not every part has a layout result, so its cuts are not checked")
                 continue
-            problems += check_cuts(rest, rows, carve, margin, skew_bound, listing)
-            print(f"clock insertion delay of the parts of {rest}, over the clock pins of their registers and macros, "
-                  f"beside the offset taken at their cut ports (margin {margin:.3f} ns)")
-            taken = {}
-            for part in parts:
-                found, taken[part] = check_insertion(part, rows[part], margin)
-                problems += found
-            problems += check_skew(rest, parts, taken, skew_bound)
+            problems += check_cuts(rest, rows, carve, skew_bound, listing)
         (args.dir / "cuts.txt").write_text("\n".join(listing) + "\n")
         print(f"every cut port's shares are listed in {args.dir / 'cuts.txt'}")
 

@@ -285,7 +285,8 @@ boundary $register_broadcast {l2_tlb_announce_valid l2_tlb_announce}
 # register feeds the core and, in the next cycle, the epoch unit's count,
 # and the drained flags to the ring node decode the epoch unit's counter and
 # bump registers.
-boundary 5.50 l2_tlb_lookup_resp
+set answer_status_time 5.50
+boundary $answer_status_time l2_tlb_lookup_resp
 boundary $register_broadcast {tlb_epoch_count_valid tlb_epoch_count_tag}
 boundary 5.00 epoch_sdn_prev_zero
 
