@@ -38,13 +38,15 @@ pnr:
 	@$(MAKE) --no-print-directory pnr-report
 
 # The rest of a unit laid out in parts, with boxes for the others, carries the
-# map of their cuts, whose budgets the report checks against the SDC's margin
-# and skew bound.
+# map of their cuts, whose budgets the report checks against the SDC's skew
+# bound. The packages and the reduced units give the report the layout of
+# the L2's answer at each unit's sizes.
 pnr_cut_rests = $(foreach unit,$(PNR_UNITS),$(foreach part,$(PNR_PARTS_$(unit)),$(if $(PNR_BOXES_$(part)),$(part))))
 
 pnr-report:
-	@$(PYTHON) pnr/report.py --dir $(PNR_DIR) --sdc $(SYNTH_SDC) $(addprefix --cut-rest ,$(pnr_cut_rests)) \
-		$(foreach unit,$(PNR_UNITS),$(call pnr_parts,$(unit)))
+	@$(PYTHON) pnr/report.py --dir $(PNR_DIR) --sdc $(SYNTH_SDC) $(addprefix --package ,$(synth_packages)) \
+		$(addprefix --reduced ,$(PNR_REDUCED_UNITS)) --reduced-define $(PNR_REDUCED_DEFINE) \
+		$(addprefix --cut-rest ,$(pnr_cut_rests)) $(foreach unit,$(PNR_UNITS),$(call pnr_parts,$(unit)))
 
 # A unit laid out in parts is done when every part is.
 define pnr_split_rule
