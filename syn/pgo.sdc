@@ -439,3 +439,82 @@ cut_budget [expr {7.50 + $rest_passage}] to_u_answer_fill_release_i fill_release
 # drives out, so these part inputs take the L2's own budgets.
 boundary $register_broadcast {bump_valid bump inval}
 cut_budget $register_broadcast {} inval_ready_i
+
+# Pieces of the walkers' unit
+# These apply when one walker (with its G-stage translator) and the walk
+# caches are laid out alone and the rest of the walkers' unit (arbiters,
+# ownership buffer, completion slots) meets them on ports named after the
+# instance and pin, as the L2's parts do. The rest has registers of its
+# own, so it counts from its own reference like any unit. The whole unit's
+# layout times the same paths without the cuts.
+proc piece_budget {arrival instance names} {
+  foreach name $names {
+    cut_budget $arrival [list ${name}_o to_${instance}_${name}_i] [list from_${instance}_${name}_o ${name}_i]
+  }
+}
+set walker gen_walker_*_u_walker
+
+# Walker requests and handover
+# The idle flag, the walk cache lookup, the ownership check, the PTE read
+# and the handover to a completion slot are decodes of the walker's state
+# register and selects of its registers.
+piece_budget $register_out $walker {walker_ptw_idle walker_pwc_lookup_valid walker_pwc_lookup}
+piece_budget $register_out $walker {walker_own_req_valid walker_own_req walker_read_valid walker_read}
+piece_budget $register_out $walker {walker_slot_valid walker_slot}
+
+# Walker starts and staleness
+# A walk starts in the cycle that the miss queue offers it (4.0 ns at the
+# unit's port), on the lowest idle walker, and its request is that offer or
+# a completion slot's restart. A walker's staleness compares its own
+# context with that cycle's bump and invalidation (2.5 ns), and the walker
+# ORs it with its stale register on the way to the fill drop and the slot.
+piece_budget 5.00 $walker {ptw_walker_start_valid ptw_walker_start_req}
+piece_budget 4.50 $walker ptw_walker_stale
+piece_budget 5.50 $walker walker_ptw_stale
+
+# Grants and answers to a walker
+# The walk cache grant is a round-robin pick among the walkers' requests,
+# and the ownership grant a pick among the walkers and the completion slots
+# that also follows the fill of the two-entry buffer. The read grant
+# follows the memory port's ready (6.0 ns). Each answer's valid decodes the
+# tag of a register (the walk caches', the ownership checker's or the
+# memory port's), and the answer passes through the rest's buffers to
+# every walker.
+piece_budget 3.50 $walker pwc_walker_lookup_grant
+piece_budget 5.00 $walker own_walker_req_grant
+piece_budget 7.00 $walker read_walker_grant
+piece_budget 3.50 $walker {pwc_walker_resp_valid own_walker_resp_valid read_walker_resp_valid}
+piece_budget 3.00 $walker {pwc_walker_resp own_walker_resp read_walker_resp}
+
+# Walk cache fills
+# A stage-1 fill follows the ownership answer (3.0 ns at the walker)
+# through the table check, and a G-stage fill decodes the walker's PTE
+# register. The G-stage leaf keeps its old value in a stale walker, so its
+# fill data also follows the walker's staleness (4.5 ns) through a select
+# of every leaf bit. The rest ORs the valids, which also select the fill
+# of the one walker that makes it across every fill bit, and drops it when
+# that walker is stale (5.5 ns). The walk caches only register the fill.
+piece_budget 4.50 $walker {walker_pwc_s1_fill_valid walker_pwc_s1_fill walker_pwc_g_fill_valid}
+piece_budget 5.50 $walker walker_pwc_g_fill
+piece_budget 6.00 u_pwc {ptw_pwc_s1_fill_valid ptw_pwc_g_fill_valid}
+piece_budget 6.50 u_pwc {ptw_pwc_s1_fill ptw_pwc_g_fill ptw_pwc_s1_fill_drop ptw_pwc_g_fill_drop}
+
+# Walk cache lookups and answers
+# The lookup is the round-robin pick among the walkers' requests and the
+# picked walker's request, which the walk caches register. The answer
+# leaves their registers.
+piece_budget 3.50 u_pwc ptw_pwc_lookup_valid
+piece_budget 4.00 u_pwc ptw_pwc_lookup
+piece_budget $register_out u_pwc {pwc_ptw_resp_valid pwc_ptw_resp}
+
+# Bumps and invalidations to the walk caches
+# The walkers' unit ANDs the invalidation's valid with the L2's ready, and
+# buffers the broadcast on its way to the walk caches and the walkers, so
+# the walk caches alone (known by their lookup port) take these 1.0 ns
+# after the broadcast.
+set piece_broadcast [expr {$register_broadcast + 1.00}]
+piece_budget $piece_broadcast u_pwc sdn_inval_taken
+cut_budget $piece_broadcast {to_u_pwc_epoch_bump_i to_u_pwc_sdn_inval_i} {}
+if {[llength [get_ports -quiet ptw_pwc_lookup_valid_i]] > 0} {
+  boundary $piece_broadcast {epoch_bump sdn_inval}
+}
