@@ -239,7 +239,7 @@ def check_cuts(rest, rows, carve, skew_bound, listing):
     problems = []
     groups = {}
     extra = skew_bound
-    for (driver_unit, driver), (receiver_unit, receiver), through_rest in cut_pairs(rest, rows, carve, problems):
+    for (driver_unit, driver), (receiver_unit, receiver), _ in cut_pairs(rest, rows, carve, problems):
         driving = rows[driver_unit]["applied"]
         receiving = rows[receiver_unit]["applied"]
         out_delays = driving["delays"][driver]
@@ -254,15 +254,13 @@ def check_cuts(rest, rows, carve, skew_bound, listing):
             continue
         out_max, out_reference = out_delays["max"]
         in_max, in_reference = in_delays["max"]
-        # A piece with registers times its cut ports against its own clock,
-        # and both pieces of a cut that skips the rest do so alike.
+        # A piece with registers times its cut ports against its own
+        # reference, and a piece without them on the ideal clock.
         for unit, port, reference in ((driver_unit, driver, out_reference), (receiver_unit, receiver, in_reference)):
-            if through_rest and unit != rest and rows[unit]["registers"] > 0 and reference is None:
+            if rows[unit]["registers"] > 0 and reference is None:
                 group["faults"].add(f"{unit} {bus(port)} on the ideal clock")
-            if unit == rest and reference is not None:
+            if rows[unit]["registers"] == 0 and reference is not None:
                 group["faults"].add(f"{unit} {bus(port)} against a reference pin of a piece without registers")
-        if not through_rest and (out_reference is None) != (in_reference is None):
-            group["faults"].add("one side against its own clock and the other on the ideal clock")
         if driving["period"] != receiving["period"]:
             group["faults"].add("the two sides have different periods")
         uncertainty = receiving["setup"] + (extra if in_reference is not None else 0.0)
