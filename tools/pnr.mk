@@ -37,11 +37,11 @@ pnr:
 	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS))
 	@$(MAKE) --no-print-directory pnr-report
 
-# The rest of a unit laid out in parts, with boxes for the others, carries the
-# map of their cuts, whose budgets the report checks against the SDC's skew
+# The rest of a unit laid out in parts or pieces, with boxes for the others,
+# carries the map of their cuts, whose budgets the report checks against the SDC's skew
 # bound. The packages and the reduced units give the report the layout of
 # the L2's answer at each unit's sizes.
-pnr_cut_rests = $(foreach unit,$(PNR_UNITS),$(foreach part,$(PNR_PARTS_$(unit)),$(if $(PNR_BOXES_$(part)),$(part))))
+pnr_cut_rests = $(foreach unit,$(PNR_UNITS),$(foreach part,$(call pnr_parts,$(unit)),$(if $(PNR_BOXES_$(part)),$(part))))
 
 pnr-report:
 	@$(PYTHON) pnr/report.py --dir $(PNR_DIR) --sdc $(SYNTH_SDC) $(addprefix --package ,$(synth_packages)) \
