@@ -38,9 +38,11 @@ export POST_FLOORPLAN_TCL = $(pnr_here)/floorplan_post.tcl
 export POST_FINAL_REPORT_TCL = $(pnr_here)/signoff.tcl
 
 # The port delays move to the unit's reference register once the clock tree
-# is built, so the repair that follows the tree runs after that move.
+# is built, so the repair that follows the tree runs after that move. The
+# reference is taken again on the global routes.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(pnr_here)/cts_post.tcl
+export POST_GLOBAL_ROUTE_TCL = $(pnr_here)/grt_post.tcl
 
 # Unit sizes
 # Small units keep the default utilization. The TLBs and walkers are mostly
