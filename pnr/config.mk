@@ -78,8 +78,8 @@ endif
 
 # L2 TLB, or its SRAM side alone, with the SRAM macros
 # Eighteen 256x32 dual-port macros in two columns of nine, with the logic
-# between the columns and in the channels. Each macro has one port's pins on
-# its top edge and the other's on its bottom edge, so every row keeps a channel.
+# between the columns and in the channels. Each macro has all of its pins on
+# its bottom edge, so every row keeps a channel below it.
 ifneq ($(filter pgo_l2tlb pgo_l2_sram,$(PNR_UNIT)),)
 export CORE_UTILIZATION =
 ifeq ($(PNR_UNIT),pgo_l2tlb)

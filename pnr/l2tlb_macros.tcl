@@ -24,13 +24,16 @@ set first_master [[$block findInst [lindex $macro_names 0]] getMaster]
 set macro_width [expr { double([$first_master getWidth]) / $dbu }]
 set macro_height [expr { double([$first_master getHeight]) / $dbu }]
 
-# Rows are spread evenly, so the channel between two rows is what the height leaves
+# Every pin of the macro is on its bottom edge, so each row keeps a channel
+# below it, the bottom row's included, and the top row only the edge gap
+# above it. Rows are spread evenly over what the core's height leaves.
 set edge_gap 10.0
 set rows [expr { ($macro_count + 1) / 2 }]
-set row_pitch [expr { ($core_top - $core_bottom - 2 * $edge_gap - $macro_height) / max($rows - 1, 1) }]
-if { $row_pitch < $macro_height + 40.0 } {
+set channel [expr { ($core_top - $core_bottom - $edge_gap) / $rows - $macro_height }]
+if { $channel < 40.0 } {
   error "l2tlb_macros: $rows rows leave channels under 40 um in the core"
 }
+set row_pitch [expr { $channel + $macro_height }]
 
 set index 0
 foreach name $macro_names {
@@ -41,7 +44,7 @@ foreach name $macro_names {
   } else {
     set x [expr { $core_right - $edge_gap - $macro_width }]
   }
-  set y [expr { $core_bottom + $edge_gap + $row * $row_pitch }]
+  set y [expr { $core_bottom + $channel + $row * $row_pitch }]
   place_macro -macro_name $name -location [list $x $y] -orientation R0
   incr index
 }
@@ -55,9 +58,9 @@ foreach name $macro_names {
 set blocked_width [expr { 0.6 * $macro_width + $edge_gap }]
 set halo 2.0
 for {set column 0} {$column < 2} {incr column} {
-  for {set row 0} {$row < $rows - 1} {incr row} {
-    set bottom [expr { $core_bottom + $edge_gap + $row * $row_pitch + $macro_height + $halo }]
-    set top [expr { $core_bottom + $edge_gap + ($row + 1) * $row_pitch - $halo }]
+  for {set row 0} {$row < $rows} {incr row} {
+    set bottom [expr { $core_bottom + $row * $row_pitch + $halo }]
+    set top [expr { $core_bottom + $channel + $row * $row_pitch - $halo }]
     if { $column == 0 } {
       set left $core_left
       set right [expr { $core_left + $blocked_width }]
