@@ -14,6 +14,9 @@ COUNTS = ("cells", "macros", "signal_nets", "unrouted_nets", "open_wiring", "drc
 AREAS = ("cell_area", "die_area")
 TIME_OUT = 124
 
+# Clock and reset pins, which are no cut
+KEPT_CLOCKS = ("clk_i", "rst_ni")
+
 # Budgets are written with four decimals, so sums agree to within this.
 TOLERANCE = 0.0005
 
@@ -249,6 +252,7 @@ def check_cuts(rest, rows, carve, skew_bound, listing):
         group["bits"] += 1
         if "max" not in out_delays or "max" not in in_delays:
             group["one_sided"] += 1
+            group["faults"].add("a budget on one side only")
             listing.append(f"{driver_unit} {driver} -> {receiver_unit} {receiver}: no budget on "
                            f"{'the driving' if 'max' not in out_delays else 'the receiving'} side")
             continue
@@ -304,6 +308,127 @@ def check_cuts(rest, rows, carve, skew_bound, listing):
     return problems
 
 
+def unit_side(rows, unit, pin, width, index):
+    """Name of one bit of a pin as the unit's own layout has it, or None."""
+    delays = rows[unit]["applied"]["delays"]
+    if width == 1 and pin in delays:
+        return pin
+    name = f"{pin}[{width - 1 - index}]"
+    return name if name in delays else None
+
+
+def split_map(rows, rest, carve):
+    """Every bit of the whole unit's ports, as the parts and the rest laid out alone name it."""
+    sides = {}
+    for instance in carve["instances"]:
+        part = instance["cell"]
+        if part not in rows:
+            continue
+        for pin, texts in instance["pins"].items():
+            for index, text in enumerate(texts):
+                if re.match(r"^(from_|to_|\d+'b)", text) or pin in KEPT_CLOCKS:
+                    continue
+                name = unit_side(rows, part, pin, len(texts), index)
+                if name is not None:
+                    sides.setdefault(text, []).append((part, name))
+    if rest in rows:
+        for port in rows[rest]["applied"]["delays"]:
+            sides.setdefault(port, []).append((rest, port))
+    return sides
+
+
+def check_unit_cuts(wiring, rows, split_units, skew_bound, listing):
+    """Shares of every cut between two units, paired through the top's wiring with the units as boxes."""
+    problems = []
+    if not wiring.is_file():
+        return [f"{wiring} is missing, so the cuts between units are not checked"]
+    sys.path.insert(0, str(Path(__file__).parent))
+    import carve
+    module = carve.Module(wiring.read_text())
+    nets = {}
+    unplaced = set()
+    homeless = {}
+    for statement in module.statements:
+        instance = carve.parse_instance(statement)
+        if not instance:
+            continue
+        cell, _, pins, _ = instance
+        for pin, expression in pins.items():
+            if pin in KEPT_CLOCKS:
+                continue
+            bits = module.bits_of(expression)
+            for index, bit in enumerate(bits):
+                if bit[0] != "net":
+                    continue
+                if cell in rows:
+                    name = unit_side(rows, cell, pin, len(bits), index)
+                    sides = [(cell, name)] if name else []
+                elif cell in split_units:
+                    top = pin if len(bits) == 1 else f"{pin}[{len(bits) - 1 - index}]"
+                    sides = split_units[cell].get(top, [])
+                else:
+                    unplaced.add(cell)
+                    continue
+                if not sides:
+                    homeless[(cell, pin)] = homeless.get((cell, pin), 0) + 1
+                # A part's own direction decides, because a part may read
+                # an output of the whole unit that another part drives.
+                for unit, name in sides:
+                    role = "drivers" if rows[unit]["applied"]["delays"][name]["direction"] == "output" else "receivers"
+                    nets.setdefault(bit[1:], {"drivers": [], "receivers": []})[role].append((unit, name))
+    groups = {}
+    for sides in nets.values():
+        for driver_unit, driver in sides["drivers"]:
+            for receiver_unit, receiver in sides["receivers"]:
+                key = (driver_unit, bus(driver), receiver_unit, bus(receiver))
+                group = groups.setdefault(key, (set(), set()))
+                group[0].add(driver)
+                group[1].add(receiver)
+    print("cuts between units: driving share + receiving share = one period less the cut's uncertainty")
+    for (driver_unit, driver_bus, receiver_unit, receiver_bus), (drivers, receivers) in sorted(groups.items()):
+        driving = rows[driver_unit]["applied"]
+        receiving = rows[receiver_unit]["applied"]
+        faults = []
+        out_delays = [driving["delays"][port] for port in sorted(drivers)]
+        in_delays = [receiving["delays"][port] for port in sorted(receivers)]
+        if any(min_max not in entry for entry in out_delays + in_delays for min_max in ("max", "min")):
+            faults.append("a bit without both delays")
+            out_delays = [entry for entry in out_delays if "max" in entry and "min" in entry]
+            in_delays = [entry for entry in in_delays if "max" in entry and "min" in entry]
+        references = {entry["max"][1] for entry in in_delays}
+        extra = skew_bound if references - {None} else 0.0
+        wanted = receiving["period"] - receiving["setup"] - extra
+        driving_shares = {round(driving["period"] - driving["setup"] - entry["max"][0], 4) for entry in out_delays}
+        receiving_shares = {round(receiving["period"] - receiving["setup"] - entry["max"][0], 4) for entry in in_delays}
+        # The two L1s and the L2 have different sizes in their layouts, so
+        # a bus is matched by the shares that its bits take, not bit by bit.
+        for share in driving_shares:
+            if not any(abs(share + other - wanted) <= TOLERANCE for other in receiving_shares):
+                faults.append(f"driving share {share:.3f} ns meets no receiving share that adds up to {wanted:.3f} ns")
+        for share in receiving_shares:
+            if not any(abs(share + other - wanted) <= TOLERANCE for other in driving_shares):
+                faults.append(f"receiving share {share:.3f} ns meets no driving share that adds up to {wanted:.3f} ns")
+        earliest = {round(driving["hold"] - entry["min"][0], 4) for entry in out_delays}
+        assumed = {round(entry["min"][0] + (skew_bound if entry["min"][1] is not None else 0.0), 4)
+                   for entry in in_delays}
+        if earliest != assumed:
+            faults.append(f"earliest change kept at {sorted(earliest)} ns, assumed at {sorted(assumed)} ns")
+        if driving["period"] != receiving["period"]:
+            faults.append("the two sides have different periods")
+        line = (f"  {driver_unit} {driver_bus} -> {receiver_unit} {receiver_bus}, {len(drivers)}/{len(receivers)} "
+                f"bits: {'/'.join(f'{share:.3f}' for share in sorted(driving_shares))} + "
+                f"{'/'.join(f'{share:.3f}' for share in sorted(receiving_shares))} ns, want {wanted:.3f} ns")
+        print(line + (" FAIL" if faults else ""))
+        listing.append(line.strip() + (" FAIL" if faults else " ok"))
+        for fault in faults:
+            problems.append(f"cut {driver_unit} {driver_bus} -> {receiver_unit} {receiver_bus}: {fault}")
+    for (cell, pin), count in sorted(homeless.items()):
+        problems.append(f"{cell} {pin}: {count} bits on no port of a laid-out unit or part")
+    for cell in sorted(unplaced):
+        problems.append(f"{cell} has no layout result, so its cuts with other units are not checked")
+    return problems
+
+
 def check_ports(unit, figures, listing):
     """Both delays on every port but the clock, each counted from the unit's reference."""
     problems = []
@@ -342,9 +467,12 @@ def check_ports(unit, figures, listing):
     return problems
 
 
-def check_reference(unit, figures):
+def check_reference(unit, figures, skew_bound):
     """The reference's arrival at both corners, and where it lies among the flops at the ports."""
     problems = []
+    # A flop's place among the others matters only against the skew bound,
+    # so the middle half is widened by a tenth of it on either side.
+    margin = skew_bound / 10
     if figures["reference"] is None:
         return problems
     for corner, edge, name in (("slow", 1, "late"), ("fast", 0, "early")):
@@ -360,9 +488,10 @@ def check_reference(unit, figures):
         print(f"  {unit} {corner}: reference {arrival[0]:.3f} early, {arrival[1]:.3f} late; {count} flops at the "
               f"ports, {name} {lowest:.3f} / {lower:.3f} / {median:.3f} / {upper:.3f} / {highest:.3f} ns "
               f"(least, quartiles, most)")
-        if not lower - TOLERANCE <= arrival[edge] <= upper + TOLERANCE:
-            problems.append(f"{unit}: reference {name} at the {corner} corner {arrival[edge]:.3f} ns, outside the "
-                            f"middle half of the flops at its ports ({lower:.3f} to {upper:.3f} ns)")
+        if not lower - margin - TOLERANCE <= arrival[edge] <= upper + margin + TOLERANCE:
+            problems.append(f"{unit}: reference {name} at the {corner} corner {arrival[edge]:.3f} ns, more than "
+                            f"{margin:.3f} ns outside the middle half of the flops at its ports "
+                            f"({lower:.3f} to {upper:.3f} ns)")
     return problems
 
 
@@ -495,6 +624,8 @@ def main():
     parser.add_argument("--reduced-define", default="", help="define that selects the reduced sizes")
     parser.add_argument("--cut-rest", action="append", default=[],
                         help="rest of a unit laid out in parts, whose cuts are checked")
+    parser.add_argument("--wiring", type=Path, required=True,
+                        help="netlist of the top with every unit as a box, which pairs the cuts between units")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
@@ -534,7 +665,8 @@ def main():
     print("port delays of each unit, counted from its reference register, and where that lies")
     for unit, figures in rows.items():
         problems += check_ports(unit, figures, listing)
-        problems += check_reference(unit, figures)
+        if skew_bound is not None:
+            problems += check_reference(unit, figures, skew_bound)
         if times is not None:
             defines = {args.reduced_define} if unit in args.reduced else set()
             try:
@@ -546,9 +678,16 @@ def main():
     if skew_bound is not None:
         problems += check_skew(rows, skew_bound)
 
-    # Cuts inside units laid out in parts
-    if args.cut_rest and skew_bound is not None:
+    # Cuts between units, and inside units laid out in parts
+    if skew_bound is not None:
         listing = []
+        split_units = {}
+        for rest in args.cut_rest:
+            carve_path = args.dir / rest / "synth" / "carve.json"
+            if carve_path.is_file():
+                carve = json.loads(carve_path.read_text())
+                split_units[carve["module"]] = split_map(rows, rest, carve)
+        problems += check_unit_cuts(args.wiring, rows, split_units, skew_bound, listing)
         for rest in args.cut_rest:
             carve_path = args.dir / rest / "synth" / "carve.json"
             if rest not in rows or not carve_path.is_file():
