@@ -30,7 +30,7 @@ pnr_unit_dir = $(PNR_DIR)/$(1)
 pnr_results = $(PNR_DIR)/$(1)/flow/results/ihp-sg13g2/$(1)/base
 pnr_reports = $(PNR_DIR)/$(1)/flow/reports/ihp-sg13g2/$(1)/base
 
-.PHONY: pnr pnr-report
+.PHONY: pnr pnr-report pnr-wiring
 
 # Every unit is tried, and the report then fails on any unit that did not pass.
 pnr:
@@ -43,8 +43,18 @@ pnr:
 # the L2's answer at each unit's sizes.
 pnr_cut_rests = $(foreach unit,$(PNR_UNITS),$(foreach part,$(call pnr_parts,$(unit)),$(if $(PNR_BOXES_$(part)),$(part))))
 
-pnr-report:
+# The top with every unit as a black box, whose wiring pairs the ports of
+# the cuts between units for the report
+pnr-wiring:
+	@mkdir -p $(PNR_DIR)/wiring
+	@gatesyn --top $(TOP) $(addprefix --blackbox ,$(SYNTH_UNITS)) $(addprefix --lib ,$(pnr_libs)) \
+		$(addprefix --lef ,$(pnr_lefs)) --same-polarity -DPGO_SRAM_MACROS -o $(PNR_DIR)/wiring/$(TOP).v \
+		$(pnr_sources) rtl/$(TOP).sv > $(PNR_DIR)/wiring/synth.log 2>&1 || \
+		{ echo "pnr: the top's wiring was not synthesized, see $(PNR_DIR)/wiring/synth.log"; exit 1; }
+
+pnr-report: pnr-wiring
 	@$(PYTHON) pnr/report.py --dir $(PNR_DIR) --sdc $(SYNTH_SDC) $(addprefix --package ,$(synth_packages)) \
+		--wiring $(PNR_DIR)/wiring/$(TOP).v \
 		$(addprefix --reduced ,$(PNR_REDUCED_UNITS)) --reduced-define $(PNR_REDUCED_DEFINE) \
 		$(addprefix --cut-rest ,$(pnr_cut_rests)) $(foreach unit,$(PNR_UNITS),$(call pnr_parts,$(unit)))
 
