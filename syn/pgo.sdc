@@ -491,13 +491,15 @@ piece_budget 3.00 $walker {pwc_walker_resp own_walker_resp read_walker_resp}
 # through the table check, and a G-stage fill decodes the walker's PTE
 # register. The G-stage leaf keeps its old value in a stale walker, so its
 # fill data also follows the walker's staleness (4.5 ns) through a select
-# of every leaf bit. The rest ORs the valids, which also select the fill
-# of the one walker that makes it across every fill bit, and drops it when
-# that walker is stale (5.5 ns). The walk caches only register the fill.
+# of every leaf bit, which takes 1.5 ns with the buffers of that fan-out.
+# The rest ORs the valids, which also select the fill of the one walker
+# that makes it across every fill bit, and drops it when that walker is
+# stale (5.5 ns). The walk caches only register the fill.
 piece_budget 4.50 $walker {walker_pwc_s1_fill_valid walker_pwc_s1_fill walker_pwc_g_fill_valid}
-piece_budget 5.50 $walker walker_pwc_g_fill
+piece_budget 6.00 $walker walker_pwc_g_fill
 piece_budget 6.00 u_pwc {ptw_pwc_s1_fill_valid ptw_pwc_g_fill_valid}
-piece_budget 6.50 u_pwc {ptw_pwc_s1_fill ptw_pwc_g_fill ptw_pwc_s1_fill_drop ptw_pwc_g_fill_drop}
+piece_budget 6.50 u_pwc {ptw_pwc_s1_fill_drop ptw_pwc_g_fill_drop}
+piece_budget 7.00 u_pwc {ptw_pwc_s1_fill ptw_pwc_g_fill}
 
 # Walk cache lookups and answers
 # The lookup is the round-robin pick among the walkers' requests and the
