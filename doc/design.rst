@@ -1209,11 +1209,11 @@ path is cut at the port, and each side gets a share of the 12.2 ns that the
 period leaves after the clock uncertainty. The constraints write the share
 as the time at which the signal is valid at the port. That time is the
 receiving unit's input delay, and the rest of the 12.2 ns is the driving
-unit's output delay, so the two sides of a path always add up to the
-period. A register's output counts as valid 2.0 ns after the clock, or
-2.5 ns where it reaches several units. For example, the walk result leaves
-the L2's registers at 2.0 ns, and the L1 has the rest to answer the core,
-which wants its response 5.0 ns before the clock, and to update its slots.
+unit's output delay. A register's output counts as valid 2.0 ns after the
+clock, or 2.5 ns where it reaches several units. For example, the walk
+result leaves the L2's registers at 2.0 ns, and the L1 has the rest to
+answer the core, which wants its response 5.0 ns before the clock, and to
+update its slots.
 
 Two boundaries have logic on both sides, and each of their shares is
 tighter than the logic behind it:
@@ -1249,35 +1249,50 @@ counts as valid 2.0 ns after the clock at a part's edge, as at a unit's,
 and the rest gets 0.5 ns for the buffers and routes of a signal that passes
 from one part to another through it.
 
-A part laid out alone builds a clock tree of its own, and when the parts
-are put together the L2's tree balances theirs against each other. So a
-part times its cut ports against its own clock rather than the ideal one.
-Every cut delay of a part is given relative to the clock pin of one of its
-registers (``-reference_pin``, on the register whose name sorts first), and
-the timer adds the propagated clock arrival at that pin to the delay. The
-arrival is the one of the layout being signed off, at each corner and for
-setup and hold alike, so nothing is assumed and the margin for an assumed
-insertion delay is zero. Take the SRAM side's outcome entry register, which
-sat 1.96 ns behind the part's clock pin on commit 10b70c3. On the ideal
-clock its entry port wanted the data 2.0 ns after the clock edge, which left
-0.04 ns for the register and the route, and the layout missed by 0.689 ns.
-On its own clock the port wants the data 2.0 ns after the reference
-register's clock, as a unit's port does. In the first layout of the
-superpage array the same thing cost 0.37 ns behind about 1.0 ns of tree. The
-rest of the L2 has no registers and no tree, so its side of every cut stays
-on the ideal clock, which cancels out for a signal that only passes through
-it.
+Every unit or part laid out alone builds a clock tree of its own, and the
+block's tree balances these trees against each other when the units are
+put together. So a unit times every one of its ports, the block's own
+ports included, against its own clock rather than the ideal one. Every
+input and output delay is given relative to the clock pin of one of the
+unit's flops, its reference register (``-reference_pin``), and the timer
+adds the propagated clock arrival at that pin to the delay, the late
+arrival for setup and the early one for hold, at each corner. The budgets
+keep their split times and only their origin moves, so a port needs hold
+buffers for the skew bound below, never for the depth of its unit's tree.
+Before the clock tree is built every flop sees the ideal clock, so the
+constraints name the flop whose name sorts first. Right after the tree is
+built, the layout ranks the flops at the unit's ports (those that the paths
+from the inputs end at and those that the paths to the outputs start from)
+by their late arrival at the slow corner and by their early arrival at the
+fast one, and moves every port delay to the flop nearest the middle in
+both orders. The repair that follows the tree then works on that
+reference. The tree's wires are only estimated from placement at that
+point, so the layout takes the reference again on the global routes and
+repairs once more if it moved. The rest of the L2 has no registers and no
+tree, so its ports stay on the ideal clock, which cancels out for a signal
+that only passes through it.
 
-The parts' own timing cannot see the skew that the L2's tree would leave
-between two parts, so we bound it and add the bound (and the margin) to the
-uncertainty of every cut whose receiving side is a part, as a later setup
-arrival and an earlier hold arrival at that side. Note that the timer
-already takes the clock's own uncertainty off both sides of a cut, so it is
-the two shares that add up, not the two delays. The driving side's share is
-the time at the cut, and the receiving side's share is what the period
-leaves after its own uncertainty and its input delay. They add up to
-exactly one period less the cut's uncertainty, 12.1 ns into a part and
-12.2 ns into the rest.
+Take the SRAM side, whose tree is about 2 ns deep at the slow corner. On
+the ideal clock, an output port that wants its data 2.0 ns after the edge
+would leave almost nothing to a register behind that tree, and an input
+that may change 0.2 ns after the ideal edge would need about 1 ns of hold
+buffers at the fast corner before a flop that the tree clocks 1 ns late.
+Counted from the reference, the output port wants the data 2.0 ns after
+the reference's clock, as any unit's port does, and an input may change
+0.1 ns after it.
+
+A unit's own timing cannot see how well the block's tree balances its
+reference against another unit's. We bound that skew and add the bound to
+the uncertainty of every cut between two units, or two parts of the L2, as
+a later setup arrival and an earlier hold arrival at the receiving side.
+The balance itself is an assumption of laying the block out unit by unit,
+which no assembled layout checks. Note that the timer already takes the
+clock's own uncertainty off both sides of a cut, so it is the two shares
+that add up, not the two delays. The driving side's share is the time at
+the cut, and the receiving side's share is what the period leaves after
+its own uncertainty and its input delay. They add up to exactly one period
+less the cut's uncertainty, 12.1 ns into a unit or part with registers and
+12.2 ns into the rest of the L2.
 
 .. list-table::
    :header-rows: 1
@@ -1287,53 +1302,70 @@ exactly one period less the cut's uncertainty, 12.1 ns into a part and
      - value
    * - clock uncertainty, setup and hold
      - 0.30 ns, 0.10 ns
-   * - margin for a part's insertion delay
-     - 0 ns
-   * - bound on the skew between two parts' trees
+   * - bound on the skew between two units' references
      - 0.10 ns
-   * - uncertainty of a cut into a part, setup and hold
+   * - uncertainty of a cut into a unit or part, setup and hold
      - 0.40 ns, 0.20 ns
-   * - earliest change that a driving side keeps at its cut port
-     - 0.20 ns after its own clock
-   * - earliest arrival that a part assumes at its cut port
-     - 0.10 ns after its own clock
+   * - earliest change that a driving side keeps at its port
+     - 0.20 ns after its own reference
+   * - earliest arrival that a receiving side assumes at its port
+     - 0.10 ns after its own reference
 
-For example, an SRAM hit bit is valid 2.0 ns after the SRAM side's clock,
-and the rest, whose share is 10.2 ns, passes it on to the answer stage by
-2.5 ns. The answer stage sees it 2.6 ns after its own clock and keeps
-9.6 ns, so that cut's shares add up to 2.5 + 9.6 = 12.1 ns. The lanes'
-valid bits, and the port bit and L1 slot of each lane's request, reach the
-answer stage straight on the L2's compare port with no buffer of the rest,
-so they keep the register time of 2.0 ns. The parts' bump and
-invalidation inputs come in on the L2's own budgets, like every port of the
-L2 toward another unit, and stay on the ideal clock.
+For example, an SRAM hit bit is valid 2.0 ns after the SRAM side's
+reference, and the rest, whose share is 10.2 ns, passes it on to the
+answer stage by 2.5 ns. The answer stage sees it 2.6 ns after its own
+reference and keeps 9.6 ns, so that cut's shares add up to
+2.5 + 9.6 = 12.1 ns. The lanes' valid bits, and the port bit and L1 slot of
+each lane's request, reach the answer stage straight on the L2's compare
+port with no buffer of the rest, so they keep the register time of 2.0 ns.
+The parts' bump and invalidation inputs come in on the L2's own budgets,
+like every port of the L2 toward another unit.
 
-``make pnr-report`` checks the rule on the layouts once every part is laid
-out. It reads every cut port's delays back from the constraints that the
-timer held at sign-off, pairs the two sides of each cut through the map of
-the rest's cut ports, lists each cut's shares in ``build/pnr/cuts.txt`` and
-fails where they do not add up as above. For each part it prints the clock
-insertion delay at both corners, from the earliest to the latest arrival
-at the clock pins of all its registers and macros, beside the arrival that
-the timer took at its cut ports, and fails where that arrival lies outside
-the range by more than the margin, as it would if a port lost its
-reference. For the skew we take
-it that the L2's tree balances the parts' reference registers at the slow
-corner, with delay that scales between the corners like the tree of the
-part with the latest reference. A part whose reference arrives at *s* at
-the slow corner and *f* at the fast one is then left at *f* - *k* *s*
-there, where *k* is that latest part's ratio of fast to slow arrival, and
-the spread of these residues over the parts must stay within the bound.
-The report also fails on any maximum slew, capacitance or fanout violation
-at either corner of any routed unit or part, as on a negative slack, and
-keeps the violating pins in the unit's reports.
+The L2's answer is the one port whose bits have two times. Each lane holds
+an L1 slot (the TLB bit and the slot number), the two status bits and the
+entry, from the top down, and only the status bits take 5.5 ns. The slot
+is one bit narrower at the layout sizes, where the data TLB has 4 miss
+slots, so the constraints find the status bits from the lane count and the
+width of a port that carries one slot a lane (the compare port in an L1).
 
-The results below are at the slow corner unless a corner is named. The
-units outside the L2 were laid out on commit ffa12f2, the L2's parts on
-3b3400b and 4b26292, and the full design was synthesized on the RTL of
-633ae69. The RTL of each unit or part is the current one, and so are its
-layout settings and port budgets. A part that missed in an earlier layout
-names the fix that the later one took.
+``make pnr-report`` checks these rules on the layouts. It reads each unit's
+ports from its routed netlist and the delays that the timer held at
+sign-off, lists every port's delays and reference in
+``build/pnr/ports.txt``, and fails on any port but the clock that lacks a
+maximum or a minimum delay, or whose delay counts from anything but the
+unit's reference (or, in the rest of the L2, the ideal clock). It fails
+where a unit's reference has no arrival at either corner, and where that
+arrival lies more than a tenth of the skew bound outside the middle half of
+the flops at the unit's ports, late at the slow corner and early at the fast
+one. It lists each unit's reference insertion delay at both corners and the
+spread between the units. For the skew we take it that the block's tree
+balances the references at the slow corner, with delay that scales between
+the corners like the tree of the unit with the latest reference. A unit
+whose reference arrives at *s* at the slow corner and *f* at the fast one is
+then left at *f* - *k* *s* there, where *k* is that latest unit's ratio of
+fast to slow arrival, and the spread of these residues over the units must
+stay within the bound. The report checks every bit of the L2's answer
+against the status and entry times, with the status bits placed by the
+packages' answer type at each unit's sizes. It pairs the two sides of every
+cut between two units through a netlist of the top with every unit as a
+black box, and those between the L2's parts, or between the walkers' pieces,
+through the map of the rest's cut ports. It lists each cut's shares in
+``build/pnr/cuts.txt`` and fails where they do not add up as above, or where
+the earliest change that the driving side keeps is not the arrival that the
+receiving side assumes. The L1s are laid out at smaller sizes than the L2,
+so a cut between units is matched by the shares that its bits take rather
+than bit by bit. It also fails on any maximum slew, capacitance or fanout
+violation at either corner of any routed unit or part, as on a negative
+slack, and keeps the violating pins in the unit's reports.
+
+The results below are at the slow corner unless a corner is named. The epoch
+unit was laid out on commit 71cc125, the L2's SRAM side on 5f3b843, and its
+superpage array and rest on 144ad8c, each with every port counted from its
+own reference. The L1s and the answer stage keep their layouts of commits
+ffa12f2 and 3b3400b, made under earlier constraints that gave their ports
+the same split times on the ideal clock. The full design was synthesized on
+the RTL of 633ae69. The RTL of each unit or part is the current one. A part
+that missed in an earlier layout names the fix that the later one took.
 
 .. list-table::
    :header-rows: 1
@@ -1362,10 +1394,12 @@ names the fix that the later one took.
      - the L2 answer's status (5.5 ns) through the slot logic to the offer
        of a new miss (8.0 ns)
    * - ``make pnr-pgo_epoch``
-     - +0.485 ns setup, +0.486 ns hold, +1.448 and +0.185 ns at the fast
+     - +0.015 ns setup, +0.410 ns hold, +1.399 and +0.181 ns at the fast
        corner
      - the tag of a counted L1 response (2.5 ns) through the late-count
-       term to a drained flag of the ring node (5.0 ns)
+       term to a drained flag of the ring node (5.0 ns). Both ends of that
+       path count from the unit's reference, and its input may change
+       0.1 ns after it, so the path also carries a hold buffer.
    * - ``make pnr-pgo_l2_answer``
      - +0.219 ns setup, +0.420 ns hold, +1.352 and +0.170 ns at the fast
        corner
@@ -1378,39 +1412,35 @@ names the fix that the later one took.
        layout, with the answer's entry at 3.0 ns, missed by 0.158 ns on the
        superpage hit's fan-out to the select of every entry bit.
    * - ``make pnr-pgo_l2_sram``
-     - -0.064 ns setup, +0.416 ns hold, +1.099 and +0.133 ns at the fast
-       corner, 4 slew and 1 capacitance violations
-     - the L1's offer (8.0 ns on the ideal clock) through seven hold
-       buffers and the compare with the fill's set to a channel's clash
-       bit. No path between the part's own registers, into a macro or at a
-       cut misses. The first layout of this RTL missed by 0.947 ns, from the
-       walker's response through the fill pick into the fill's entry
-       register, before the fill was taken from the miss queue only, and by
-       0.80 ns at the ready port, before ready became a register of its own
-       and the tree could skew registers.
+     - +0.561 ns setup, +0.153 ns hold, +1.410 and +0.036 ns at the fast
+       corner, 1 capacitance violation (2 at the fast corner)
+     - an outcome entry register to the part's entry port (2.0 ns). The
+       read data of one macro (``gen_macro[6]``, ``B_DOUT[9]``) drives
+       0.18 pF against its 0.06 pF limit, because the repair placed its
+       first buffer in the channel of the row below, 1.3 mm of route away,
+       and a read-data pin of ``gen_macro[12]`` is just over at the fast
+       corner.
    * - ``make pnr-pgo_l2_super``
-     - +0.626 ns setup, +0.444 ns hold, +1.410 and +0.094 ns at the fast
+     - +0.399 ns setup, +0.441 ns hold, +1.434 and +0.166 ns at the fast
        corner
-     - an outcome entry register to the part's entry port, timed against
-       the part's own clock. Before the picks were registered it missed by
-       0.183 ns on the compare cycle's pick.
+     - an invalidation (2.5 ns) through the compare with every entry to a
+       valid bit. Before the picks were registered it missed by 0.183 ns
+       on the compare cycle's pick.
 
 Every layout routed with no unrouted net and no router DRC violation, and
 each routed netlist was proved equal to its RTL. In an early layout of the
 SRAM side the placer spread logic over the whole channel between two
 macros, and global routing could not bring 1,643 nets out of one channel
 over its 1,245 tracks, so the macro placement keeps cells out of the outer
-60% of each channel.
+60% of each channel. Every pin of a macro is on its bottom edge, so each
+row of macros, the bottom one included, has a channel below it.
 
-The SRAM side's tree is the deepest of any part, 0.7 to 2.0 ns at the slow
-corner over 17,500 registers, and its ports toward the L1s, the walkers
-and the fence unit keep their budgets on the ideal clock. Every input from
-those ports may change 0.2 ns after the ideal edge, so it needs about 1 ns
-of hold buffers at the fast corner before a register that the tree clocks
-1 ns late, and those buffers take over 2 ns at the slow corner. That is
-what is left of the part's miss, on the inputs that arrive latest (the
-L1's offer at 8.0 ns). The cut ports of the parts no longer miss, since
-each part times them against its own clock.
+The SRAM side's tree is the deepest of any part, 0.9 to 2.3 ns at the slow
+corner over 17,500 registers, and the flops at its ports arrive from 1.20
+to 2.02 ns. Its reference arrives at 1.72 ns, in the middle of them, so an
+input from the L1s, the walkers or the fence unit needs hold buffers only
+for the skew bound and for a flop that the tree clocks later than the
+reference, and no path from the L1's offer misses.
 
 Before repair, the full design's worst path (-4.443 ns) ends at the
 macros' address pins. The worst register input of each unit is in the L2
