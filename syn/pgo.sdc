@@ -27,10 +27,11 @@ set_load 0.020 [all_outputs]
 # the timer adds that pin's propagated arrival to the delay, the late one
 # for setup and the early one for hold, at each corner. Before the clock
 # tree is built every register sees the ideal clock, so we name the register
-# that sorts first here. Once the tree is built, the layout moves every port
-# to the register whose arrival is the median of the registers at the
-# unit's ports. A unit without registers (the rest of the L2) keeps the
-# ideal clock, which cancels out for a signal that only passes through it.
+# that sorts first here. Once the tree is built, and again on the global
+# routes, the layout moves every port to the flop whose arrival is nearest
+# the middle of the flops at the unit's ports. A unit without registers
+# (the rest of the L2) keeps the ideal clock, which cancels out for a
+# signal that only passes through it.
 set unit_reference {}
 set register_clocks {}
 foreach pin [all_registers -clock_pins] {
