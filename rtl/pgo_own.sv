@@ -305,11 +305,14 @@ module pgo_own
   assign p1_desc_addr = regs_own_config_i.base[PA_W-1:3] + WORD_ADDR_W'(p1_region);
   assign cache_lookup_addr[0] = p1_desc_addr;
   assign cache_lookup_view[0] = p1_fresh_only_q ? '0 : VIEWS'(1) << VIEW_DESC;
+
+  // The data select follows the address compare alone, so a word that is being refilled into
+  // its own line is not forwarded, and a lookup of it in that cycle misses.
   assign p1_desc_hit = cache_hit[0]
-                       || (fill_valid && (fill_addr == p1_desc_addr)
+                       || (!cache_present[0] && fill_valid && (fill_addr == p1_desc_addr)
                            && ((resp_names & cache_lookup_view[0]) != '0));
   assign p1_desc           = (p1_carry_q == CARRY_DESC) ? p1_data_q :
-                             cache_hit[0] ? cache_data[0] : axi_own_resp_i.data;
+                             cache_present[0] ? cache_data[0] : axi_own_resp_i.data;
   assign p1_desc_kind = region_kind_e'(p1_desc[DESC_KIND_LSB+:2]);
 
   always_comb begin
@@ -420,9 +423,9 @@ module pgo_own
 
   assign cache_lookup_addr[1] = p2_addr_q;
   assign p2_hit = cache_hit[1]
-                  || (fill_valid && (fill_addr == p2_addr_q)
+                  || (!cache_present[1] && fill_valid && (fill_addr == p2_addr_q)
                       && ((resp_names & cache_lookup_view[1]) != '0));
-  assign p2_word = cache_hit[1] ? cache_data[1] : axi_own_resp_i.data;
+  assign p2_word = cache_present[1] ? cache_data[1] : axi_own_resp_i.data;
   assign p2_live = p2_valid_q && !p2_redo_q && !stale;
 
   assign p2_answer     = p2_live && ((p2_step_q == STEP_ANSWER) || ((p2_step_q == STEP_WORD) && p2_hit));
@@ -746,6 +749,6 @@ module pgo_own
   assign unused_request = ^{axi_own_resp_i.tag[READ_TAG_W-1:READ_W],
                             regs_own_config_i.base[2:0],
                             p1_desc[AXI_DATA_W-1:PA_W], p1_desc[DESC_TABLE_LSB-1:2],
-                            cache_present[0], cache_line[0]};
+                            cache_line[0]};
 
 endmodule

@@ -42,24 +42,25 @@ module pgo_own_cache
   logic [ENTRIES-1:0][ AXI_DATA_W-1:0] data_q;
   logic [ENTRIES-1:0][      VIEWS-1:0] names_q;
 
-  // Lookup, one-hot since a word is never cached twice
+  // Lookup, one-hot since a word is never cached twice. The view term of each entry is formed
+  // beside its address compare, so the hit is no deeper than the match.
+  logic [  PORTS-1:0][    ENTRIES-1:0] match;
+  logic [  PORTS-1:0][    ENTRIES-1:0] usable;
+
   always_comb begin
     for (int unsigned p = 0; p < PORTS; p++) begin
-      lookup_hit_o[p]     = 1'b0;
-      lookup_data_o[p]    = '0;
-      lookup_present_o[p] = 1'b0;
-      lookup_index_o[p]   = '0;
+      lookup_data_o[p]  = '0;
+      lookup_index_o[p] = '0;
       for (int unsigned i = 0; i < ENTRIES; i++) begin
-        if (valid_q[i] && (addr_q[i] == lookup_addr_i[p])) begin
-          lookup_present_o[p] = 1'b1;
-          lookup_index_o[p]   = lookup_index_o[p] | INDEX_W'(i);
-          lookup_data_o[p]    = lookup_data_o[p] | data_q[i];
-        end
-        if (valid_q[i] && (addr_q[i] == lookup_addr_i[p])
-            && ((names_q[i] & lookup_view_i[p]) != '0)) begin
-          lookup_hit_o[p] = 1'b1;
+        match[p][i]  = valid_q[i] && (addr_q[i] == lookup_addr_i[p]);
+        usable[p][i] = (names_q[i] & lookup_view_i[p]) != '0;
+        if (match[p][i]) begin
+          lookup_data_o[p]  = lookup_data_o[p] | data_q[i];
+          lookup_index_o[p] = lookup_index_o[p] | INDEX_W'(i);
         end
       end
+      lookup_present_o[p] = match[p] != '0;
+      lookup_hit_o[p]     = (match[p] & usable[p]) != '0;
     end
   end
 
