@@ -1,13 +1,20 @@
 // Proof harness for the ownership checker: stale data, marked checks and reads in flight
 //
 // One enclave, a free constant, is watched. The memory model writes a marker into the key of
-// every entry that it returns: the number of register writes and of bumps of the watched
+// every owned entry that it returns: the number of register writes and of bumps of the watched
 // enclave seen before the read was issued. A page-entry read copies the key marker from the
 // descriptor that gave its address, since the table pointer covers the key bits, and puts the
 // bump count at its own issue into the state and reserved bits. An answer taken from data read
 // before the latest register write, or from an entry of the watched enclave, or for it, read
 // before its latest bump, carries an old marker, and so does a word read after a bump that
 // came after its descriptor.
+//
+// Entries may also be free. Every read is numbered at its address handshake, a table
+// descriptor passes its number on in unused bits of its array's address, a free entry in a word
+// returns its own read's number as owner and its descriptor's as key, and a free uniform entry
+// its descriptor's number as owner. So a free answer shows whether its reads followed the
+// check's start. Invalid and reserved descriptors are left out, because the design treats
+// them exactly as a uniform descriptor with a free entry.
 
 module pgo_own_formal
   import pgo_pkg::*;
@@ -38,6 +45,10 @@ module pgo_own_formal
   localparam int unsigned OWNED_BIT = ENTRY_W - 1;
   localparam int unsigned COUNT_W = KEY_W / 2;
   localparam int unsigned WORD_MARK_LSB = KEY_W;
+  localparam int unsigned OWNER_LSB = ENTRY_W - 1 - ENCLAVE_W;
+  localparam int unsigned NUMBER_W = KEY_W;
+  localparam int unsigned NUMBER_LSB = 32;
+  localparam int unsigned REGION_SHIFT = 21 - OFFSET_W;
 
   // Reset in the first cycle only
   logic rst_ni;
@@ -114,16 +125,25 @@ module pgo_own_formal
   end
 
   // Checks and reads open at the ports
-  logic                           req_fire;
-  logic                           read_fire;
-  logic [TAGS-1:0]                check_open_q;
-  logic [TAGS-1:0][ENCLAVE_W-1:0] check_enclave_q;
-  logic [TAGS-1:0]                check_table_q;
-  logic [TAGS-1:0]                read_open_q;
-  logic [TAGS-1:0][     PA_W-1:0] read_addr_q;
-  logic [TAGS-1:0][    KEY_W-1:0] read_mark_q;
+  logic                                         req_fire;
+  logic                                         read_fire;
+  logic [              TAGS-1:0]                check_open_q;
+  logic [              TAGS-1:0][ENCLAVE_W-1:0] check_enclave_q;
+  logic [              TAGS-1:0]                check_table_q;
+  logic [              TAGS-1:0]                read_open_q;
+  logic [              TAGS-1:0][     PA_W-1:0] read_addr_q;
+  logic [              TAGS-1:0][    KEY_W-1:0] read_mark_q;
+  logic [              TAGS-1:0][ NUMBER_W-1:0] read_number_q;
+  logic [          NUMBER_W-1:0]                issue_count_q;
 
-  assign req_fire  = ptw_own_req_valid_i && own_ptw_req_ready_o;
+  // Each check's start in read numbers, and whether its page lies beyond the limit
+  logic [              TAGS-1:0][ NUMBER_W-1:0] check_start_q;
+  logic [              TAGS-1:0]                check_beyond_q;
+  logic [PPN_W-REGION_SHIFT-1:0]                request_region;
+
+  assign request_region = ptw_own_req_i.ppn[PPN_W-1:REGION_SHIFT];
+
+  assign req_fire = ptw_own_req_valid_i && own_ptw_req_ready_o;
   assign read_fire = own_axi_read_valid_o && axi_own_read_ready_i;
 
   always_ff @(posedge clk_i) begin
@@ -140,9 +160,10 @@ module pgo_own_formal
           check_open_q[t] <= 1'b0;
         end
         if (read_fire && (own_axi_read_o.tag == READ_TAG_W'(t))) begin
-          read_open_q[t] <= 1'b1;
-          read_addr_q[t] <= own_axi_read_o.addr;
-          read_mark_q[t] <= generation;
+          read_open_q[t]   <= 1'b1;
+          read_addr_q[t]   <= own_axi_read_o.addr;
+          read_mark_q[t]   <= generation;
+          read_number_q[t] <= issue_count_q;
         end else if (axi_own_resp_valid_i && (axi_own_resp_tag_i == READ_TAG_W'(t))) begin
           read_open_q[t] <= 1'b0;
         end
@@ -150,28 +171,62 @@ module pgo_own_formal
     end
   end
 
-  // Memory data: descriptors are uniform or point to a table, and every key holds a marker
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      issue_count_q <= '0;
+    end else if (read_fire) begin
+      issue_count_q <= issue_count_q + 1'b1;
+    end
+  end
+
+  // A read number before another, in the few reads that the depth allows
+  function automatic logic number_before(logic [NUMBER_W-1:0] number, logic [NUMBER_W-1:0] start);
+    logic [NUMBER_W-1:0] distance;
+    distance = number - start;
+    return distance[NUMBER_W-1];
+  endfunction
+
+  // Memory data: every owned key holds a marker, every free entry its read numbers, and a table
+  // descriptor's array address its own read number
   logic [      PA_W-1:0] resp_addr;
   logic [     KEY_W-1:0] resp_mark;
   logic [AXI_DATA_W-1:0] resp_data;
+  logic [  NUMBER_W-1:0] resp_number;
 
-  assign resp_addr = read_addr_q[axi_own_resp_tag_i];
+  assign resp_addr   = read_addr_q[axi_own_resp_tag_i];
+  assign resp_number = read_number_q[axi_own_resp_tag_i];
 
   always_comb begin
     resp_data = axi_own_resp_data_i;
     if (resp_addr[TABLE_FLAG]) begin
       resp_mark = resp_addr[MARK_LSB+:KEY_W];
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        resp_data[lane*ENTRY_W+:KEY_W] = resp_mark;
-        resp_data[lane*ENTRY_W+WORD_MARK_LSB+:COUNT_W] =
-            read_mark_q[axi_own_resp_tag_i][KEY_W-1-:COUNT_W];
-        resp_data[lane*ENTRY_W+OWNED_BIT] = 1'b1;
+        if (axi_own_resp_data_i[lane*ENTRY_W+OWNED_BIT]) begin
+          resp_data[lane*ENTRY_W+:KEY_W] = resp_mark;
+          resp_data[lane*ENTRY_W+WORD_MARK_LSB+:COUNT_W] =
+              read_mark_q[axi_own_resp_tag_i][KEY_W-1-:COUNT_W];
+        end else begin
+          resp_data[lane*ENTRY_W+OWNER_LSB+:ENCLAVE_W] = resp_number;
+          resp_data[lane*ENTRY_W+:KEY_W] = resp_addr[NUMBER_LSB+:NUMBER_W];
+        end
       end
     end else begin
       resp_mark = read_mark_q[axi_own_resp_tag_i];
       resp_data[MARK_LSB+:KEY_W] = resp_mark;
-      resp_data[MARK_LSB+OWNED_BIT] = 1'b1;
       resp_data[TABLE_FLAG] = 1'b1;
+      resp_data[NUMBER_LSB+:NUMBER_W] = resp_number;
+      if (!axi_own_resp_data_i[MARK_LSB+OWNED_BIT]) begin
+        resp_data[MARK_LSB+OWNER_LSB+:ENCLAVE_W] = resp_number;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned t = 0; t < TAGS; t++) begin
+      if (req_fire && (ptw_own_req_i.tag == READ_TAG_W'(t))) begin
+        check_start_q[t]  <= issue_count_q;
+        check_beyond_q[t] <= PA_W'(request_region) >= regs_own_config_i.limit;
+      end
     end
   end
 
@@ -240,6 +295,24 @@ module pgo_own_formal
       if (answer_word && !host_ignored) begin
         word_after_descriptor : assert (word_mark == descriptor_mark);
       end
+    end
+  end
+
+  // A free answer comes from reads that followed the check's start: for a word, both the word
+  // and its descriptor
+  logic answer_free;
+
+  assign answer_free = rst_ni && own_ptw_resp_valid_o && !own_ptw_resp_o.error
+                       && !own_ptw_resp_o.entry.owned && !check_beyond_q[own_ptw_resp_o.tag];
+
+  always_comb begin
+    if (answer_free) begin
+      free_entry_fresh :
+      assert (!number_before(
+          own_ptw_resp_o.entry.owner, check_start_q[own_ptw_resp_o.tag]
+      ) && (!answer_word || !number_before(
+          own_ptw_resp_o.entry.key, check_start_q[own_ptw_resp_o.tag]
+      )));
     end
   end
 
