@@ -1113,28 +1113,90 @@ check waits on its descriptor read sets bit 5, and the check is then
 discarded when the descriptor arrives and sent again. A bump of enclave 9
 instead sets bit 9, and the check stands.
 
+Descriptors and entries that name no enclave need care of their own. A free
+page may be given out without a bump, so an invalid or reserved descriptor, a
+uniform descriptor with a free entry and a free page entry can all change
+after they were read, and no mark will tell. A check therefore answers from
+such data only when it was read from memory after the check was accepted.
+The same holds for the table descriptor through which a check reached a free
+entry, because the monitor may point a region at a new array in which only
+free entries differ.
+
+Each cache line keeps five bits beside its word, written when the word
+returns from memory. One bit per page entry is set when the entry is owned,
+and one more is set when the word, read as a descriptor, is a table
+descriptor or a uniform one with an owned entry. A lookup names the bit it
+needs (the descriptor's, or the page's entry) and hits only when that bit is
+set. The fill forward is gated the same way, and a word with none of the five
+bits set is not cached at all. A line that holds the word with the needed bit
+clear counts as a miss. The read that follows writes its data back into that
+same line instead of a victim, because the cache compare assumes that no word
+is held twice.
+
+Each table read keeps a bit per check slot that says whether the read was
+allocated in or after the cycle in which the slot's check was accepted. A
+slot records this bit for the read it waits on, and for the descriptor that
+gave its word's address. When the read returns, the slot goes back to the
+start with nothing carried if the data names no enclave and the read is older
+than the check, or if its entry is free and either the word read is older or
+its descriptor is older or came from the cache. From then on the slot is fresh-only. Its
+descriptor lookups use no view, so they miss on both ports, and it merges
+only onto reads that are fresh for it, so a check goes back at most once. A
+discarded check is fresh-only when it is sent again. Every read it could
+merge onto was allocated after the bump that discarded it anyway, since that
+bump marked the reads in flight, so it makes at most two reads and never goes
+back, as the bump wait assumes. A fresh-only slot may pass over a read in
+flight for the same word, so a read allocated while another read of its word
+is in flight, or while the word is being filled, fills nothing.
+
+For example, the word of page P holds an entry of enclave 5 and three free
+entries, P among them, and the word is cached. The monitor gives P to enclave
+5 with key 17 and does not bump. The next check of P finds the line with P's
+bit clear, reads the word, grants P with key 17 and refills the line, and
+later checks of P hit. Had P still been free, that check, whose table
+descriptor came from the cache, would have gone back and read the descriptor
+and the word again before denying P. A denial of a free page then costs three
+reads where a grant costs one.
+
+The view bits are flops and the view that a lookup needs comes from the
+stage's registers, so each line's view term sits beside its address compare.
+The data select still follows the address compare alone, so a word being
+refilled into its own line is not forwarded, and a lookup of it in that cycle
+misses. The five bits of a returning word are decoded from the AXI manager's
+response register beside the forward's address compare. The go-back decision,
+the fresh bits and the refill line go only into slot and read registers.
+
 The ownership proof (``make formal``) is bounded at 14 cycles from reset, and
 we have not reached an inductive proof, because the invariants over the cache
-and the slots' carried data are wide. It watches one enclave, a free
-constant, and its memory writes into every entry it returns when the read was
-issued, counted in register writes and bumps of the watched enclave. It
-checks that no answer comes from data read before the latest register write,
-that no entry of the watched enclave, or for it as requester, is answered
-from a read before its latest bump, and that no answer comes from a word read
-after a bump of it that followed the word's descriptor. The depth covers what
-it checks for the following reason. Old data can reach an answer only through
-a cache line, a table read in flight, a slot's carried data or a pipeline
-stage. A register write clears or marks each of them in the cycle it happens,
-and a bump flushes the cache and marks the reads in flight and the slots in
-their first pass. A failing case is therefore one check's path, a descriptor
-read and a page-entry read, with one register write or one bump placed
-somewhere on it, and that fits in 14 cycles with all eight slots and four
-reads in use. A check sent again reads only after the bump that discarded it,
-and no bump can come while it runs. The cache cannot fill its 64 lines in 14
-cycles, but an eviction only drops data and a flush clears every line. This
-is an argument and not a proof, and the known-issues list says so. With the
-design's discard of a word read through an old descriptor taken out, the
-proof fails (see the protocol models page).
+and the slots' carried data are wide. It watches one enclave, a free constant,
+and its memory writes into every entry it returns when the read was issued,
+counted in register writes and bumps of the watched enclave. It checks that no
+answer comes from data read before the latest register write, that no entry of
+the watched enclave, or for it as requester, is answered from a read before
+its latest bump, and that no answer comes from a word read after a bump of it
+that followed the word's descriptor. Its memory may also return free entries,
+in words and in uniform descriptors, and it numbers every read at its address
+handshake. So it also checks that a free answer comes from reads issued after
+the check was accepted, for an entry in a word both the word and its table
+descriptor. Invalid and reserved descriptors are left out of its memory,
+because the design handles them exactly as a uniform descriptor with a free
+entry. The depth covers what it checks for the following reason. Old data can
+reach an answer only through a cache line, a table read in flight, a slot's
+carried data or a pipeline stage. A register write clears or marks each of
+them in the cycle it happens, and a bump flushes the cache and marks the reads
+in flight and the slots in their first pass. A failing case is therefore one
+check's path, a descriptor read and a page-entry read, with one register write
+or one bump placed somewhere on it, and that fits in 14 cycles with all eight
+slots and four reads in use. A free entry taken from the cache, or reached
+through a descriptor from the cache, is answered by cycle 13. A check merged
+onto a read that began before it is answered a cycle later at the earliest,
+past the depth, so the proof does not reach that case, and only the ownership
+checker's assertion covers it, in the benches. A check sent again reads only
+after the bump that discarded it, and no bump can come while it runs. The
+cache cannot fill its 64 lines in 14 cycles, but an eviction only drops data
+and a flush clears every line. This is an argument and not a proof, and the
+known-issues list says so. With the design's discard of a word read through an
+old descriptor taken out, the proof fails (see the protocol models page).
 
 Epoch counting
 --------------

@@ -578,7 +578,11 @@ a read answered with an error and a check made with checking disabled name
 no enclave. A check that stands is right, because software follows every
 change of an owned entry with a bump of the owner that the entry named before
 the change (see `Ownership table`_). An entry that names no bumped enclave
-has therefore not changed since it was read, or has changed only from free.
+has therefore not changed since it was read, or has changed only from free. A
+check takes a descriptor or entry that names no enclave, and the table
+descriptor through which it reached a free entry, only from a table read that
+began after the check started. So every check that starts after a free entry
+is given out sees the new entry, with or without a bump.
 
 A check is discarded at most once. A check sent again is never marked,
 because no bump takes effect while it is in progress (see `Bump wait`_), and
