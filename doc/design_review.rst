@@ -17,7 +17,10 @@ before any RTL was written, which added RS-1 to RS-8. The change that
 registers the SRAM side's valid bits and the superpage picks in the address
 cycle and times the L2's cuts against each part's own clock tree (LC-1 to
 LC-5 in the architecture's review) was reviewed against its specification
-before any RTL was written, which added LCR-1 to LCR-10. Each row gives the failing case,
+before any RTL was written, which added LCR-1 to LCR-10. The change that
+keeps ownership data naming no enclave out of the ownership cache and out of
+table reads older than the check was reviewed the same way, which added
+OF-1. Each row gives the failing case,
 its severity, the fix now in the design and the test or run that covers it.
 
 A test named as bench: test runs in ``make test``, and alone with ``make bench
@@ -732,3 +735,19 @@ bench whose file list binds them.
      - The flush, sweep and written-way masks are applied to each source
        before the select, so only the select follows the grant.
      - ``make synth``, ``make pnr-pgo_l2_sram``
+   * - OF-1
+     - Region R's table descriptor is cached and points to array X, where
+       page p is free. The monitor points R at array Y, which differs from X
+       only in giving p to enclave 7, and needs no bump for that. A check of
+       p for enclave 7 takes R's descriptor from the cache, reads X's word
+       itself and denies p, although the table gave p to enclave 7 at every
+       cycle since the check started.
+     - critical
+     - A free entry is used only when its word and the table descriptor that
+       led to it were both read after the check was accepted. Otherwise the
+       check goes back once and reads both again, taking no descriptor from
+       the cache and merging only onto reads that followed its start. A check
+       sent again does the same from its launch, so it still makes at most
+       two reads.
+     - ``make formal`` (free_entry_fresh), the ownership checker's
+       nameless_answer_fresh
