@@ -19,8 +19,10 @@ cycle and times the L2's cuts against each part's own clock tree (LC-1 to
 LC-5 in the architecture's review) was reviewed against its specification
 before any RTL was written, which added LCR-1 to LCR-10. The change that
 answers the misses of one page and context in order and lets misses that
-differ only in privilege share a walk was reviewed before its RTL was
-written, which added LO-1. Each row gives the failing case,
+differ only in privilege share a walk, and the change that keeps ownership
+data naming no enclave out of the ownership cache and out of table reads
+older than the check, were each reviewed before their RTL was written,
+which added LO-1 and OF-1. Each row gives the failing case,
 its severity, the fix now in the design and the test or run that covers it.
 
 A test named as bench: test runs in ``make test``, and alone with ``make bench
@@ -746,3 +748,19 @@ bench whose file list binds them.
      - Those sentences of the interface specification and the design notes
        name the held result once, where they state the rule.
      - reading
+   * - OF-1
+     - Region R's table descriptor is cached and points to array X, where
+       page p is free. The monitor points R at array Y, which differs from X
+       only in giving p to enclave 7, and needs no bump for that. A check of
+       p for enclave 7 takes R's descriptor from the cache, reads X's word
+       itself and denies p, although the table gave p to enclave 7 at every
+       cycle since the check started.
+     - critical
+     - A free entry is used only when its word and the table descriptor that
+       led to it were both read after the check was accepted. Otherwise the
+       check goes back once and reads both again, taking no descriptor from
+       the cache and merging only onto reads that followed its start. A check
+       sent again does the same from its launch, so it still makes at most
+       two reads.
+     - ``make formal`` (free_entry_fresh), the ownership checker's
+       nameless_answer_fresh
