@@ -31,7 +31,9 @@ set_load 0.020 [all_outputs]
 # routes, the layout moves every port to the flop whose arrival is nearest
 # the middle of the flops at the unit's ports. A unit without registers
 # (the rest of the L2) keeps the ideal clock, which cancels out for a
-# signal that only passes through it.
+# signal that only passes through it. Synthesis runs before any tree and
+# sets PGO_IDEAL_CLOCK, so it reads every budget on the ideal clock, which
+# gives the same times and leaves any line it cannot apply in plain sight.
 set unit_reference {}
 set register_clocks {}
 foreach pin [all_registers -clock_pins] {
@@ -40,7 +42,8 @@ foreach pin [all_registers -clock_pins] {
     lappend register_clocks $name
   }
 }
-if {[llength $register_clocks] > 0} {
+set unit_has_registers [expr {[llength $register_clocks] > 0}]
+if {$unit_has_registers && ![info exists ::env(PGO_IDEAL_CLOCK)]} {
   set unit_reference [list -reference_pin [get_pins [lindex [lsort $register_clocks] 0]]]
 }
 
@@ -51,7 +54,7 @@ if {[llength $register_clocks] > 0} {
 # arrival and an earlier hold arrival at the receiving side. A side without
 # registers passes its inputs on, so the bound is taken where they end.
 set skew_bound 0.10
-set receiving_skew [expr {[llength $unit_reference] > 0 ? $skew_bound : 0.0}]
+set receiving_skew [expr {$unit_has_registers ? $skew_bound : 0.0}]
 
 proc input_budget {latest earliest ports} {
   global unit_reference
