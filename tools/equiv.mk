@@ -60,7 +60,7 @@ define equiv_run
 	--findings $(EQUIV_DIR)/$(1)/check/in/ref.findings -o $(EQUIV_DIR)/$(1)/check/in/ref.v $(call equiv_files,$(1)) \
 	> $(EQUIV_DIR)/$(1)/check/ref.log 2>&1 || \
 	{ echo "mutant-equiv $(1): the reference was not written, see $(EQUIV_DIR)/$(1)/check/ref.log"; exit 1; }
-@gatesyn --top $(equiv_top_$(1)) --lib $(equiv_lib) \
+@$(synth_env) gatesyn --top $(equiv_top_$(1)) --lib $(equiv_lib) \
 	--lef $(equiv_cells)/lef/sg13g2_tech.lef --lef $(equiv_cells)/lef/sg13g2_stdcell.lef \
 	--dont-use sg13g2_lgcp_1 --dont-use sg13g2_sighold --dont-use sg13g2_slgcp_1 --dont-use sg13g2_dfrbp_2 \
 	--tie-cells sg13g2_tielo L_LO sg13g2_tiehi L_HI --reset rst_ni --same-polarity --sdc $(SYNTH_SDC) \

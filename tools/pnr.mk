@@ -47,7 +47,7 @@ pnr_cut_rests = $(foreach unit,$(PNR_UNITS),$(foreach part,$(call pnr_parts,$(un
 # the cuts between units for the report
 pnr-wiring:
 	@mkdir -p $(PNR_DIR)/wiring
-	@gatesyn --top $(TOP) $(addprefix --blackbox ,$(SYNTH_UNITS)) $(addprefix --lib ,$(pnr_libs)) \
+	@$(synth_env) gatesyn --top $(TOP) $(addprefix --blackbox ,$(SYNTH_UNITS)) $(addprefix --lib ,$(pnr_libs)) \
 		$(addprefix --lef ,$(pnr_lefs)) --same-polarity -DPGO_SRAM_MACROS -o $(PNR_DIR)/wiring/$(TOP).v \
 		$(pnr_sources) rtl/$(TOP).sv > $(PNR_DIR)/wiring/synth.log 2>&1 || \
 		{ echo "pnr: the top's wiring was not synthesized, see $(PNR_DIR)/wiring/synth.log"; exit 1; }
@@ -73,7 +73,7 @@ pnr-synth-%:
 	@test -f rtl/$(call pnr_top,$*).sv || { echo "pnr $*: rtl/$(call pnr_top,$*).sv is not written"; exit 1; }
 	@rm -rf $(call pnr_unit_dir,$*)/synth $(call pnr_unit_dir,$*)/check
 	@mkdir -p $(call pnr_unit_dir,$*)/synth $(call pnr_unit_dir,$*)/check/in
-	@gatesyn --top $(call pnr_top,$*) $(addprefix --blackbox ,$(call pnr_boxes,$*)) \
+	@$(synth_env) gatesyn --top $(call pnr_top,$*) $(addprefix --blackbox ,$(call pnr_boxes,$*)) \
 		$(addprefix --lib ,$(pnr_libs)) $(addprefix --lef ,$(pnr_lefs)) \
 		--dont-use sg13g2_lgcp_1 --dont-use sg13g2_sighold --dont-use sg13g2_slgcp_1 --dont-use sg13g2_dfrbp_2 \
 		--tie-cells sg13g2_tielo L_LO sg13g2_tiehi L_HI --reset rst_ni --same-polarity --sdc $(SYNTH_SDC) \
@@ -82,8 +82,8 @@ pnr-synth-%:
 		> $(call pnr_unit_dir,$*)/synth/synth.log 2>&1 || \
 		{ grep -E '^(ERROR|Error)' $(call pnr_unit_dir,$*)/synth/synth.log | head; \
 		echo "pnr $*: synthesis failed, see $(call pnr_unit_dir,$*)/synth/synth.log"; exit 1; }
-	@if grep 'SDC-002' $(call pnr_unit_dir,$*)/synth/synth.log | grep -qv -- '$(sdc_reference_note)'; then \
-		grep 'SDC-002' $(call pnr_unit_dir,$*)/synth/synth.log | grep -v -- '$(sdc_reference_note)'; \
+	@if grep -q 'SDC-002' $(call pnr_unit_dir,$*)/synth/synth.log; then \
+		grep 'SDC-002' $(call pnr_unit_dir,$*)/synth/synth.log; \
 		echo "pnr $*: a constraint was not applied in synthesis"; exit 1; fi
 	@if [ -n "$(call pnr_boxes,$*)" ]; then \
 		$(PYTHON) pnr/carve.py cut $(addprefix --box ,$(call pnr_boxes,$*)) --rtl $(call pnr_box_sources,$*) \

@@ -3,10 +3,12 @@
 SYNTH_DIR := build/syn
 SYNTH_SDC := syn/pgo.sdc
 
-# gatesyn flags every -reference_pin with SDC-002 and reads it as the clock at
-# that pin, which before the clock tree is the ideal clock, the same as the
-# port's delay without it. The cut ports of the L2's parts are given so.
-sdc_reference_note := -reference_pin is read as the clock at that pin
+# gatesyn flags every -reference_pin with SDC-002 and shows at most 20 notes of
+# one code, so a line it could not apply could hide behind them. Before the
+# clock tree the reference's clock is the ideal one anyway, so every gatesyn
+# run sets PGO_IDEAL_CLOCK, the constraints then give no reference, and any
+# SDC-002 fails the run.
+synth_env := PGO_IDEAL_CLOCK=1
 
 SYNTH_DEFINES := PGO_SRAM_MACROS
 SYNTH_THREADS ?= 2
@@ -24,12 +26,12 @@ synth_modules = $(filter-out $(synth_packages) rtl/pgo_top.sv,$(wildcard rtl/*.s
 # The summary line is cut from gatesyn's own report_results lines.
 define synth_run
 @mkdir -p $(SYNTH_DIR)/$(1)
-@SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_GROUPS="$(3)" gatesyn tools/synth.tcl $(1) $(2) $(SYNTH_SDC) $(SYNTH_DIR)/$(1) \
+@$(synth_env) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_GROUPS="$(3)" gatesyn tools/synth.tcl $(1) $(2) $(SYNTH_SDC) $(SYNTH_DIR)/$(1) \
 	$(SYNTH_DEFINES) > $(SYNTH_DIR)/$(1)/synth.log 2>&1; status=$$?; \
 	if [ $$status -ne 0 ]; then grep -E '^(ERROR|Error)' $(SYNTH_DIR)/$(1)/synth.log | head -20; \
 		echo "synth $(1): gatesyn failed (exit status $$status), see $(SYNTH_DIR)/$(1)/synth.log"; exit 1; fi; \
-	if grep 'SDC-002' $(SYNTH_DIR)/$(1)/synth.log | grep -qv -- '$(sdc_reference_note)'; then \
-		grep 'SDC-002' $(SYNTH_DIR)/$(1)/synth.log | grep -v -- '$(sdc_reference_note)'; \
+	if grep -q 'SDC-002' $(SYNTH_DIR)/$(1)/synth.log; then \
+		grep 'SDC-002' $(SYNTH_DIR)/$(1)/synth.log; \
 		echo "synth $(1): a constraint was not applied"; exit 1; fi; \
 	awk -v top=$(1) '/^cells /{c=$$2} /^registers /{r=$$2} /^area /{a=$$2} /^worst slack /{s=$$3} \
 		/\[FLOW-040\]/ {e=$$0; sub(/.*; /, "", e); sub(/, by an estimate.*/, "", e)} \
