@@ -292,6 +292,11 @@ boundary $register_broadcast {l2_tlb_announce_valid l2_tlb_announce}
 set answer_status_time 5.50
 boundary $answer_status_time l2_tlb_lookup_resp
 boundary $register_broadcast {tlb_epoch_count_valid tlb_epoch_count_tag}
+# The L1s drive that count from their core response ports, so those ports
+# leave the response register by the count's time, earlier than the core
+# needs them.
+cut_budget $register_broadcast {core_fetch_resp_valid_o core_fetch_resp_o core_load_resp_valid_o
+  core_load_resp_o core_store_resp_valid_o core_store_resp_o} {}
 boundary 5.00 epoch_sdn_prev_zero
 
 # Each lane of the answer holds an L1 slot (the TLB bit and the slot
