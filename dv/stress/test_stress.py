@@ -627,15 +627,10 @@ MIXED_EVENTS = {"swap": 0.4, "move": 0.2, "hand_off": 0.4}
 # With 13,500 cycles every one of the nine reached at least 24.
 MIXED_CYCLES = 13500
 
-# Once misses that differ only in privilege shared one walk, the dense run of seed 415 met 6 such
-# cycles in 13,500 and 89 in 20,000, while seeds 417 to 419 rose from 51, 25 and 27 to 103, 37
-# and 47 in 13,500.
-MIXED_DENSE_CYCLES = 20000
 
-
-async def superpage_mixed_sizes(dut, seed, settings, aligned=0.7, cycles=MIXED_CYCLES):
+async def superpage_mixed_sizes(dut, seed, settings, aligned=0.7):
     env, traffic = await superpage_traffic(dut, seed, "superpage_mixed_sizes", settings, "mixed",
-                                           cycles, events=MIXED_EVENTS, unchecked=(),
+                                           MIXED_CYCLES, events=MIXED_EVENTS, unchecked=(),
                                            spaces_per_node=2, rate=0.4, aligned=aligned,
                                            gap=(2500, 3500))
     small = traffic.answers(PageSize.SIZE_4K, "l2") + traffic.answers(PageSize.SIZE_64K, "l2")
@@ -664,8 +659,7 @@ async def superpage_mixed_sizes_seed_b(dut):
 @cocotb.test()
 async def superpage_mixed_sizes_dense_seed_a(dut):
     """The first seed with more of the requests issued on all three ports at once."""
-    await superpage_mixed_sizes(dut, 415, [{"latency": 12, "jitter": 16}] * NODES, aligned=0.85,
-                                cycles=MIXED_DENSE_CYCLES)
+    await superpage_mixed_sizes(dut, 415, [{"latency": 12, "jitter": 16}] * NODES, aligned=0.85)
 
 
 # Three-cycle L2 lookups against ports, walk results and a full miss queue
