@@ -22,7 +22,9 @@ answers the misses of one page and context in order and lets misses that
 differ only in privilege share a walk, and the change that keeps ownership
 data naming no enclave out of the ownership cache and out of table reads
 older than the check, were each reviewed before their RTL was written,
-which added LO-1 and OF-1. Each row gives the failing case,
+which added LO-1 and OF-1. The unit clock-tree timing change (UC-1 to UC-5
+in the architecture's review) times every port of a unit against its own
+clock, and UC-4 and UC-5 are not built yet. Each row gives the failing case,
 its severity, the fix now in the design and the test or run that covers it.
 
 A test named as bench: test runs in ``make test``, and alone with ``make bench
@@ -656,6 +658,59 @@ bench whose file list binds them.
        cut's uncertainty.
      - ``make pnr`` (the report prints each part's measured insertion delay
        at both corners beside the one its constraints used)
+   * - UC-1
+     - The load request reaches the data TLB at 2.5 ns on the ideal clock,
+       passes the compare and leaves on the offer cut, due 8.0 ns after the
+       TLB's own reference, so the TLB signs off up to its insertion delay
+       more than the assembled block gives.
+     - major
+     - Every port of a unit or part laid out alone, the block's own ports
+       included, counts from that unit's reference register, with the
+       budgets unchanged.
+     - ``make pnr-report`` (lists every port's reference in
+       ``build/pnr/ports.txt`` and fails on a port timed on another origin)
+   * - UC-2
+     - With a reference pin the shares on both sides come from one measured
+       arrival, so the insertion check could not fail, and a reference named
+       first can sit at either end of a tree 0.7 to 2.0 ns deep.
+     - major
+     - The reference is the flop nearest the middle of the flops at the
+       unit's ports, taken again after the tree and on the global routes.
+       The skew bound goes into every cut's uncertainty for setup and hold,
+       and the report lists each unit's reference arrival at both corners
+       and their spread. No assembled layout is run, so the balance of the
+       references stays an assumption.
+     - ``make pnr-report`` (prints the references and the spread and fails
+       where a unit's reference is missing at either corner)
+   * - UC-3
+     - The ports between the walkers' three layout pieces had only the
+       global minimum delays, so no layout timed a walker's lookup through
+       the walk caches, and a cut with no delays was never paired.
+     - major
+     - Those ports have budgets of their own, and the report fails on any
+       port, other than the clock, that lacks a maximum or a minimum delay.
+       The walkers' unit is still laid out in pieces (UC-5).
+     - ``make pnr-report``, also run once on a copy of the register block's
+       sign-off constraints with the maximum delay of ``regs_own_flush_o``
+       removed, where it failed on that port
+   * - UC-4
+     - A cut's two shares add up to one period less the uncertainty, so the
+       route between two units, millimetres across the SRAM side and longer
+       for the bump broadcast, is timed by no one.
+     - major
+     - Not built yet. The cuts between units still give the net no share
+       of its own, and the known-issues list says so.
+     - none yet
+   * - UC-5
+     - The data TLB is laid out with 8 entries, so its full-size tree, the
+       hold of a slot register that leaves before its reference and the
+       48-entry compare into the offer are never laid out.
+     - major
+     - Not built yet. The L1s, the ownership checker and the walkers' unit
+       are still laid out at the layout sizes, the walkers' unit also in
+       pieces, and the offer still carries its fields after the L1's
+       compare. The known-issues list says so.
+     - none yet
    * - LCR-1
      - Tests of the L2 bench that passed on the three-step superpage fill
        and the old SRAM fill visibility address their lookups at fixed
