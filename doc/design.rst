@@ -1471,12 +1471,10 @@ violation at either corner of any routed unit or part, as on a negative
 slack, and keeps the violating pins in the unit's reports.
 
 The results below are at the slow corner unless a corner is named. The epoch
-unit was laid out on commit 71cc125, the L2's SRAM side on 5f3b843, and its
-superpage array and rest on 144ad8c, each with every port counted from its
-own reference. The L1s and the answer stage keep their layouts of commits
-ffa12f2 and 3b3400b, made under earlier constraints that gave their ports
-the same split times on the ideal clock. The full design was synthesized on
-the RTL of 633ae69. The RTL of each unit or part is the current one. A part
+unit was laid out on commit 71cc125, the L2's SRAM side on 5f3b843, its
+superpage array and rest on 144ad8c, the L1s on 20ac0ea and the ownership
+checker and the answer stage on 206730a, each with every port counted from
+its own reference. The RTL of each unit or part is the current one. A part
 that missed in an earlier layout names the fix that the later one took.
 
 .. list-table::
@@ -1487,24 +1485,26 @@ that missed in an earlier layout names the fix that the later one took.
      - figure
      - worst path
    * - ``make synth``, full design
-     - layout estimate missed by 0.006 ns, -4.443 ns before repair
-     - in the estimate, the data TLB's offer of a new miss from the core's
-       load request into an L2 channel register. Before repair, from the
-       SRAM fill's state register through the lookup grant to the macros'
-       address pins.
+     - layout estimate met with 0.06 ns to spare, -4.128 ns before repair
+     - in the estimate, the core's load request through the data TLB's
+       offer into an SRAM-side channel's entry register. Before repair,
+       from the SRAM side's background wait counter through the lookup
+       grant to the macros' address pins.
    * - ``make pnr-pgo_itlb``, layout size
-     - +0.554 ns setup, +0.429 ns hold, +1.430 and +0.191 ns at the fast
+     - +0.014 ns setup, +0.447 ns hold, +1.452 and +0.168 ns at the fast
        corner
-     - an entry bit of the L2 answer (3.5 ns) through the fill's match with
-       the probed page to the array's probe register. A layout under the
-       earlier constraints, with the answer's entry budgeted with its
-       status at 6.0 ns, missed by 0.512 ns on the entry's compare with the
-       core request on the way to the offer of a new miss.
+     - the core's fetch request through the lookup compare to the offer of
+       a new miss (8.0 ns)
    * - ``make pnr-pgo_dtlb``, layout size
-     - +0.233 ns setup, +0.481 ns hold, +1.360 and +0.173 ns at the fast
+     - +0.005 ns setup, +0.472 ns hold, +1.405 and +0.163 ns at the fast
        corner
      - the L2 answer's status (5.5 ns) through the slot logic to the offer
        of a new miss (8.0 ns)
+   * - ``make pnr-pgo_own``, layout size
+     - +0.121 ns setup, +0.467 ns hold, +0.572 and +0.190 ns at the fast
+       corner
+     - the bump's hold (2.5 ns) to the walkers' request ready. The mark
+       select after the cache compare keeps 2.65 ns.
    * - ``make pnr-pgo_epoch``
      - +0.015 ns setup, +0.410 ns hold, +1.399 and +0.181 ns at the fast
        corner
@@ -1513,10 +1513,10 @@ that missed in an earlier layout names the fix that the later one took.
        path count from the unit's reference, and its input may change
        0.1 ns after it, so the path also carries a hold buffer.
    * - ``make pnr-pgo_l2_answer``
-     - +0.219 ns setup, +0.420 ns hold, +1.352 and +0.170 ns at the fast
+     - +0.234 ns setup, +0.402 ns hold, +1.361 and +0.165 ns at the fast
        corner
-     - the miss queue's pointer to the walk request. The answer status
-       meets its 5.0 ns.
+     - an invalidation (2.5 ns) through the answer-cycle staleness to the
+       answer status (5.0 ns)
    * - ``make pnr-pgo_l2tlb_rest``
      - +0.077 ns setup, +0.044 ns hold, +0.324 and +0.018 ns at the fast
        corner
@@ -1554,15 +1554,17 @@ input from the L1s, the walkers or the fence unit needs hold buffers only
 for the skew bound and for a flop that the tree clocks later than the
 reference, and no path from the L1's offer misses.
 
-Before repair, the full design's worst path (-4.443 ns) ends at the
+Before repair, the full design's worst path (-4.128 ns) ends at the
 macros' address pins. The worst register input of each unit is in the L2
-(-2.094 ns, a channel's clash bit from the data TLB's array), the data TLB
-(-1.364 ns, a miss slot's state from its array), the epoch unit
-(-1.055 ns, its accept register from the bump select), the instruction
-TLB (-0.854 ns, a victim register from the answer stage's request), the
-walkers (-0.779 ns, a walk-cache answer from its lookup register) and,
-with positive slack, the ownership checker, the ring node, the register
-block, the AXI manager and the log writer.
+(-2.431 ns, the SRAM array's read set from the background wait counter),
+the instruction TLB (-1.043 ns, its response register from a miss slot's
+state), the walkers (-0.978 ns, a G-stage walk-cache entry from its valid
+bits), the data TLB (-0.866 ns, its response register from an entry of its
+array), the epoch unit (-0.751 ns, its total counter from the bump select)
+and, with positive slack, the ring node, the ownership checker, the log
+writer, the register block and the AXI manager. These figures take wires
+by fan-out alone, and the layout estimate above, which counts the buffering
+that repair adds, meets the clock.
 
 Constant registers
 ~~~~~~~~~~~~~~~~~~
