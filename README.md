@@ -33,11 +33,14 @@ owner enclave's epoch, and joins the other instances in a shootdown ring.
                                memory
 ```
 
-No release has been made. `make pnr` still misses the 80 MHz clock at the slow
-corner on one part of the L2 TLB, its SRAM side, by 0.064 ns, and that layout
-leaves four pins over their slew limit and one over its capacitance limit
-(see the clock rows of Results and the known issues). A release needs every
-unit laid out without negative slack and without such a violation.
+No release has been made. Every unit and part of `make pnr` now meets the
+80 MHz clock at both corners with every port timed against its own clock
+tree, but the layout report still fails: the L2 TLB's SRAM side leaves one
+macro read-data pin over its capacitance limit at the slow corner (two at
+the fast one), and a few bits of the first-level TLBs' ports toward the L2
+exist only at full size, which no layout at the layout sizes holds (see the
+clock rows of Results and the known issues). A release needs every unit
+laid out without negative slack and without such a violation.
 
 ## Features
 
@@ -54,13 +57,19 @@ The design as written provides:
   of its three channels holding two requests and its SRAM pins driven from
   registers through the grant's port select. A lone L2 hit refills the L1 in
   its answer cycle and reaches the core in the next. Misses refused by a full
-  queue are served in the order of refusal.
+  queue are served in the order of refusal. Misses of one port on one page
+  and context are answered in the order in which they were accepted,
+  whatever becomes of each, and misses that differ only in privilege share
+  one walk.
 - Four nested walkers with a 32-entry stage-1 non-leaf cache and a 64-entry
   G-stage cache.
 - An ownership checker with a 64-entry cache over a two-level table in memory.
+  A descriptor or page entry that names no enclave is taken only from a read
+  made after the check started, so a free page given out without a bump is
+  granted to the next check.
 - Per-enclave 8-bit epochs with outstanding-access counters fed by retire
   tokens. A bump waits only until the results already checked have reached
-  the core. Ownership checks in progress are marked with the bumped enclave
+  the core, and drops one that waits behind an older miss of its page. Ownership checks in progress are marked with the bumped enclave
   and, when their data may be old, discarded and sent again once, and a
   bump waits for memory only for a check already sent again. A bump that
   must wait for an epoch wrap is parked for its enclave while others pass it. The
@@ -148,8 +157,8 @@ target that measured it. The tests print every target as a `TARGET` line.
 | L2 hit while the miss queue is full | refill by the end of t+4, answer in the cycle after the refill | refill in t+3, answer in t+4 | `make test` (top: l2_hit_target) |
 | L2 hit, three misses of one cycle needing five or six probes (three 64 KiB pages among them), and misses of consecutive cycles past the two SRAM ports (seven probes in two cycles, nine lookups in three) | refill by the end of t+4 | not met: refill in t+5, answer in t+6 (see known issues) | `make test` (top: l2_hit_target, l2tlb: three_lanes_probe_counts, three_ports_consecutive_cycles) |
 | L2 hit, three misses of one cycle needing four to six probes with a fill's or a sweep's hold cycle in t+1 or t+2 | refill by the end of t+4, answer in the cycle after the refill | not met: refill in t+5 and answer in t+6 with four or five probes, refill in t+6 and answer in t+7 with six (see known issues) | `make test` (l2tlb: hold_in_probe_window_target) |
-| Refill interval, 40-cycle memory, Sv39 and Sv48 | at most 16 cycles | 12.7 cycles | `make test` (top: walk_throughput) |
-| Refill interval, Sv39 over Sv39x4 and Sv48 over Sv48x4 | at most 16 cycles | 13.3 cycles each | `make test` (top: walk_throughput) |
+| Refill interval, 40-cycle memory, Sv39 and Sv48 | at most 16 cycles | 12.9 cycles | `make test` (top: walk_throughput) |
+| Refill interval, Sv39 over Sv39x4 and Sv48 over Sv48x4 | at most 16 cycles | 13.4 cycles each | `make test` (top: walk_throughput) |
 | Idle four-instance shootdown, every initiator, epoch wrap included, no ownership check in progress | 48 cycles | 15 to 16 cycles, also with walks in flight held at a PTE read | `make test` (top: shootdown_idle_target, system: idle_shootdown_target, progress: shootdown_targets_with_walks) |
 | Idle shootdown with ownership checks in progress on every instance, 40 and 200 cycles of memory latency | 48 cycles | 16 cycles; 18 cycles with a data-page check at another instance (the L2-5 case) | `make test` (progress: shootdown_targets_with_walks, system: l2_5_check_across_shootdown) |
 | Bump wait at the monitor port, with no check sent again, with one, and with four at once (five to eight are not reached, see known issues) | 32 and 3(L + 16) + 32 cycles, plus two wait states | 3 wait states; 48 and 208 wait states at 40 and 200 cycles of memory latency, with one and with four | `make test` (system: two_bumps_in_one_check, bump_wait_with_checks_sent_again) |
@@ -157,15 +166,15 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles, also with walks running, with ownership checks in progress on every instance, in the L2-5 case with another enclave parked at its wrap, and for translations loaded into a response register in the bump cycle | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target, l2_5_check_across_shootdown, progress: shootdown_targets_with_walks, parked_wrap_lets_others_pass, top: rt4_shootdown_waits_for_loaded_translation) |
 | Walks while two monitors hand host pages out, nine mode pairs on four nodes | every walk finishes, none restarted | all finish, none restarted; worst walk 2,522 and 10,837 cycles, worst bump wait 105 and 413, worst DONE 118 and 436, at 40 and 200 cycles of memory latency | `make test` (progress: handout_storm_latency40, handout_storm_latency200) |
 | Walks under fences of other contexts every 50 cycles | none restarted | none restarted, worst walk 1,356 cycles, worst fence 132 cycles | `make test` (progress: other_context_fences) |
-| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack, no slew, capacitance or fanout violation | every unit and part met at both corners with no such violation (table below) but the L2 TLB's SRAM side, which misses by 0.064 ns at the slow corner on its second layout of the current RTL, from the L1's offer through hold buffers and the fill's set compare to a channel's clash bit, and leaves 4 slew and 1 capacitance violations (see known issues) | `make pnr`, `make pnr-UNIT` |
-| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate missed by 0.006 ns, on the data TLB's offer of a new miss from the core's load request into an L2 channel register (see the known issue l1-through-paths); worst slack before repair -4.443 ns, from the SRAM fill's state register through the lookup grant to the macros' address pins, on the RTL of commit 633ae69 | `make synth` |
-| Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of the RTL of commit 633ae69 | `make gate` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 94.3% of lines and 95.3% of branches, no exclusions, 23 of 23 cover points, on the named list of thirteen tests in `dv/coverage.mk`, in the CI run of commit 8f8c364 | `make coverage` |
-| Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the same list, commit 8f8c364 | `make coverage` |
-| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 33 rows (the 30 drawn rows and m16, m17 and m28, which had left undecided with their lines and came back on the lines that now do their jobs): 24 killed, 8 proved equivalent, 1 waived (m41, a macro pin that no RTL bench builds), none surviving, in the CI run of commit 8f8c364. After the L2 lookup change, the rows on its files were run again: m06 and m37 killed on commit 400563a, and the miter proofs on commit 7504c6f, whose RTL 400563a keeps (m09 by an invariant miter of the L2 array in 205 s, m40 by the L2 array miter in 440 s, and m16, m17 and m28 by a miter of the L2's SRAM side in 55, 36 and 43 s, and again in 62, 16 and 21 s on commit 7f66c2c, after each L2 channel's ready became a register of its own and the SRAM fill came from the miss queue only), with every control found different. The equivalence checker proved m16, m17 and m28 again on the RTL of commit 400563a, in 2,105, 910 and 1,368 s of its own wall-clock count, and found m22 different, but was not run on the SRAM side of 7f66c2c. The other proofs ran outside CI on the RTL of commit 10b70c3, whose units they cover have not changed since: m21 and m36 by the L1 array miter at both L1 sizes, and m20 by the equivalence checker. m21 counted as killed until its miter proved it equivalent, because the test's failure on it came from the simulator (see `tools/`) | `make mutants`, `make mutants UNITS="m06 m37"`, `make mutant-equiv-ID`, `make mutant-equiv-control-m22`, `make mutant-proof-ID`, `make mutant-proof-control-ID` |
+| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack, no slew, capacitance or fanout violation | every unit and part met at both corners with every port timed against its own clock tree (table below), and every one but the L2 TLB's SRAM side has no such violation. The SRAM side leaves one macro read-data pin over its capacitance limit at the slow corner and two at the fast one on its second layout under those constraints (see known issues) | `make pnr`, `make pnr-UNIT` |
+| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.06 ns to spare, its latest path from the core's load request into an SRAM-side channel register (known issue l1-through-paths); worst slack before repair -4.128 ns, from the SRAM side's background wait counter through the lookup grant to the macros' address pins, on the RTL of commit 20ac0ea | `make synth` |
+| Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of the RTL of commit 20ac0ea | `make gate` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 94.6% of lines and 95.2% of branches, no exclusions, 23 of 23 cover points, on the named list of thirteen tests in `dv/coverage.mk`, in the CI run of commit 77dd577 | `make coverage` |
+| Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the same list, commit 77dd577 | `make coverage` |
+| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 33 rows (the 30 drawn rows and m16, m17 and m28, which had left undecided with their lines and came back on the lines that now do their jobs): 24 killed, 8 proved equivalent, 1 waived (m41, a macro pin that no RTL bench builds), none surviving, in the CI run of commit 77dd577, where m07, m08, m13, m19 and m27 had followed their lines in the L1 answer select and the ownership checker. After the L2 lookup change, the rows on its files were run again: m06 and m37 killed on commit 400563a, and the miter proofs on commit 7504c6f, whose RTL 400563a keeps (m09 by an invariant miter of the L2 array in 205 s, m40 by the L2 array miter in 440 s, and m16, m17 and m28 by a miter of the L2's SRAM side in 55, 36 and 43 s, and again in 62, 16 and 21 s on commit 7f66c2c, after each L2 channel's ready became a register of its own and the SRAM fill came from the miss queue only), with every control found different. The equivalence checker proved m16, m17 and m28 again on the RTL of commit 400563a, in 2,105, 910 and 1,368 s of its own wall-clock count, and found m22 different, but was not run on the SRAM side of 7f66c2c. The other proofs ran outside CI on the RTL of commit 10b70c3, whose units they cover have not changed since: m21 and m36 by the L1 array miter at both L1 sizes, and m20 by the equivalence checker. m21 counted as killed until its miter proved it equivalent, because the test's failure on it came from the simulator (see `tools/`) | `make mutants`, `make mutants UNITS="m06 m37"`, `make mutant-equiv-ID`, `make mutant-equiv-control-m22`, `make mutant-proof-ID`, `make mutant-proof-control-ID` |
 | Protocol models | no error | no error (2,330,729 and 6,524 states) | `make model` |
-| Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness and marked checks bounded at 14, in the CI run of commit 8f8c364, the epoch proof with the rule that a previous counter rises only in its bump cycle or by a translation loaded then | `make formal` |
-| CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 75 minutes held to two cores | 10.1 minutes (608 s of steps) on the 8-core machine, on commit 8f8c364, and 19.1 minutes (1,148 s) held to two cores with the other six idle, on commit b8bebc0, whose code is that of 8f8c364, both passing (see CI time) | `env -i PATH="$PATH" HOME= CI=true bash .ci/run`, the two-core run under `taskset -c 0,1` |
+| Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness, marked checks and the freshness of every answer naming no enclave bounded at 14 (a check merged onto an older read answers past that depth, see known issues), in the CI run of commit 77dd577, the epoch proof with the rule that a previous counter rises only in its bump cycle or by a translation loaded then | `make formal` |
+| CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 75 minutes held to two cores | 27.1 minutes (1,623 s of steps) on the 8-core machine while synthesis, the end of two layouts and the gate-level run shared it, on commit 77dd577, passing (see CI time). No two-core run of this code has been made; the last, on commit b8bebc0, took 19.1 minutes (1,148 s) held to two cores with the other six idle | `env -i PATH="$PATH" HOME= CI=true bash .ci/run`, the two-core run under `taskset -c 0,1` |
 | Reference model against QEMU | agree | 729 of 733 accesses agree, 4 are QEMU departures from the privileged specification | `make iss` |
 
 `make pnr` lays out every unit with logic, each from the same flow
@@ -183,40 +192,54 @@ one walker with its G-stage translator alone at full size
 (`pgo_ptw_walker`), the walk caches at the layout sizes (`pgo_pwc`), and
 the rest (completion slots and arbiters) with the walkers and walk caches
 cut out as ports, also at the layout sizes (`pgo_ptw_rest`). The ports
-between those three pieces have no budget in the SDC, so their layouts time
-only their register-to-register paths and the unit's own ports. The two
-L1s are laid out whole at the layout sizes, although they too hold more
-than 40,000 cells after layout (50,122 and 58,115 on commit 10b70c3). The L2 TLB
-is laid out at full size in four parts (`pnr/units.mk`), cut at registers:
-the SRAM side (channels, grant, fill and sweep registers, the 18 dual-port
-SRAM macros, the way compare and its outcome registers), the superpage array
-with its outcome registers, the answer stage with the miss queue, and the
-rest with the other three cut out as ports. The SDC gives every port between
-two units, and between two parts of the L2, the budget of its register split
-(the design notes' Clock section explains it). The cuts between the L2's
-parts are timed against each part's own clock tree, and the report checks
-their budgets once every part is laid out. It also fails on any maximum
-slew, capacitance or fanout violation, at either corner, of any routed unit
-or part.
+between those three pieces have budgets of their own, but no layout times
+a walker's lookup through the walk caches whole. The two L1s are laid out
+whole at the layout sizes, although they too hold more than 40,000 cells
+after layout. The L2 TLB is laid out at full size in four parts
+(`pnr/units.mk`), cut at registers: the SRAM side (channels, grant, fill and
+sweep registers, the 18 dual-port SRAM macros, the way compare and its
+outcome registers), the superpage array with its outcome registers, the
+answer stage with the miss queue, and the rest with the other three cut out
+as ports.
+
+Every port of a unit or part laid out alone, the block's own ports
+included, is timed against that unit's own clock tree: its delays count
+from the clock pin of one of its flops, which the layout moves, once the
+tree is built and again on the global routes, to the flop nearest the
+middle of the flops at its ports. The SDC gives every port between two
+units, and between two parts of the L2, the budget of its register split,
+with a 0.10 ns bound on the skew between two units' references added to
+the receiving side (the design notes' Clock section explains it).
+`make pnr-report` lists every port's delays and reference, each unit's
+reference arrival at both corners and the spread between them, and the
+shares of every cut between units, between the L2's parts and between the
+walkers' pieces. It fails on a port, other than the clock, without a
+maximum or a minimum delay or counted from another origin, on a missing
+reference, on cut shares that do not add up, on the L2 answer's status
+bits without their own time, and on any maximum slew, capacitance or fanout
+violation of any routed unit or part at either corner. The references
+spread from 0.33 to 1.72 ns at the slow corner. No layout of the assembled
+block checks that its tree balances them within the bound, so that balance
+is an assumption of laying the block out unit by unit.
 
 | unit | size | setup slow (ns) | hold slow (ns) | setup fast (ns) | hold fast (ns) | cells | area (um2) | macros | commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| pgo_itlb | layout size | 0.554 | 0.429 | 1.430 | 0.191 | 50,122 | 672,507 | 0 | ffa12f2 |
-| pgo_dtlb | layout size | 0.233 | 0.481 | 1.360 | 0.173 | 58,115 | 708,084 | 0 | ffa12f2 |
-| pgo_epoch | full | 0.485 | 0.486 | 1.448 | 0.185 | 29,535 | 350,843 | 0 | ffa12f2 |
-| pgo_ptw (with walk caches) | layout size | 0.439 | 0.590 | 1.309 | 0.182 | 53,906 | 808,618 | 0 | ffa12f2 |
-| pgo_ptw_walker | full, alone | 8.577 | 0.411 | 9.415 | 0.171 | 6,237 | 87,672 | 0 | ffa12f2 |
-| pgo_pwc | layout size | 6.111 | 0.434 | 8.339 | 0.189 | 18,246 | 286,136 | 0 | ffa12f2 |
-| pgo_ptw_rest | layout size | 0.687 | 0.453 | 1.420 | 0.190 | 30,768 | 420,132 | 0 | ffa12f2 |
-| pgo_own | layout size | 0.406 | 0.350 | 0.754 | 0.168 | 37,120 | 557,184 | 0 | ffa12f2 |
-| pgo_sdn | full | 0.542 | 0.419 | 1.223 | 0.191 | 3,874 | 54,720 | 0 | ffa12f2 |
-| pgo_axi | full | 0.862 | 0.391 | 1.233 | 0.188 | 3,597 | 51,961 | 0 | ffa12f2 |
-| pgo_regs | full | 0.801 | 0.367 | 1.493 | 0.186 | 3,369 | 48,198 | 0 | ffa12f2 |
-| pgo_fault | full | 0.969 | 0.398 | 1.567 | 0.184 | 7,544 | 110,069 | 0 | ffa12f2 |
-| pgo_l2tlb rest | full | 0.077 | 0.044 | 0.324 | 0.018 | 2,263 | 21,958 | 0 | 3b3400b |
-| pgo_l2tlb answer stage | full | 0.219 | 0.420 | 1.352 | 0.170 | 28,121 | 426,090 | 0 | 3b3400b |
-| pgo_l2tlb SRAM side | full | -0.064 | 0.416 | 1.099 | 0.133 | 187,273 | 4,221,958 | 18 | 4b26292 |
-| pgo_l2tlb superpage array | full | 0.626 | 0.444 | 1.410 | 0.094 | 138,771 | 1,658,182 | 0 | 3b3400b |
+| pgo_itlb | layout size | 0.014 | 0.447 | 1.452 | 0.168 | 49,487 | 666,700 | 0 | 20ac0ea |
+| pgo_dtlb | layout size | 0.005 | 0.472 | 1.405 | 0.163 | 56,904 | 700,877 | 0 | 20ac0ea |
+| pgo_epoch | full | 0.015 | 0.410 | 1.399 | 0.181 | 29,964 | 356,257 | 0 | 71cc125 |
+| pgo_ptw (with walk caches) | layout size | 0.995 | 0.525 | 1.573 | 0.153 | 53,486 | 799,026 | 0 | 144ad8c |
+| pgo_ptw_walker | full, alone | 0.074 | 0.474 | 0.557 | 0.184 | 6,631 | 92,157 | 0 | 144ad8c |
+| pgo_pwc | layout size | 0.850 | 0.433 | 1.517 | 0.175 | 17,974 | 281,709 | 0 | 144ad8c |
+| pgo_ptw_rest | layout size | 0.049 | 0.463 | 0.542 | 0.152 | 31,404 | 421,908 | 0 | 144ad8c |
+| pgo_own | layout size | 0.121 | 0.467 | 0.572 | 0.190 | 38,582 | 575,528 | 0 | 206730a |
+| pgo_sdn | full | 0.310 | 0.325 | 1.055 | 0.194 | 3,877 | 54,621 | 0 | 144ad8c |
+| pgo_axi | full | 0.252 | 0.348 | 0.913 | 0.195 | 3,559 | 52,199 | 0 | dc6da3b |
+| pgo_regs | full | 0.693 | 0.412 | 1.456 | 0.193 | 3,188 | 47,307 | 0 | 5f3b843 |
+| pgo_fault | full | 0.789 | 0.448 | 1.490 | 0.179 | 7,626 | 111,343 | 0 | 71cc125 |
+| pgo_l2tlb rest | full | 0.077 | 0.044 | 0.324 | 0.018 | 2,263 | 21,958 | 0 | 144ad8c |
+| pgo_l2tlb answer stage | full | 0.234 | 0.402 | 1.361 | 0.165 | 28,038 | 422,129 | 0 | 206730a |
+| pgo_l2tlb SRAM side | full | 0.561 | 0.153 | 1.410 | 0.036 | 184,321 | 4,180,724 | 18 | 5f3b843 |
+| pgo_l2tlb superpage array | full | 0.399 | 0.441 | 1.434 | 0.166 | 140,705 | 1,664,961 | 0 | 144ad8c |
 
 Every routed unit and part has no router DRC violation and no unrouted net,
 and every one but the SRAM side has no maximum slew, capacitance or fanout
@@ -225,74 +248,49 @@ netlist equal to its RTL at the ports, the parts of the L2 and of the
 walkers' unit compared with the other pieces at their pins and the SRAM
 macros at theirs. That check pairs registers freely and lets the RTL's
 registers start in any state, so it says nothing about the state after
-reset, which `make gate` covers for the full netlist. `make pnr-report`
-on the four parts of the L2 finds every cut's two shares adding up to
-12.1 ns into a part and 12.2 ns into the rest, each part's cut ports timed
-at the clock arrival of its reference register (1.940 ns at the slow corner
-and 0.909 ns at the fast one for the SRAM side, 1.077 and 0.495 ns for the
-superpage array, 0.669 and 0.305 ns for the answer stage), and 0.010 ns of
-skew between the parts' trees against the 0.10 ns bound.
+reset, which `make gate` covers for the full netlist.
 
-The commit column names the commit of each layout. The twelve units outside
-the L2 were laid out on commit ffa12f2, whose RTL of those units, their
-layout settings and the budgets on their ports are those of the current
-commit. Their figures equal the earlier layouts of the same RTL, but for the
-ring node's, whose earlier layout had a looser budget. The L2's parts were
-laid out on commits 3b3400b and 4b26292, whose RTL of the L2 is the current
-one but for the RAM record's type, which is now the TLB entry itself with the
-same bits. The SRAM side's layout settings (repair margins and useful skew) are
-those of the current commit, and the answer stage, the superpage array and
-the rest keep the common settings.
+The commit column names the commit of each layout. Every layout's RTL is
+that of the current commit for its modules, but for the package's new
+compare of two contexts without the privilege, which only the L1s and the
+answer stage use, and its constraints are the current ones for its ports:
+the later changes to the SDC gave budgets to ports of other units (the
+walkers' pieces, and the L1s' response ports toward the epoch unit) or only
+changed how synthesis reads the reference. The AXI manager's layout ran
+with report changes not yet committed, which touch no file of the layout. The data TLB's
+worst path (+0.005 ns) runs from the L2 answer's status to the offer of a
+new miss, and the instruction TLB's (+0.014 ns) from the core's fetch
+request through the lookup compare to the same offer, the two paths with
+logic on both sides of a unit boundary (known issue l1-through-paths).
 
-The L2's SRAM side was laid out twice on the RTL with the registered valid
-copies. The first (commit f7b2f55) missed by 0.947 ns, from the walker's
-response through the fill pick and about 3.9 ns of hold buffers into the
-fill's entry register, and by 0.80 ns on the channels' ready port behind
-2.0 ns of the part's clock tree, with 2 slew and 7 capacitance violations.
-The part's ports toward the L1s, the walkers and the fence unit keep their
-budgets on the ideal clock, so every input path needs about 1 ns of hold
-buffers at the fast corner, which costs over 2 ns at the slow one. We then
-took the SRAM fill from the miss queue only, a cycle after its walk
-completes, registered each channel's ready by itself, let the part's clock
-tree skew registers where a data path gains (up to 10% of the period), and
-had repair aim a fifth under the capacitance and slew limits. The second
-layout (4b26292) misses by 0.064 ns (-0.168 ns in all), from the L1's offer,
-valid at 8.0 ns, through seven hold buffers and the compare with the fill's
-set into a channel's clash bit. It leaves two slew violations on one
-internal net (2.73 ns against 2.51 ns), two on a macro's write-data pins
-(0.73 ns against 0.60 ns) and a read-data pin at its 0.06 pF limit. Nine
-trial runs with other settings missed by more: useful skew on the first RTL
-(-0.316 ns), that with a 2700 um die and more setup margin (-0.691 ns), no
-balancing against the macros' insertion delay (-0.675 ns before detailed
-routing), repair margins of 30% with hold margins of 0.1 and 0.05 ns
-(-0.198 and -0.406 ns), a hold margin of 0.1 ns alone (-0.147 ns before
-detailed routing, where it was stopped), and three other placement seeds, which gave the
-second layout's tree and paths again up to global routing, where they
-stopped on a full disk. The superpage array met on its first
-layout of the new RTL (+0.626 ns), where it had missed by 0.183 ns, and
-no cut port of any part misses. So the SRAM side is listed as a missed
-target with its best figure, and the clock known issue gives its paths.
+The SRAM side's timing miss of the earlier layouts came from its ports
+toward the L1s, the walkers and the fence unit, which were timed on the
+ideal clock behind a tree up to 2.0 ns deep and needed about 1 ns of hold
+buffers each at the fast corner. Timed against its own reference (1.72 ns
+at the slow corner), it meets with 0.561 ns to spare on its first layout
+under the new constraints (commit c68a730, +0.196 ns) and its second. The
+first left 17 capacitance violations, 14 of them read-data pins of the
+bottom row of macros, whose pins are all on their bottom edge 10 um from the
+core edge, so each row of macros now has a channel below it. The second
+leaves one read-data pin of `gen_macro[6]` at 0.18 pF against its 0.06 pF
+limit, whose first buffer the repair placed in the channel of the row below,
+1.3 mm of route away, and a read-data pin of `gen_macro[12]` just over at
+the fast corner. After these two layouts of the constraints' change the SRAM
+side is listed as a miss with that figure (known issue target clock).
 
-`make synth` reports 632,195 cells, 78,001 registers and 10,967,839 um2 for
-the full design before layout, on the RTL of commit 633ae69. Its worst slack
-is taken with ideal clocks and wires by fan-out before any buffering:
--4.443 ns, from the SRAM fill's state register
-(`u_l2tlb.u_sram.fill_state_q[0]`) through the lookup grant to the address
-pins of the 18 macros. In the SRAM side's layout, which buffers that
-fan-out, no path into a macro misses. The worst register input of each unit
-before repair is in the L2 (-2.094 ns, a channel's clash bit from the data
-TLB's array), the data TLB (-1.364 ns, a miss slot's state from its array),
-the epoch unit (-1.055 ns, its accept register from the bump select), the
-instruction TLB (-0.854 ns, a victim register from the answer stage's
-request) and the walkers (-0.779 ns, a walk-cache answer from its lookup
-register). The ownership checker, ring node, register block, AXI manager
-and log writer have positive slack. The layout estimate, which counts
-wires, the clock tree and repair, misses 12.5 ns by 0.006 ns (0.0%, within
-the 3% by which layouts differ from it), on the data TLB's offer of a new
-miss from the core's load request into an L2 channel register, one of the
-two paths with logic on both sides of a unit boundary (known issue
-l1-through-paths). It turns 367 register bits into constants, and the
-design notes' Constant registers section gives each group and its reason.
+`make synth` reports 626,113 cells, 78,212 registers and 10,935,256 um2 for
+the full design before layout, on the RTL of commit 20ac0ea, whose RTL is
+the current one. Its worst slack is taken with ideal clocks and wires by
+fan-out before any buffering: -4.128 ns, from the SRAM side's background
+wait counter (`u_l2tlb.u_sram.u_issue.wait_q[0]`) through the lookup grant
+to the address pins of the 18 macros. In the SRAM side's layout, which
+buffers that fan-out, no path into a macro misses. The layout estimate,
+which counts wires, the clock tree and repair, meets 12.5 ns with 0.06 ns
+to spare, and its latest path runs from the core's load request into an
+SRAM-side channel's entry register, one of the two paths with logic on both
+sides of a unit boundary (known issue l1-through-paths). It turns 367
+register bits into constants, and the design notes' Constant registers
+section gives each group and its reason.
 `make gate` passes on this netlist.
 
 ### CI time
@@ -300,7 +298,11 @@ design notes' Constant registers section gives each group and its reason.
 `.ci/run` prints each step's wall and CPU time (user and system). Every run
 below is on a clean clone with an empty HOME (`git clone`, then
 `env -i PATH="$PATH" HOME= CI=true bash .ci/run`) on an 8-core machine with
-nothing else running. The two-core runs were held to two cores with
+nothing else running, but the run of commit 77dd577, which shared the
+machine with a synthesis of the full design, the end of two layouts and the
+gate-level run, so its wall and CPU times are higher than an idle machine
+gives. Its formal step is longer mostly because the ownership proof now
+also checks the freshness of every answer that names no enclave. The two-core runs were held to two cores with
 `taskset -c 0,1` while the other six stayed idle. The two-core run of commit
 b8bebc0, which differs from 8f8c364 only in the README, the mutant table's
 notes and the tools notes, took 1,148 s from start to end, and the 2d4b562
@@ -309,17 +311,19 @@ one 2,182 s, install included. The all-steps lines leave the install out
 tests shared simulations, coverage took a named list of tests from one
 build, and the mutant runner took its unmutated results from `make test`.
 
-| step | 8f8c364, 8 cores: wall (s) | CPU (s) | b8bebc0, two cores: wall (s) | CPU (s) | 2d4b562, 8 cores: wall (s) | CPU (s) | 2d4b562, two cores: wall (s) | CPU (s) | 403fb19, two cores: wall (s) | CPU (s) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| lint | 10 | 30 | 14 | 27 | 17 | 54 | 22 | 44 | 29 | not kept |
-| elab | 1 | 1 | 1 | 1 | 2 | 1 | 2 | 1 | 2 | not kept |
-| test | 172 | 1,213 | 557 | 1,112 | 291 | 2,011 | 974 | 1,942 | 1,683 | 3,344 |
-| formal | 199 | 404 | 165 | 286 | 355 | 735 | 418 | 676 | 527 | not kept |
-| coverage | 212 | 916 | 362 | 694 | 384 | 1,681 | 697 | 1,338 | 3,558 | 7,043 |
-| mutants | 14 | 91 | 48 | 89 | 24 | 151 | 67 | 126 | 134 | not kept |
-| all | 608 | 2,655 | 1,147 | 2,209 | 1,073 | 4,633 | 2,180 | 4,127 | 5,933 | 11,540 |
+| step | 77dd577, 8 cores, shared: wall (s) | CPU (s) | 8f8c364, 8 cores: wall (s) | CPU (s) | b8bebc0, two cores: wall (s) | CPU (s) | 2d4b562, 8 cores: wall (s) | CPU (s) | 2d4b562, two cores: wall (s) | CPU (s) | 403fb19, two cores: wall (s) | CPU (s) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| lint | 16 | 52 | 10 | 30 | 14 | 27 | 17 | 54 | 22 | 44 | 29 | not kept |
+| elab | 2 | 2 | 1 | 1 | 1 | 1 | 2 | 1 | 2 | 1 | 2 | not kept |
+| test | 397 | 2,663 | 172 | 1,213 | 557 | 1,112 | 291 | 2,011 | 974 | 1,942 | 1,683 | 3,344 |
+| formal | 737 | 1,164 | 199 | 404 | 165 | 286 | 355 | 735 | 418 | 676 | 527 | not kept |
+| coverage | 436 | 1,779 | 212 | 916 | 362 | 694 | 384 | 1,681 | 697 | 1,338 | 3,558 | 7,043 |
+| mutants | 35 | 226 | 14 | 91 | 48 | 89 | 24 | 151 | 67 | 126 | 134 | not kept |
+| all | 1,623 | 5,886 | 608 | 2,655 | 1,147 | 2,209 | 1,073 | 4,633 | 2,180 | 4,127 | 5,933 | 11,540 |
 
-Every run passed. The runs of 8f8c364 and b8bebc0 each had 624 tests passed
+Every run passed. The run of 77dd577 had 631 tests passed and none failed,
+7 of 7 proofs, the coverage figures of the Results table and 33 mutant rows
+decided. The runs of 8f8c364 and b8bebc0 each had 624 tests passed
 and none failed, 7 of 7 proofs, the coverage figures of the Results table
 and 33 mutant rows decided. The runs of 2d4b562 had 614 tests passed.
 
