@@ -17,7 +17,7 @@ Typical use in a testbench::
     # when the response comes back
     ok, why = model.check_response(port, Request(va, Access.LOAD), Response(...))
 
-dv/model/README.rst lists the whole interface.
+The document Reference model, beside this package, lists the whole interface.
 """
 
 from .checker import Fence, Model, PortContext, Response, fence_covers
