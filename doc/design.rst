@@ -1458,10 +1458,12 @@ then left at *f* - *k* *s* there, where *k* is that latest unit's ratio of
 fast to slow arrival, and the spread of these residues over the units must
 stay within the bound. The report checks every bit of the L2's answer
 against the status and entry times, with the status bits placed by the
-packages' answer type at each unit's sizes. It pairs the two sides of every
+packages' answer type at each unit's sizes, and fails where no unit has
+the answer's output or none has its input. It pairs the two sides of every
 cut between two units through a netlist of the top with every unit as a
 black box, and those between the L2's parts, or between the walkers' pieces,
-through the map of the rest's cut ports. It lists each cut's shares in
+through the map of the rest's cut ports, and fails where a unit has no
+instance in that netlist. It lists each cut's shares in
 ``build/pnr/cuts.txt`` and fails where they do not add up as above, or where
 the earliest change that the driving side keeps is not the arrival that the
 receiving side assumes. The L1s are laid out at smaller sizes than the L2,

@@ -41,12 +41,16 @@ def read_signoff(path):
                 figures[(words[0], words[1])] = int(words[2])
             elif len(words) == 4 and words[0] == "clock_latency" and words[1] in CORNERS:
                 figures[("clock_latency", words[1])] = (float(words[2]), float(words[3]))
+            elif len(words) == 3 and words[0] == "clock_latency" and words[1] in CORNERS and words[2] == "missing":
+                pass
             elif len(words) == 2 and words[0] == "reference":
                 figures["reference"] = None if words[1] == "none" else words[1]
-            elif words[:1] == ["reference_arrival"] and len(words) in (3, 4) and words[1] in CORNERS:
+            elif words[:1] == ["reference_arrival"] and len(words) in (3, 4) and words[1] in CORNERS \
+                    and (len(words) == 4 or words[2] == "missing"):
                 figures[("reference_arrival", words[1])] = \
                     None if words[2:] == ["missing"] else (float(words[2]), float(words[3]))
-            elif words[:1] == ["port_flops"] and len(words) in (3, 8) and words[1] in CORNERS:
+            elif words[:1] == ["port_flops"] and len(words) in (3, 8) and words[1] in CORNERS \
+                    and (len(words) == 8 or words[2] == "missing"):
                 figures[("port_flops", words[1])] = \
                     None if words[2:] == ["missing"] else (int(words[2]), *map(float, words[3:]))
             elif len(words) == 2 and words[0] in COUNTS:
@@ -149,6 +153,8 @@ def read_ports(path):
                 else:
                     for bit in range(min(int(high), int(low)), max(int(high), int(low)) + 1):
                         ports[f"{name}[{bit}]"] = direction
+            elif re.match(r"^\s*(input|output|inout)\b", line):
+                raise ReportError(f"{path}: port declaration not understood: {line.strip()!r}")
             elif ports and re.match(r"^\s*(wire|sg13g2_|RM_IHPSG13|assign)", line):
                 break
     if not ports:
@@ -223,6 +229,9 @@ def cut_pairs(rest, rows, carve, problems):
                 sides[role].append((part, port))
     pairs = []
     for wire, sides in sorted(nets.items()):
+        if wire.startswith(("to_", "from_")) and wire not in rows[rest]["applied"]["delays"]:
+            problems.append(f"{rest}: {wire} has no delay in its layout's constraints")
+            continue
         if wire.startswith("to_"):
             sides["drivers"].append((rest, wire))
         elif wire.startswith("from_"):
@@ -337,8 +346,10 @@ def split_map(rows, rest, carve):
     return sides
 
 
-def check_unit_cuts(wiring, rows, split_units, skew_bound, listing):
-    """Shares of every cut between two units, paired through the top's wiring with the units as boxes."""
+def check_unit_cuts(wiring, rows, split_units, expected, skew_bound, listing):
+    """Shares of every cut between two units, paired through the top's wiring with the units as boxes.
+
+    expected names the units and split units that the top's wiring must instantiate."""
     problems = []
     if not wiring.is_file():
         return [f"{wiring} is missing, so the cuts between units are not checked"]
@@ -348,11 +359,13 @@ def check_unit_cuts(wiring, rows, split_units, skew_bound, listing):
     nets = {}
     unplaced = set()
     homeless = {}
+    placed = set()
     for statement in module.statements:
         instance = carve.parse_instance(statement)
         if not instance:
             continue
         cell, _, pins, _ = instance
+        placed.add(cell)
         for pin, expression in pins.items():
             if pin in KEPT_CLOCKS:
                 continue
@@ -426,6 +439,10 @@ def check_unit_cuts(wiring, rows, split_units, skew_bound, listing):
         problems.append(f"{cell} {pin}: {count} bits on no port of a laid-out unit or part")
     for cell in sorted(unplaced):
         problems.append(f"{cell} has no layout result, so its cuts with other units are not checked")
+    for cell in sorted(set(expected) - placed):
+        problems.append(f"{cell} has no instance in {wiring}, so its cuts with other units are not checked")
+    if not groups:
+        problems.append(f"{wiring}: no cut between two laid-out units found")
     return problems
 
 
@@ -552,14 +569,17 @@ def answer_layout(packages, defines):
     raise ReportError(f"{package}: no status field in l2_lookup_resp_t")
 
 
-def check_answer(unit, figures, package, defines, times, skew_bound):
-    """The two status bits of each lane of the lookup answer at the status time, every other bit at the entry's."""
+def check_answer(unit, figures, package, defines, times, skew_bound, sides):
+    """The two status bits of each lane of the lookup answer at the status time, every other bit at the entry's.
+
+    Adds each direction of the answer port that the unit has to sides."""
     problems = []
     applied = figures["applied"]
     for direction, name in (("output", "l2_tlb_lookup_resp_o"), ("input", "l2_tlb_lookup_resp_i")):
         width = sum(1 for port in figures["ports"] if port.startswith(name + "["))
         if width == 0:
             continue
+        sides.add(direction)
         lanes, above, status_bits = answer_layout(package, defines)
         if width % lanes:
             problems.append(f"{unit}: {name} has {width} bits, not a whole number of {lanes} lanes")
@@ -662,6 +682,7 @@ def main():
 
     # Port delays and references of every unit
     listing = []
+    answer_sides = set()
     print("port delays of each unit, counted from its reference register, and where that lies")
     for unit, figures in rows.items():
         problems += check_ports(unit, figures, listing)
@@ -670,9 +691,12 @@ def main():
         if times is not None:
             defines = {args.reduced_define} if unit in args.reduced else set()
             try:
-                problems += check_answer(unit, figures, args.package, defines, times, skew_bound)
+                problems += check_answer(unit, figures, args.package, defines, times, skew_bound, answer_sides)
             except ReportError as error:
                 problems.append(str(error))
+    if times is not None:
+        for direction in sorted({"input", "output"} - answer_sides):
+            problems.append(f"no laid-out unit has the L2 answer's {direction}, so its status bits are not checked")
     (args.dir / "ports.txt").write_text("\n".join(listing) + "\n")
     print(f"every port's delays and reference are listed in {args.dir / 'ports.txt'}")
     if skew_bound is not None:
@@ -682,12 +706,16 @@ def main():
     if skew_bound is not None:
         listing = []
         split_units = {}
+        parts = set(args.cut_rest)
         for rest in args.cut_rest:
             carve_path = args.dir / rest / "synth" / "carve.json"
             if carve_path.is_file():
                 carve = json.loads(carve_path.read_text())
                 split_units[carve["module"]] = split_map(rows, rest, carve)
-        problems += check_unit_cuts(args.wiring, rows, split_units, skew_bound, listing)
+                parts |= {instance["cell"] for instance in carve["instances"]}
+        # Every unit but a part or piece of another, laid out or not, is a box of the top.
+        expected = (set(args.units) - parts) | set(split_units)
+        problems += check_unit_cuts(args.wiring, rows, split_units, expected, skew_bound, listing)
         for rest in args.cut_rest:
             carve_path = args.dir / rest / "synth" / "carve.json"
             if rest not in rows or not carve_path.is_file():
