@@ -4308,6 +4308,7 @@ async def same_page_order_after_restart(dut):
     require(env, dropped, f"no fence placement dropped the walk result from both loads "
                           f"(fences {fences} from the answer)")
     require(env, not problems, "; ".join(problems))
+    await env.finish()
 
 
 # Entries given out without a bump
