@@ -1241,7 +1241,17 @@ slots and four reads in use. A free entry taken from the cache, or reached
 through a descriptor from the cache, is answered by cycle 13. A check merged
 onto a read that began before it is answered a cycle later at the earliest,
 past the depth, so the proof does not reach that case, and only the ownership
-checker's assertion covers it, in the benches. A check sent again reads only
+checker's assertion covers it, in the benches. With the go-back for an older
+descriptor read taken out, the first stale free answer comes in cycle 14. The
+cover run (``make formal-pgo_own_cover``, 15 cycles) reaches a free answer to a
+check that started after a table read in cycle 13, but a free answer from a
+word of page entries first in cycle 14, so the proof checks such answers only
+from a design that skips a read (with the descriptor's freshness ignored, it
+fails in cycle 13). Its memory also puts a descriptor's read number into the
+address of the word it points to, so a check whose descriptor was read after
+its start never meets an older read or a cached copy of its word, at any
+depth, and the go-back for that case is checked only in the benches. A check
+sent again reads only
 after the bump that discarded it, and no bump can come while it runs. The
 cache cannot fill its 64 lines in 14 cycles, but an eviction only drops data
 and a flush clears every line. This is an argument and not a proof, and the

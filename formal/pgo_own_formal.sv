@@ -13,8 +13,11 @@
 // descriptor passes its number on in unused bits of its array's address, a free entry in a word
 // returns its own read's number as owner and its descriptor's as key, and a free uniform entry
 // its descriptor's number as owner. So a free answer shows whether its reads followed the
-// check's start. Invalid and reserved descriptors are left out, because the design treats
-// them exactly as a uniform descriptor with a free entry.
+// check's start. Invalid and reserved descriptors are left out, because the design decides
+// whether to read them again exactly as for a uniform descriptor with a free entry (a
+// reserved one then answers with an error, which the freshness check leaves out). A word's
+// address carries its descriptor's number, so a check whose descriptor was read after its
+// start never meets an older read or cached copy of its word.
 
 module pgo_own_formal
   import pgo_pkg::*;
@@ -314,6 +317,22 @@ module pgo_own_formal
           own_ptw_resp_o.entry.key, check_start_q[own_ptw_resp_o.tag]
       )));
     end
+  end
+
+  // Witnesses for the freshness check, which pgo_own_cover.sby reaches (a proof in bmc mode
+  // drops covers). A free answer to a check that started after a table read is the case
+  // that the check guards, and a free answer from a word the only one that tests the key.
+  logic answer_started_late;
+  logic slot_went_back;
+
+  assign answer_started_late = check_start_q[own_ptw_resp_o.tag] != '0;
+  assign slot_went_back = u_dut.slot_back != '0;
+
+  always_comb begin
+    free_answer_seen : cover (answer_free);
+    free_word_answer_seen : cover (answer_free && answer_word);
+    free_answer_started_late_seen : cover (answer_free && answer_started_late);
+    slot_went_back_seen : cover (rst_ni && slot_went_back);
   end
 
   // Every answer closes an open check
