@@ -6,7 +6,8 @@ from model import (FREE, Access, CsrSelect, FaultKind, FenceKind, GMode, OwnStat
                    RegionKind, S1Mode, make_pte, own_lookup, owned_by, translate)
 from model import Request as ModelRequest
 from model.constants import L2Status
-from model.packing import L2_LOOKUP_RESP, L2_SLOT, WALK_RESP, unpack, width
+from model.packing import (L2_LOOKUP_RESP, L2_REQ, L2_SLOT, L2_WALK_RESP, WALK_RESP, unpack,
+                           width)
 
 import tb_regs as regs
 from tb_bench import AXI_DECERR, AXI_SLVERR, as_int
@@ -4309,6 +4310,363 @@ async def same_page_order_after_restart(dut):
                           f"(fences {fences} from the answer)")
     require(env, not problems, "; ".join(problems))
     await env.finish()
+
+
+# Same-page order under random traffic
+# The data TLB's slots show their page only in their offers to the L2, so the routes of a
+# pair are read from the L2's side of the L2 to L1 interface and put to the page that each
+# slot offered last.
+ROUTE_WATCHED = ("tlb_l2_req_valid", "tlb_l2_req", "l2_tlb_req_ready", "l2_tlb_lookup_valid",
+                 "l2_tlb_lookup_resp", "l2_tlb_wake_valid", "l2_tlb_wake", "l2_tlb_walk_valid",
+                 "l2_tlb_walk_resp")
+DTLB_CHANNELS = (1, 2)
+DTLB_SLOTS = 8
+ROUTES = ("failed_hit", "force_walk", "refused_woken", "stale_lookup", "stale_walk",
+          "held_drop")
+# A slot whose L2 hit fails its check offers again with the force-walk flag within this
+# many cycles of the hit
+FAILED_HIT_WINDOW = 4
+ORDER_SHARER = 12
+ORDER_BURSTS = 24
+ORDER_WARM_PAGES = 56
+# At most this many bumps of one enclave at one node, so that no bump can park at epoch 128
+ORDER_BUMP_LIMIT = 110
+
+
+class SlotRoutes:
+    """Offers, lookup answers, wake-ups and walk results of the data TLB's slots, by page."""
+
+    def __init__(self, env, node, pages):
+        self.env = env
+        mmu = env.dut.g_node[node].u_mmu
+        missing = [name for name in ROUTE_WATCHED if not hasattr(mmu, name)]
+        if missing:
+            env.bench.fail(f"node {node}: the L2 to L1 signals {missing} are not found inside pgo_top")
+        self.handles = {name: getattr(mmu, name) for name in ROUTE_WATCHED}
+        self.slot_page = {}
+        self.events = {page: [] for page in pages}
+        self.last_hit = {}
+        self.failed_hit_hooks = []
+        env.bench.sample_hooks.append(self.sample)
+
+    def read(self, name):
+        value = as_int(self.handles[name].value)
+        if value is None:
+            self.env.bench.fail(f"unknown bits on {name}")
+        return value
+
+    def note(self, cycle, slot, kind):
+        page = self.slot_page.get(slot)
+        if page not in self.events:
+            return
+        self.events[page].append((cycle, kind, slot))
+        if kind == "hit":
+            self.last_hit[page] = cycle
+        elif kind == "force" and cycle - self.last_hit.get(page, -100) <= FAILED_HIT_WINDOW:
+            for hook in self.failed_hit_hooks:
+                hook(cycle, page)
+
+    def sample(self, cycle):
+        offers = self.read("tlb_l2_req_valid")
+        if any(offers >> channel & 1 for channel in DTLB_CHANNELS):
+            ready = self.read("l2_tlb_req_ready")
+            word = self.read("tlb_l2_req")
+            for channel in DTLB_CHANNELS:
+                if not offers >> channel & 1:
+                    continue
+                offer = unpack(L2_REQ, word >> (channel * width(L2_REQ)))
+                self.slot_page[offer["slot"]] = offer["vpn"]
+                if ready >> channel & 1:
+                    self.note(cycle, offer["slot"], "force" if offer["force_walk"] else "offer")
+        lookups = self.read("l2_tlb_lookup_valid")
+        if lookups:
+            word = self.read("l2_tlb_lookup_resp")
+            for lane in range(L2_LANES):
+                if lookups >> lane & 1:
+                    resp = unpack(L2_LOOKUP_RESP, word >> (lane * width(L2_LOOKUP_RESP)))
+                    if resp["dtlb"]:
+                        self.note(cycle, resp["slot"], L2Status(resp["status"]).name.lower())
+        if self.read("l2_tlb_wake_valid"):
+            wake = unpack(L2_SLOT, self.read("l2_tlb_wake"))
+            if wake["dtlb"]:
+                self.note(cycle, wake["slot"], "wake")
+        if self.read("l2_tlb_walk_valid"):
+            slots = unpack(L2_WALK_RESP, self.read("l2_tlb_walk_resp"))["dtlb_slots"]
+            for slot in range(DTLB_SLOTS):
+                if slots >> slot & 1:
+                    self.note(cycle, slot, "deliver")
+
+
+class OrderNode:
+    """One instance's context, pages and events in the same-page stress test."""
+
+    def __init__(self, env, node, bursts):
+        self.env = env
+        self.node = node
+        self.enclave = 5 + node
+        self.host = env.space(self.enclave, S1Mode.SV39, GMode.BARE, asid=40 + node)
+        self.guest = env.space(self.enclave, S1Mode.SV39, GMode.SV39X4, asid=50 + node,
+                               vmid=10 + node, virt=True)
+        base = 0x4000_0000 + node * 0x100_0000
+
+        # Targets whose checks pass for some requests and fail for others
+        self.targets = []
+        host_pages = [("rw", True, self.enclave, OwnState.PRIVATE, {}),
+                      ("r", False, self.enclave, OwnState.PRIVATE, {}),
+                      ("rwx", False, ORDER_SHARER, OwnState.SHARED_READ, {})]
+        guest_pages = [("x", True, self.enclave, OwnState.PRIVATE, {}),
+                       ("rx", False, self.enclave, OwnState.PRIVATE, {}),
+                       ("rw", False, self.enclave, OwnState.PRIVATE, {"g_perms": "r"})]
+        for virt, space, pages, offset in ((False, self.host, host_pages, 0),
+                                           (True, self.guest, guest_pages, 0x10_0000)):
+            for index, (perms, user, owner, state, extra) in enumerate(pages):
+                va = base + offset + index * KB4
+                pa = env.data()
+                env.own_page(pa, KB4, owner, state=state, uniform=False)
+                space.map(va, pa, PageSize.SIZE_4K, perms, user=user, **extra)
+                self.targets.append((va, virt))
+
+        # Pages that stay in the L2 and push the targets out of the data TLB
+        block = env.data(PageSize.SIZE_2M)
+        env.own_page(block, MB2, ORDER_SHARER, state=OwnState.SHARED_WRITE)
+        self.warm = []
+        for index in range(ORDER_WARM_PAGES):
+            va = base + 0x20_0000 + index * KB4
+            self.host.map(va, block + index * KB4, PageSize.SIZE_4K, "rw")
+            self.warm.append(va)
+
+        # Fresh pages for the walks that fill the miss queue, each with its own ownership word
+        self.cold = []
+        for index in range(8 * bursts):
+            pa = env.data()
+            for _ in range(3):
+                env.data()
+            env.own_page(pa, KB4, self.enclave, uniform=False)
+            va = base + 0x40_0000 + index * KB4
+            self.host.map(va, pa, PageSize.SIZE_4K, "rwx")
+            self.cold.append(va)
+        self.cold.reverse()
+
+        self.bumps = []
+        self.fences = []
+        self.bump_counts = {}
+        self.reactions = []
+        self.routes = None
+
+    def covers(self, fence, va, virt):
+        kind = fence["fence"].kind
+        address = fence["fence"].addr
+        if (kind == FenceKind.SFENCE_VMA) == virt:
+            return False
+        return address is None or address >> 12 == va >> 12
+
+    async def event(self, cycle, kind, page):
+        env = self.env
+        await env.bench.until(cycle)
+        if kind in ("bump", "host", "sharer"):
+            enclave = {"bump": self.enclave, "host": 0, "sharer": ORDER_SHARER}[kind]
+            count = self.bump_counts.get(enclave, 0)
+            if count >= ORDER_BUMP_LIMIT:
+                return
+            self.bump_counts[enclave] = count + 1
+            write = await env.epoch_bump(self.node, enclave)
+            self.bumps.append((write["cycle"], enclave))
+            return
+        address = None if page is None else page[0]
+        if kind == "sfence":
+            fence = env.fence(self.node, FenceKind.SFENCE_VMA, addr=address)
+        elif kind == "vvma":
+            fence = env.fence(self.node, FenceKind.HFENCE_VVMA, addr=address, vmid=self.guest.vmid)
+        else:
+            fence = env.fence(self.node, FenceKind.HFENCE_GVMA, vmid=self.guest.vmid)
+        self.fences.append(fence)
+        await env.bench.wait_event(fence["done"], 4000, f"node {self.node} fence in the stress test")
+
+    async def run(self, bursts):
+        env = self.env
+        bench = env.bench
+        rng = env.random
+        core = bench.cores[self.node]
+        kinds = (["bump"] * 30 + ["host"] * 12 + ["sharer"] * 8 + ["sfence"] * 20
+                 + ["vvma"] * 20 + ["gvma"] * 10)
+        for _ in range(bursts):
+            # Targets out of the data TLB but still in the L2
+            if rng.random() < 0.85:
+                pushed = [core.request(rng.choice((LOAD, STORE)), va + 8 * rng.randrange(512))
+                          for va in rng.sample(self.warm, 48)]
+                await answered_all(env, pushed, 6000)
+
+            # Misses of other pages that fill the miss queue, then the targets behind them
+            start = bench.cycle + 2
+            requests = [core.fetch(self.cold.pop() + 0x40, at_cycle=start) for _ in range(4)]
+            for _ in range(rng.randint(1, 4)):
+                requests.append(core.request(rng.choice((LOAD, STORE)), self.cold.pop() + 0x80,
+                                             at_cycle=start))
+            pages = rng.sample(self.targets, rng.choice((1, 1, 2)))
+            issue = start + rng.randrange(0, 40)
+            first_target = issue
+            for _ in range(rng.randint(5, 12)):
+                va, virt = rng.choice(pages)
+                issue += rng.choice((0, 1, 1, 2, 3, 6))
+                port = LOAD if rng.random() < 0.7 else STORE
+                access = Access.AMO if port == STORE and rng.random() < 0.25 else None
+                hlvx = int(port == LOAD and virt and rng.random() < 0.4)
+                requests.append(core.request(port, va + 8 * rng.randrange(512), virt=int(virt),
+                                             priv=int(rng.choice((Priv.U, Priv.S))),
+                                             access=access, hlvx=hlvx, at_cycle=issue))
+
+            # Bumps and fences at random points while they wait, half of them among the
+            # targets' first lookups
+            events = []
+            for _ in range(rng.choice((0, 1, 2, 2, 3))):
+                kind = rng.choice(kinds)
+                covered = [page for page in pages if page[1] == (kind == "vvma")]
+                page = None
+                if kind in ("sfence", "vvma") and covered and rng.random() < 0.7:
+                    page = rng.choice(covered)
+                if rng.random() < 0.5:
+                    cycle = first_target + rng.randrange(0, 40)
+                else:
+                    cycle = start + rng.randrange(0, 600)
+                events.append(cocotb.start_soon(self.event(cycle, kind, page)))
+            await answered_all(env, requests, 8000)
+            for task in events:
+                await task
+            while self.reactions:
+                await self.reactions.pop()
+
+    def failed_hit(self, cycle, page):
+        """Bump now and then while a failed L2 hit walks, when a younger request may hold."""
+        if self.env.random.random() < 0.8:
+            kind = self.env.random.choice(("bump", "host", "host", "sharer"))
+            later = cycle + self.env.random.randrange(2, 60)
+            self.reactions.append(cocotb.start_soon(self.event(later, kind, None)))
+
+    def pair_routes(self, older, younger):
+        """Routes that the pair's page took while the pair waited."""
+        page = older.vaddr >> 12
+        virt = bool(older.virt)
+        first, last = older.accept_cycle, younger.resp_cycle
+        events = [event for event in self.routes.events[page] if first <= event[0] <= last]
+        found = set()
+        hit = None
+        refused = set()
+        for cycle, kind, slot in events:
+            if kind == "hit":
+                hit = cycle
+            elif kind == "force":
+                found.add("force_walk")
+                if hit is not None and cycle - hit <= FAILED_HIT_WINDOW:
+                    found.add("failed_hit")
+            elif kind == "refused":
+                refused.add(slot)
+            elif kind == "wake" and slot in refused:
+                found.add("refused_woken")
+            elif kind == "stale":
+                found.add("stale_lookup")
+
+        # A walk of the page running across a bump of the requester or a covering fence
+        covering = [(cycle, cycle) for cycle, enclave in self.bumps if enclave == self.enclave]
+        covering += [(fence["accept_cycle"], fence["done_cycle"]) for fence in self.fences
+                     if fence["done_cycle"] is not None and self.covers(fence, older.vaddr, virt)]
+        for cycle, kind, slot in events:
+            if kind != "queued":
+                continue
+            delivered = next((other for other, what, where in events
+                              if other > cycle and what == "deliver" and where == slot), last + 1)
+            if any(cycle < begin and end < delivered for begin, end in covering):
+                found.add("stale_walk")
+
+        # An answer that the younger request can hold, because the page went on to a walk
+        # for the older one, and a bump before either of them is answered
+        for cycle, kind, _ in events:
+            if kind not in ("hit", "deliver") or not younger.accept_cycle < cycle:
+                continue
+            if cycle + 1 >= older.resp_cycle:
+                continue
+            walked = any(other > cycle and what == "force" for other, what, _ in events)
+            if walked and any(cycle < bump < older.resp_cycle for bump, _ in self.bumps):
+                found.add("held_drop")
+        return found
+
+
+async def same_page_stress(dut, seed, bursts=ORDER_BURSTS, minimum=None):
+    """Bursts of same-page misses on every instance, behind a busy miss queue and slow memory.
+
+    The environment's scoreboard checks every answer against the model and the order of each
+    page's answers as they come. The test only counts the routes that its pairs took.
+    """
+    env = await begin(dut, seed, watchdog=100000)
+    bench = env.bench
+    settings = [{"latency": 60, "jitter": 90, "stall": 0.1}, {"latency": 40, "jitter": 120},
+                {"latency": 80, "jitter": 60, "stall": 0.2}, {"latency": 50, "jitter": 100}]
+    nodes = [OrderNode(env, node, bursts) for node in range(NODES)]
+    await env.flush_ownership()
+    for plan in nodes:
+        await env.select(plan.node, plan.guest)
+        await env.select(plan.node, plan.host)
+    for plan in nodes:
+        pushed = [bench.cores[plan.node].load(va) for va in plan.warm]
+        await answered_all(env, pushed, 6000)
+    for plan, setting in zip(nodes, settings):
+        read = bench.reads[plan.node]
+        read.latency = setting["latency"]
+        read.jitter = setting["jitter"]
+        read.stall = setting.get("stall", 0.0)
+        plan.routes = SlotRoutes(env, plan.node, [va >> 12 for va, _ in plan.targets])
+        plan.routes.failed_hit_hooks.append(plan.failed_hit)
+
+    # Each miss of a target is paired with the youngest older request of its group still waiting
+    candidates = []
+    targets = {(plan.node, va >> 12) for plan in nodes for va, _ in plan.targets}
+
+    def accepted(request):
+        if request.port == FETCH or (request.node, request.vaddr >> 12) not in targets:
+            return
+        group = env.order.waiting.get(request.order_key, [])
+        if len(group) > 1:
+            candidates.append((list(group[:-1]), request))
+
+    bench.accept_hooks.append(accepted)
+    tasks = [cocotb.start_soon(plan.run(bursts)) for plan in nodes]
+    for task in tasks:
+        await task
+    bench.accept_hooks.remove(accepted)
+    for plan in nodes:
+        bench.sample_hooks.remove(plan.routes.sample)
+
+    counts = dict.fromkeys(ROUTES, 0)
+    pairs = 0
+    split = 0
+    for older_list, younger in candidates:
+        if younger.latency <= 1:
+            continue
+        older = next((request for request in reversed(older_list) if request.latency > 1), None)
+        if older is None:
+            continue
+        pairs += 1
+        split += older.fault != younger.fault
+        for route in nodes[younger.node].pair_routes(older, younger):
+            counts[route] += 1
+    bumps = sum(len(plan.bumps) for plan in nodes)
+    fences = sum(len(plan.fences) for plan in nodes)
+    summary = " ".join(f"{route}={count}" for route, count in counts.items())
+    print(f"ORDER same_page_stress_{seed} pairs={pairs} split={split} {summary} bumps={bumps} "
+          f"fences={fences} translations={env.translations} faults={env.faults} "
+          f"cycles={bench.cycle}", flush=True)
+    minimum = minimum or {}
+    short = {route: count for route, count in counts.items() if count < minimum.get(route, 1)}
+    require(env, pairs >= minimum.get("pairs", 1) and not short,
+            f"the stress test met too few same-page pairs: {pairs} in all, {summary}, "
+            f"expected at least {minimum}")
+    await env.finish(limit=8000)
+
+
+@cocotb.test()
+async def same_page_order_stress(dut):
+    await same_page_stress(dut, 164, minimum={
+        "pairs": 250, "failed_hit": 10, "force_walk": 90, "refused_woken": 25,
+        "stale_lookup": 4, "stale_walk": 40, "held_drop": 3})
 
 
 # Entries given out without a bump
