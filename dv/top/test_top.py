@@ -3599,28 +3599,36 @@ SRAM_FIRST_VISIBLE = 2
 SUPER_WRITE_AFTER_COMPLETION = 4
 
 
-class L2Watch:
+class NodeSignals:
+    """Handles on named signals inside one instance, read as integers every cycle."""
+
+    def __init__(self, env, node, names, group, label):
+        self.env = env
+        mmu = env.dut.g_node[node].u_mmu
+        missing = [name for name in names if not hasattr(mmu, name)]
+        if missing:
+            env.bench.fail(f"node {node}: {group} {missing} are not found inside pgo_top")
+        self.handles = {name: getattr(mmu, name) for name in names}
+        self.label = label
+
+    def read(self, name):
+        value = as_int(self.handles[name].value)
+        if value is None:
+            self.env.bench.fail(f"unknown bits on {self.label}{name}")
+        return value
+
+
+class L2Watch(NodeSignals):
     """Lookups, answers, clears and walk completions at one instance's L2 ports, by cycle."""
 
     def __init__(self, env, node):
-        self.env = env
-        mmu = env.dut.g_node[node].u_mmu
-        missing = [name for name in L2_WATCHED if not hasattr(mmu, name)]
-        if missing:
-            env.bench.fail(f"node {node}: the L2 ports {missing} are not found inside pgo_top")
-        self.handles = {name: getattr(mmu, name) for name in L2_WATCHED}
+        super().__init__(env, node, L2_WATCHED, "the L2 ports", "the L2 port ")
         self.compares = []
         self.answers = []
         self.bumps = []
         self.invals = []
         self.completions = []
         env.bench.sample_hooks.append(self.sample)
-
-    def read(self, name):
-        value = as_int(self.handles[name].value)
-        if value is None:
-            self.env.bench.fail(f"unknown bits on the L2 port {name}")
-        return value
 
     def sample(self, cycle):
         compare_valid = self.read("l2_tlb_compare_valid")
@@ -4333,27 +4341,16 @@ ORDER_WARM_PAGES = 56
 ORDER_BUMP_LIMIT = 110
 
 
-class SlotRoutes:
+class SlotRoutes(NodeSignals):
     """Offers, lookup answers, wake-ups and walk results of the data TLB's slots, by page."""
 
     def __init__(self, env, node, pages):
-        self.env = env
-        mmu = env.dut.g_node[node].u_mmu
-        missing = [name for name in ROUTE_WATCHED if not hasattr(mmu, name)]
-        if missing:
-            env.bench.fail(f"node {node}: the L2 to L1 signals {missing} are not found inside pgo_top")
-        self.handles = {name: getattr(mmu, name) for name in ROUTE_WATCHED}
+        super().__init__(env, node, ROUTE_WATCHED, "the L2 to L1 signals", "")
         self.slot_page = {}
         self.events = {page: [] for page in pages}
         self.last_hit = {}
         self.failed_hit_hooks = []
         env.bench.sample_hooks.append(self.sample)
-
-    def read(self, name):
-        value = as_int(self.handles[name].value)
-        if value is None:
-            self.env.bench.fail(f"unknown bits on {name}")
-        return value
 
     def note(self, cycle, slot, kind):
         page = self.slot_page.get(slot)
