@@ -55,12 +55,18 @@ foreach name $macro_names {
 # nets out past the macros' inner edge (1,643 nets over 1,245 tracks). We
 # keep cells out of the outer 60% of every channel, so that what is placed
 # there sits at the channel's mouth.
+# A strip of about three cell rows right below each macro stays open. Its
+# read-data pins in the outer part of the channel otherwise had no site for
+# their first buffer near them: the repair's buffer for one of them went to
+# another channel, 1.3 mm of route away, and the pin drove 0.18 pF against
+# its 0.06 pF limit.
 set blocked_width [expr { 0.6 * $macro_width + $edge_gap }]
 set halo 2.0
+set pin_strip 12.0
 for {set column 0} {$column < 2} {incr column} {
   for {set row 0} {$row < $rows} {incr row} {
     set bottom [expr { $core_bottom + $row * $row_pitch + $halo }]
-    set top [expr { $core_bottom + $channel + $row * $row_pitch - $halo }]
+    set top [expr { $core_bottom + $channel + $row * $row_pitch - $halo - $pin_strip }]
     if { $column == 0 } {
       set left $core_left
       set right [expr { $core_left + $blocked_width }]
