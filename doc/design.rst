@@ -1445,10 +1445,14 @@ like every port of the L2 toward another unit.
 
 The L2's answer is the one port whose bits have two times. Each lane holds
 an L1 slot (the TLB bit and the slot number), the two status bits and the
-entry, from the top down, and only the status bits take 5.5 ns. The slot
-is one bit narrower at the layout sizes, where the data TLB has 4 miss
-slots, so the constraints find the status bits from the lane count and the
-width of a port that carries one slot a lane (the compare port in an L1).
+entry, from the top down, and only the status bits take 5.5 ns. The
+constraints find the status bits from the lane count and the width of a
+port that carries one slot a lane (the compare port in an L1). The ports
+between the L1s and the L2 carry the full slot space at every size, so the
+slot field is as wide at the layout sizes as at full size: the data TLB
+then has 4 miss slots and uses slot numbers 0 to 3 of the 8 that its ports
+can name, and the upper bits of the walk result's and the announcement's
+data-TLB masks come into its layout unused.
 
 ``make pnr-report`` checks these rules on the layouts. It reads each unit's
 ports from its routed netlist and the delays that the timer held at

@@ -27,7 +27,7 @@ module pgo_l2_missq_formal
 );
 
   localparam int unsigned ITLB_SLOT_W = $clog2(ITLB_SLOTS);
-  localparam int unsigned DTLB_SLOT_W = $clog2(DTLB_SLOTS);
+  localparam int unsigned DTLB_SLOT_W = $clog2(PORT_DTLB_SLOTS);
   localparam int unsigned LIST_W = $clog2(L1_SLOTS + 1);
 
   // Requests of one context and four pages, built here so that the constant fields are
@@ -118,13 +118,13 @@ module pgo_l2_missq_formal
   end
 
   logic [      ITLB_SLOTS-1:0]             itlb_open_q;
-  logic [      DTLB_SLOTS-1:0]             dtlb_open_q;
+  logic [ PORT_DTLB_SLOTS-1:0]             dtlb_open_q;
   logic [      ITLB_SLOTS-1:0]             itlb_refused_q;
   logic [      ITLB_SLOTS-1:0]             itlb_due;
-  logic [      DTLB_SLOTS-1:0]             dtlb_due;
-  logic [      DTLB_SLOTS-1:0]             dtlb_refused_q;
+  logic [ PORT_DTLB_SLOTS-1:0]             dtlb_due;
+  logic [ PORT_DTLB_SLOTS-1:0]             dtlb_refused_q;
   logic [      ITLB_SLOTS-1:0][PAGE_W-1:0] itlb_page_q;
-  logic [      DTLB_SLOTS-1:0][PAGE_W-1:0] dtlb_page_q;
+  logic [ PORT_DTLB_SLOTS-1:0][PAGE_W-1:0] dtlb_page_q;
 
   // Walks handed out and not completed, with their pages
   logic                                    walk_take;
@@ -134,7 +134,7 @@ module pgo_l2_missq_formal
   logic [          PAGE_W-1:0]             forward_page_q;
   logic                                    deliver_pending_q;
   logic [      ITLB_SLOTS-1:0]             itlb_due_q;
-  logic [      DTLB_SLOTS-1:0]             dtlb_due_q;
+  logic [ PORT_DTLB_SLOTS-1:0]             dtlb_due_q;
 
   assign walk_take = l2_ptw_walk_valid_o && ptw_l2_walk_ready_i;
 
@@ -203,7 +203,7 @@ module pgo_l2_missq_formal
     if (rst_ni) begin
       for (int lane = 0; lane < L2_LANES; lane++) begin
         assume (miss_req_i[lane].dtlb || (miss_req_i[lane].slot < L1_SLOT_W'(ITLB_SLOTS)));
-        assume (miss_req_i[lane].slot < L1_SLOT_W'(DTLB_SLOTS));
+        assume (miss_req_i[lane].slot < L1_SLOT_W'(PORT_DTLB_SLOTS));
         assume (!(miss_valid_i[lane] && lookup_other_i[lane]));
         if (lookup_valid_i[lane]) begin
           if (miss_req_i[lane].dtlb) begin
@@ -234,7 +234,7 @@ module pgo_l2_missq_formal
     for (int slot = 0; slot < ITLB_SLOTS; slot++) begin
       itlb_due[slot] = itlb_open_q[slot] && (itlb_page_q[slot] == forward_page_q);
     end
-    for (int slot = 0; slot < DTLB_SLOTS; slot++) begin
+    for (int slot = 0; slot < PORT_DTLB_SLOTS; slot++) begin
       dtlb_due[slot] = dtlb_open_q[slot] && (dtlb_page_q[slot] == forward_page_q);
     end
   end
@@ -262,7 +262,7 @@ module pgo_l2_missq_formal
   // Refused slots and the queue's list agree: each listed slot is refused and listed once,
   // and each refused slot is listed or is woken in this cycle
   logic [ITLB_SLOTS-1:0] itlb_listed;
-  logic [DTLB_SLOTS-1:0] dtlb_listed;
+  logic [PORT_DTLB_SLOTS-1:0] dtlb_listed;
 
   always_comb begin
     itlb_listed = '0;
@@ -293,7 +293,7 @@ module pgo_l2_missq_formal
       if (u_dut.l2_tlb_wake_valid_o) begin
         woken_in_range :
         assert (u_dut.l2_tlb_wake_o.slot
-                < (u_dut.l2_tlb_wake_o.dtlb ? L1_SLOT_W'(DTLB_SLOTS) : L1_SLOT_W'(ITLB_SLOTS)));
+                < (u_dut.l2_tlb_wake_o.dtlb ? L1_SLOT_W'(PORT_DTLB_SLOTS) : L1_SLOT_W'(ITLB_SLOTS)));
       end
     end
   end
@@ -315,7 +315,7 @@ module pgo_l2_missq_formal
       if (rst_ni && (LIST_W'(position) < u_dut.list_count_q)) begin
         listed_in_range :
         assert (u_dut.list_q[position].slot
-                < (u_dut.list_q[position].dtlb ? L1_SLOT_W'(DTLB_SLOTS) : L1_SLOT_W'(ITLB_SLOTS)));
+                < (u_dut.list_q[position].dtlb ? L1_SLOT_W'(PORT_DTLB_SLOTS) : L1_SLOT_W'(ITLB_SLOTS)));
       end
     end
   end
@@ -386,7 +386,7 @@ module pgo_l2_missq_formal
       end
     end
 
-    for (genvar slot = 0; slot < DTLB_SLOTS; slot++) begin : g_dtlb
+    for (genvar slot = 0; slot < PORT_DTLB_SLOTS; slot++) begin : g_dtlb
       always_comb begin
         if (rst_ni && live[index] && u_dut.entry_q[index].dtlb_slots[slot]) begin
           dtlb_member_open :
@@ -397,7 +397,7 @@ module pgo_l2_missq_formal
   end
 
   logic [ITLB_SLOTS-1:0] itlb_held;
-  logic [DTLB_SLOTS-1:0] dtlb_held;
+  logic [PORT_DTLB_SLOTS-1:0] dtlb_held;
 
   always_comb begin
     itlb_held = '0;

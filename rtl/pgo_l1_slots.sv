@@ -178,11 +178,17 @@ module pgo_l1_slots
   logic [SLOTS-1:0] compare_mask;
   logic [SLOTS-1:0] wake_mask;
 
+  // A data TLB with fewer slots than the ports carry uses the lowest of them.
   if (IS_DTLB) begin : g_dtlb_mask
     logic unused_itlb_slots;
-    assign walk_mask         = l2_walk_resp_i.dtlb_slots;
-    assign announce_mask     = l2_announce_valid_i ? l2_announce_i.dtlb_slots : '0;
+    assign walk_mask         = l2_walk_resp_i.dtlb_slots[SLOTS-1:0];
+    assign announce_mask     = l2_announce_valid_i ? l2_announce_i.dtlb_slots[SLOTS-1:0] : '0;
     assign unused_itlb_slots = ^{l2_walk_resp_i.itlb_slots, l2_announce_i.itlb_slots};
+    if (SLOTS < PORT_DTLB_SLOTS) begin : g_upper
+      logic unused_upper_slots;
+      assign unused_upper_slots = ^{l2_walk_resp_i.dtlb_slots[PORT_DTLB_SLOTS-1:SLOTS],
+                                    l2_announce_i.dtlb_slots[PORT_DTLB_SLOTS-1:SLOTS]};
+    end
   end else begin : g_itlb_mask
     logic unused_dtlb_slots;
     assign walk_mask         = l2_walk_resp_i.itlb_slots;

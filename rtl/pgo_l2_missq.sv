@@ -39,7 +39,7 @@ module pgo_l2_missq
 );
 
   localparam int unsigned ITLB_SLOT_W = $clog2(ITLB_SLOTS);
-  localparam int unsigned DTLB_SLOT_W = $clog2(DTLB_SLOTS);
+  localparam int unsigned DTLB_SLOT_W = $clog2(PORT_DTLB_SLOTS);
   localparam int unsigned LIST_W = $clog2(L1_SLOTS + 1);
 
   mq_state_e  [MISS_QUEUE_DEPTH-1:0] state_q;
@@ -64,8 +64,8 @@ module pgo_l2_missq
     return mask;
   endfunction
 
-  function automatic logic [DTLB_SLOTS-1:0] dtlb_bit(logic dtlb, logic [DTLB_SLOT_W-1:0] slot);
-    logic [DTLB_SLOTS-1:0] mask;
+  function automatic logic [PORT_DTLB_SLOTS-1:0] dtlb_bit(logic dtlb, logic [DTLB_SLOT_W-1:0] slot);
+    logic [PORT_DTLB_SLOTS-1:0] mask;
     mask = '0;
     if (dtlb) begin
       mask[slot] = 1'b1;
@@ -327,7 +327,7 @@ module pgo_l2_missq
 
   // Entry payload: context on a new walk, slots on a new walk or a join
   logic [MISS_QUEUE_DEPTH-1:0][ITLB_SLOTS-1:0] itlb_next;
-  logic [MISS_QUEUE_DEPTH-1:0][DTLB_SLOTS-1:0] dtlb_next;
+  logic [MISS_QUEUE_DEPTH-1:0][PORT_DTLB_SLOTS-1:0] dtlb_next;
   logic [MISS_QUEUE_DEPTH-1:0]                 slots_load;
 
   always_comb begin

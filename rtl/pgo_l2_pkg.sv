@@ -34,8 +34,8 @@ package pgo_l2_pkg;
   typedef struct packed {
     logic [VPN_W-1:0]      vpn;
     xlate_ctx_t            ctx;
-    logic [ITLB_SLOTS-1:0] itlb_slots;
-    logic [DTLB_SLOTS-1:0] dtlb_slots;
+    logic [ITLB_SLOTS-1:0]      itlb_slots;
+    logic [PORT_DTLB_SLOTS-1:0] dtlb_slots;
   } mq_entry_t;
 
   // Entry as the RAM row holds it, enclaves included; the valid bit stays in flops

@@ -40,6 +40,11 @@ package pgo_pkg;
   // Unit sizes
   // PGO_LAYOUT_SIZES shrinks the largest units so that each one can be laid
   // out alone under 40,000 cells. Every other build uses the full sizes.
+  // The ports between the L1s and the L2 carry the full slot space at every
+  // size (PORT_DTLB_SLOTS data-TLB slots), so that a unit has the same ports
+  // in its layout as in the whole block: a data TLB with fewer miss slots
+  // uses the lowest slot numbers of that space.
+  localparam int unsigned PORT_DTLB_SLOTS = 8;
 `ifdef PGO_LAYOUT_SIZES
   localparam int unsigned ITLB_ENTRIES = 16;
   localparam int unsigned DTLB_ENTRIES = 8;
@@ -47,10 +52,11 @@ package pgo_pkg;
 `else
   localparam int unsigned ITLB_ENTRIES = 32;
   localparam int unsigned DTLB_ENTRIES = 48;
-  localparam int unsigned DTLB_SLOTS = 8;
+  localparam int unsigned DTLB_SLOTS = PORT_DTLB_SLOTS;
 `endif
   localparam int unsigned ITLB_SLOTS = 4;
-  localparam int unsigned L1_SLOTS = ITLB_SLOTS + DTLB_SLOTS;
+  // Slot space of the L1 ports, which the L2's miss queue serves whole
+  localparam int unsigned L1_SLOTS = ITLB_SLOTS + PORT_DTLB_SLOTS;
   localparam int unsigned L1_SLOT_W = $clog2(L1_SLOTS);
   localparam int unsigned L2_SETS = 256;
   localparam int unsigned L2_WAYS = 4;
@@ -407,14 +413,14 @@ package pgo_pkg;
 
   // Slots that a walk result reaches
   typedef struct packed {
-    logic [ITLB_SLOTS-1:0] itlb_slots;
-    logic [DTLB_SLOTS-1:0] dtlb_slots;
+    logic [ITLB_SLOTS-1:0]      itlb_slots;
+    logic [PORT_DTLB_SLOTS-1:0] dtlb_slots;
   } l2_slots_t;
 
   // Walk completion, to every L1 slot in the masks
   typedef struct packed {
-    logic [ITLB_SLOTS-1:0] itlb_slots;
-    logic [DTLB_SLOTS-1:0] dtlb_slots;
+    logic [ITLB_SLOTS-1:0]      itlb_slots;
+    logic [PORT_DTLB_SLOTS-1:0] dtlb_slots;
     walk_result_t          result;
   } l2_walk_resp_t;
 

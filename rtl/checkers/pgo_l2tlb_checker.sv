@@ -104,11 +104,11 @@ module pgo_l2tlb_checker
 
   // Each waiting slot is held by exactly one queued or walking entry
   logic [ITLB_SLOTS-1:0] itlb_twice;
-  logic [DTLB_SLOTS-1:0] dtlb_twice;
+  logic [PORT_DTLB_SLOTS-1:0] dtlb_twice;
 
   always_comb begin
     logic [ITLB_SLOTS-1:0] itlb_seen;
-    logic [DTLB_SLOTS-1:0] dtlb_seen;
+    logic [PORT_DTLB_SLOTS-1:0] dtlb_seen;
     itlb_seen  = '0;
     dtlb_seen  = '0;
     itlb_twice = '0;
@@ -151,7 +151,7 @@ module pgo_l2tlb_checker
   assert property (!walk_twice);
 
   logic [ITLB_SLOTS-1:0] mq_entry_itlb_waiting;
-  logic [DTLB_SLOTS-1:0] mq_entry_dtlb_waiting;
+  logic [PORT_DTLB_SLOTS-1:0] mq_entry_dtlb_waiting;
 
   always_comb begin
     mq_entry_itlb_waiting = '0;
@@ -438,7 +438,7 @@ module pgo_l2tlb_checker
 
     kept_slot_waits_on_nothing :
     assert property (mq_kept_entries[index] |->
-      (mq_kept[index].dtlb ? !(|(mq_entry_dtlb_waiting & (DTLB_SLOTS'(1) << mq_kept[index].slot)))
+      (mq_kept[index].dtlb ? !(|(mq_entry_dtlb_waiting & (PORT_DTLB_SLOTS'(1) << mq_kept[index].slot)))
                            : !(|(mq_entry_itlb_waiting & (ITLB_SLOTS'(1) << mq_kept[index].slot)))));
 
     kept_answered_in_time :
