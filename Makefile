@@ -18,7 +18,8 @@ CHECKER_FILES := rtl/pgo_checkers.f
 
 # Lint
 # Besides the simulated build, the build with the SRAM macros that synthesis and
-# layout take, and the reduced sizes that the layout of the largest units takes
+# layout take, and the reduced sizes that the layout of the largest units takes.
+# The reduced-size build binds the checkers too.
 lint_builds := design checkers macros layout
 design_filelists := $(DESIGN_FILES)
 design_waivers := rtl/lint_waivers.vlt
@@ -27,8 +28,8 @@ checkers_waivers := rtl/lint_waivers.vlt rtl/lint_waivers_checkers.vlt
 macros_filelists := dv/gate/macros.f $(DESIGN_FILES)
 macros_waivers := rtl/lint_waivers.vlt dv/gate/lint_waivers.vlt
 macros_defines := PGO_SRAM_MACROS
-layout_filelists := $(DESIGN_FILES)
-layout_waivers := rtl/lint_waivers.vlt
+layout_filelists := $(DESIGN_FILES) $(CHECKER_FILES)
+layout_waivers := rtl/lint_waivers.vlt rtl/lint_waivers_checkers.vlt
 layout_defines := PGO_LAYOUT_SIZES
 
 lint: $(addprefix lint-verilator-,$(lint_builds)) $(addprefix lint-slang-,$(lint_builds))

@@ -301,9 +301,9 @@ boundary 5.00 epoch_sdn_prev_zero
 
 # Each lane of the answer holds an L1 slot (the TLB bit and the slot
 # number), the two status bits and the entry, from the top down, and all
-# but the status get the entry's earlier time. The slot's width follows the
-# L1 sizes of the build, so the status bits are found from the lane count
-# and the width of a port that carries one slot per lane.
+# but the status get the entry's earlier time. The status bits are found
+# from the lane count and the width of a port that carries one slot per
+# lane, so that no slot width is written here twice.
 set answer_entry_time 3.50
 set answer_status_bits 2
 set answer_bits [port_bits l2_tlb_lookup_resp_o]

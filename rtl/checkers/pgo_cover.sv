@@ -198,9 +198,12 @@ bind pgo_top pgo_cover u_cover (
     .epoch_bump_valid    (epoch_bump_valid),
     .sdn_epoch_bump_valid(sdn_epoch_bump_valid),
     .wrap_wait           (u_epoch.park_from_port),
+    // The layout sizes have two walkers, as the package says
     .walker_restart      ({
+`ifndef PGO_LAYOUT_SIZES
       (u_ptw.gen_walker[3].u_walker.state_q != 4'd0) && (u_ptw.gen_walker[3].u_walker.state_d == 4'd1),
       (u_ptw.gen_walker[2].u_walker.state_q != 4'd0) && (u_ptw.gen_walker[2].u_walker.state_d == 4'd1),
+`endif
       (u_ptw.gen_walker[1].u_walker.state_q != 4'd0) && (u_ptw.gen_walker[1].u_walker.state_d == 4'd1),
       (u_ptw.gen_walker[0].u_walker.state_q != 4'd0) && (u_ptw.gen_walker[0].u_walker.state_d == 4'd1)
     }),

@@ -464,7 +464,24 @@ module pgo_l1_checker
   end
 
   a_waiting_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_q <= LIST_W'(L1_SLOTS));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    waiting_q <= LIST_W'(ITLB_SLOTS + DTLB_SLOTS));
+
+  // Slot numbers past this build's own slots
+  // The ports carry the full slot space, so a data TLB with fewer slots must
+  // never be named by a wake-up, a walk result or an announcement beyond them.
+  a_wake_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wake_here |-> (l2_tlb_wake_i.slot < L1_SLOT_W'(SLOTS)));
+
+  if (IS_DTLB && (SLOTS < PORT_DTLB_SLOTS)) begin : g_upper_slots
+    a_walk_upper :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      l2_tlb_walk_valid_i |-> (l2_tlb_walk_slots.dtlb_slots[PORT_DTLB_SLOTS-1:SLOTS] == '0));
+    a_announce_upper :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      l2_tlb_announce_valid_i |-> (l2_tlb_announce_i.dtlb_slots[PORT_DTLB_SLOTS-1:SLOTS] == '0));
+  end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_refused
     logic              refused_here;
