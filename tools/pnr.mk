@@ -1,7 +1,7 @@
 # Layout unit by unit: gatesyn netlist, the stock OpenROAD flow run on laypnr, eqcheck of the routed netlist
 
 PNR_DIR := build/pnr
-PNR_CORES ?= 4
+PNR_CORES ?= $(shell nproc)
 PNR_TIMEOUT ?= 3600
 pnr_timeout = $(or $(PNR_TIMEOUT_$(1)),$(PNR_TIMEOUT))
 PNR_EQUIV_WALL ?= 1800
@@ -20,13 +20,29 @@ pnr_lib_list := $(subst ' ','$(pnr_comma) ',$(patsubst %,'%',$(pnr_libs)))
 # larger unit is synthesized as that unit with its other parts as black boxes,
 # which pnr/carve.py then turns into ports, and it is put back together with
 # the boxes for the equivalence check.
-pnr_defines = PGO_SRAM_MACROS $(if $(filter $(1),$(PNR_REDUCED_UNITS)),$(PNR_REDUCED_DEFINE))
+pnr_defines = $(PNR_DEFINES) $(if $(filter $(1),$(PNR_REDUCED_UNITS)),$(PNR_REDUCED_DEFINE))
 pnr_top = $(or $(PNR_TOP_$(1)),$(1))
 pnr_boxes = $(PNR_BOXES_$(1))
 pnr_parts = $(or $(PNR_PARTS_$(1)),$(1))
 pnr_box_sources = $(foreach box,$(call pnr_boxes,$(1)),rtl/$(box).sv)
 
 pnr_unit_dir = $(PNR_DIR)/$(1)
+
+# Each pass of make pnr gets a token of its own. Every stage of a unit
+# stamps the token of the pass it ran in, after clearing what it and the
+# later stages wrote before, and the report takes only the stamps of the
+# latest pass. A stage run alone joins the latest pass.
+pnr_pass := $(PNR_DIR)/pass.txt
+define pnr_stamp
+@test -f $(pnr_pass) || { mkdir -p $(PNR_DIR) && date +%s.%N > $(pnr_pass); }
+@cp $(pnr_pass) $(call pnr_unit_dir,$(1))/$(2).pass
+endef
+
+# Kit and flow the layout needs
+define pnr_need_kit
+@test -n "$(PDK_ROOT)" -a -d "$(PDK_ROOT)/ihp-sg13g2" || { echo "pnr: PDK_ROOT does not name a folder with ihp-sg13g2"; exit 1; }
+endef
+
 pnr_results = $(PNR_DIR)/$(1)/flow/results/ihp-sg13g2/$(1)/base
 pnr_reports = $(PNR_DIR)/$(1)/flow/reports/ihp-sg13g2/$(1)/base
 
@@ -34,6 +50,8 @@ pnr_reports = $(PNR_DIR)/$(1)/flow/reports/ihp-sg13g2/$(1)/base
 
 # Every unit is tried, and the report then fails on any unit that did not pass.
 pnr:
+	@mkdir -p $(PNR_DIR)
+	@date +%s.%N > $(pnr_pass)
 	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_UNITS))
 	@$(MAKE) --no-print-directory pnr-report
 
@@ -41,22 +59,24 @@ pnr:
 # carries the map of their cuts, whose budgets the report checks against the SDC's skew
 # bound. The packages and the reduced units give the report the layout of
 # the L2's answer at each unit's sizes.
-pnr_cut_rests = $(foreach unit,$(PNR_UNITS),$(foreach part,$(call pnr_parts,$(unit)),$(if $(PNR_BOXES_$(part)),$(part))))
+pnr_cut_rests = $(foreach unit,$(pnr_all_units),$(foreach part,$(call pnr_parts,$(unit)),$(if $(PNR_BOXES_$(part)),$(part))))
 
 # The top with every unit as a black box, whose wiring pairs the ports of
 # the cuts between units for the report
 pnr-wiring:
+	$(pnr_need_kit)
+	@rm -rf $(PNR_DIR)/wiring
 	@mkdir -p $(PNR_DIR)/wiring
 	@$(synth_env) gatesyn --top $(TOP) $(addprefix --blackbox ,$(SYNTH_UNITS)) $(addprefix --lib ,$(pnr_libs)) \
-		$(addprefix --lef ,$(pnr_lefs)) --same-polarity -DPGO_SRAM_MACROS -o $(PNR_DIR)/wiring/$(TOP).v \
+		$(addprefix --lef ,$(pnr_lefs)) --same-polarity $(addprefix -D,$(PNR_DEFINES)) -o $(PNR_DIR)/wiring/$(TOP).v \
 		$(pnr_sources) rtl/$(TOP).sv > $(PNR_DIR)/wiring/synth.log 2>&1 || \
 		{ echo "pnr: the top's wiring was not synthesized, see $(PNR_DIR)/wiring/synth.log"; exit 1; }
 
 pnr-report: pnr-wiring
 	@$(PYTHON) pnr/report.py --dir $(PNR_DIR) --sdc $(SYNTH_SDC) $(addprefix --package ,$(synth_packages)) \
-		--wiring $(PNR_DIR)/wiring/$(TOP).v \
+		--wiring $(PNR_DIR)/wiring/$(TOP).v --pass $(pnr_pass) $(addprefix --define ,$(PNR_DEFINES)) \
 		$(addprefix --reduced ,$(PNR_REDUCED_UNITS)) --reduced-define $(PNR_REDUCED_DEFINE) \
-		$(addprefix --cut-rest ,$(pnr_cut_rests)) $(foreach unit,$(PNR_UNITS),$(call pnr_parts,$(unit)))
+		$(addprefix --cut-rest ,$(pnr_cut_rests)) $(foreach unit,$(pnr_all_units),$(call pnr_parts,$(unit)))
 
 # A unit laid out in parts is done when every part is.
 define pnr_split_rule
@@ -65,14 +85,19 @@ pnr-$(1): $(addprefix pnr-,$(PNR_PARTS_$(1)))
 endef
 $(foreach unit,$(PNR_UNITS),$(if $(PNR_PARTS_$(unit)),$(eval $(call pnr_split_rule,$(unit)))))
 
-pnr-%: pnr-synth-% pnr-layout-% pnr-equiv-%
+# The stages run in order and stop at the first that fails, also under -j or -k.
+pnr-%:
+	@$(MAKE) --no-print-directory pnr-synth-$* && $(MAKE) --no-print-directory pnr-layout-$* && \
+		$(MAKE) --no-print-directory pnr-equiv-$*
 	@echo "pnr $*: synthesis, layout and equivalence check done"
 
 # Synthesis at the slow corner, with the stage hints that the equivalence check reads
 pnr-synth-%:
-	@test -f rtl/$(call pnr_top,$*).sv || { echo "pnr $*: rtl/$(call pnr_top,$*).sv is not written"; exit 1; }
-	@rm -rf $(call pnr_unit_dir,$*)/synth $(call pnr_unit_dir,$*)/check
+	@rm -rf $(call pnr_unit_dir,$*)
 	@mkdir -p $(call pnr_unit_dir,$*)/synth $(call pnr_unit_dir,$*)/check/in
+	$(call pnr_stamp,$*,synth)
+	$(pnr_need_kit)
+	@test -f rtl/$(call pnr_top,$*).sv || { echo "pnr $*: rtl/$(call pnr_top,$*).sv is not written"; exit 1; }
 	@$(synth_env) gatesyn --top $(call pnr_top,$*) $(addprefix --blackbox ,$(call pnr_boxes,$*)) \
 		$(addprefix --lib ,$(pnr_libs)) $(addprefix --lef ,$(pnr_lefs)) \
 		--dont-use sg13g2_lgcp_1 --dont-use sg13g2_sighold --dont-use sg13g2_slgcp_1 --dont-use sg13g2_dfrbp_2 \
@@ -97,11 +122,15 @@ pnr-synth-%:
 # The exit status goes to a file of its own, which the report reads, and 124
 # there is a time-out.
 pnr-layout-%:
+	@rm -rf $(call pnr_unit_dir,$*)/flow $(addprefix $(call pnr_unit_dir,$*)/,layout.status layout.pass \
+		equivalence.status equiv.pass)
 	@test -f $(call pnr_unit_dir,$*)/synth/$*.v || { echo "pnr $*: no netlist, run make pnr-synth-$*"; exit 1; }
-	@rm -rf $(call pnr_unit_dir,$*)/flow $(call pnr_unit_dir,$*)/layout.status
+	@test -d "$(FLOW_HOME)" || { echo "pnr $*: FLOW_HOME does not name the flow's folder"; exit 1; }
 	@mkdir -p $(call pnr_unit_dir,$*)/flow
+	$(call pnr_stamp,$*,layout)
 	@echo "pnr $*: layout on $(PNR_CORES) cores, log in $(call pnr_unit_dir,$*)/flow/flow.log"
-	@timeout $(call pnr_timeout,$*) env -u MAKEFLAGS -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
+	@timeout -k 60 $(call pnr_timeout,$*) env -u MAKEFLAGS -u MFLAGS PNR_WIRING_TCL=$(CURDIR)/tools/pnr/wiring.tcl \
+		$(MAKE) -f $(FLOW_HOME)/Makefile \
 		DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PNR_ROOT=$(CURDIR) PNR_UNIT=$* PNR_TOP=$(call pnr_top,$*) \
 		PNR_NETLIST=$(CURDIR)/$(call pnr_unit_dir,$*)/synth/$*.v \
 		WORK_HOME=$(CURDIR)/$(call pnr_unit_dir,$*)/flow \
@@ -117,9 +146,12 @@ pnr-layout-%:
 # eqcheck refuses inputs in its working folder, so they go one folder below
 # it. The verdict goes to a file of its own for the report.
 pnr-equiv-%:
+	@rm -f $(call pnr_unit_dir,$*)/equivalence.status $(call pnr_unit_dir,$*)/equiv.pass
+	@rm -rf $(call pnr_unit_dir,$*)/check/in/ref.* $(call pnr_unit_dir,$*)/check/in/net.v
+	@test -f $(call pnr_unit_dir,$*)/layout.status || { echo "pnr $*: no layout, run make pnr-layout-$*"; exit 1; }
 	@test -f $(call pnr_results,$*)/6_final.v || { echo "pnr $*: no routed netlist, run make pnr-layout-$*"; exit 1; }
-	@rm -f $(call pnr_unit_dir,$*)/equivalence.status
 	@mkdir -p $(call pnr_unit_dir,$*)/check/in
+	$(call pnr_stamp,$*,equiv)
 	@gatesyn ref --top $(call pnr_top,$*) $(addprefix --blackbox ,$(call pnr_boxes,$*)) \
 		$(addprefix --lib ,$(pnr_libs)) $(addprefix -D,$(call pnr_defines,$*)) \
 		--findings $(call pnr_unit_dir,$*)/check/in/ref.findings -o $(call pnr_unit_dir,$*)/check/in/ref.v $(pnr_sources) \
