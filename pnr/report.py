@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -13,6 +14,12 @@ LIMITS = ("max_slew_violations", "max_capacitance_violations", "max_fanout_viola
 COUNTS = ("cells", "macros", "signal_nets", "unrouted_nets", "open_wiring", "drc_violations", "registers")
 AREAS = ("cell_area", "die_area")
 TIME_OUT = 124
+
+# Stages of a unit, each stamped with the token of the pass it ran in
+STAGES = ("synth", "layout", "equiv")
+
+# A slack this large means that no path was timed.
+UNTIMED_SLACK = 1e6
 
 # Clock and reset pins, which are no cut
 KEPT_CLOCKS = ("clk_i", "rst_ni")
@@ -33,8 +40,15 @@ def read_signoff(path):
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
         try:
+            key = tuple(words[:2]) if len(words) > 2 and words[1] in CORNERS else (words[0] if words else None)
+            if key in figures or (key == "end" and ended):
+                raise ReportError(f"{path}:{number}: {' '.join(words[:2])} given twice")
             if words == ["end"]:
                 ended = True
+            elif words == ["open_wiring", "unchecked"]:
+                figures["open_wiring"] = None
+            elif len(words) == 4 and words[0] == "limit_violations":
+                figures["limit_violations"] = tuple(int(word) for word in words[1:])
             elif len(words) == 3 and words[0] in PER_CORNER and words[1] in CORNERS:
                 figures[(words[0], words[1])] = float(words[2])
             elif len(words) == 3 and words[0] in LIMITS and words[1] in CORNERS:
@@ -62,7 +76,7 @@ def read_signoff(path):
         except ValueError:
             raise ReportError(f"{path}:{number}: line not understood: {line!r}") from None
     wanted = [(name, corner) for name in PER_CORNER + LIMITS for corner in CORNERS]
-    wanted += list(COUNTS) + list(AREAS) + ["reference"]
+    wanted += list(COUNTS) + list(AREAS) + ["reference", "limit_violations"]
     if figures.get("registers", 0) > 0:
         wanted += [("clock_latency", corner) for corner in CORNERS]
     if figures.get("reference"):
@@ -97,13 +111,16 @@ def read_applied_constraints(path):
         raise ReportError(f"{path} is missing")
     text = path.read_text().replace("\\\n", " ")
     applied = {"delays": {}, "period": None, "setup": None, "hold": None, "clock_port": None}
+    delay_clocks = set()
+    clock_name = None
     for number, line in enumerate(text.splitlines(), 1):
         line = " ".join(line.split())
         if line.startswith(("set_input_delay", "set_output_delay")):
             match = DELAY_LINE.match(line)
             if not match:
                 raise ReportError(f"{path}:{number}: delay not understood: {line!r}")
-            direction, value, _, _, min_max, reference, ports = match.groups()
+            direction, value, clock, _, min_max, reference, ports = match.groups()
+            delay_clocks.add(clock)
             for port in ports.split():
                 entry = applied["delays"].setdefault(port, {"direction": direction})
                 if entry["direction"] != direction:
@@ -116,6 +133,7 @@ def read_applied_constraints(path):
             match = PERIOD_LINE.match(line)
             if not match or applied["period"] is not None:
                 raise ReportError(f"{path}:{number}: clock not understood: {line!r}")
+            clock_name = match.group(1)
             applied["period"] = float(match.group(2))
             applied["clock_port"] = match.group(3)
         elif line.startswith("set_clock_uncertainty"):
@@ -126,7 +144,21 @@ def read_applied_constraints(path):
     for name in ("period", "setup", "hold"):
         if applied[name] is None:
             raise ReportError(f"{path}: no clock {name}")
+    if delay_clocks - {clock_name}:
+        raise ReportError(f"{path}: port delays on {', '.join(sorted(delay_clocks - {clock_name}))}, "
+                          f"not on the clock {clock_name}")
     return applied
+
+
+def stated_clock(sdc):
+    """Period and uncertainties that the constraints state for every layout."""
+    text = sdc.read_text()
+    stated = {"period": stated_figure(sdc, "clock_period"), "setup": stated_figure(sdc, "setup_uncertainty")}
+    match = re.search(r"^set_clock_uncertainty -hold ([0-9.]+) ", text, re.M)
+    if not match:
+        raise ReportError(f"{sdc}: no hold uncertainty")
+    stated["hold"] = float(match.group(1))
+    return stated
 
 
 def read_status(path, what):
@@ -162,7 +194,18 @@ def read_ports(path):
     return ports
 
 
-def unit_row(unit_dir, unit):
+def check_pass(unit_dir, unit, token):
+    """Every stage of the unit ran in the latest pass, so no figure is left from an earlier one."""
+    for stage in STAGES:
+        stamp = unit_dir / f"{stage}.pass"
+        if not stamp.is_file():
+            raise ReportError(f"{unit}: the {stage} stage did not run in the latest pass")
+        if stamp.read_text().strip() != token:
+            raise ReportError(f"{unit}: the {stage} stage ran in an earlier pass, not the latest one")
+
+
+def unit_row(unit_dir, unit, token):
+    check_pass(unit_dir, unit, token)
     layout_status = read_status(unit_dir / "layout.status", "layout")
     if layout_status == str(TIME_OUT):
         raise ReportError(f"{unit}: the layout timed out")
@@ -179,19 +222,32 @@ def unit_row(unit_dir, unit):
     return figures
 
 
-def failures(unit, figures):
+def failures(unit, figures, stated):
     found = []
     for name in ("setup_slack", "hold_slack"):
         for corner in CORNERS:
-            if figures[(name, corner)] < 0:
+            slack = figures[(name, corner)]
+            if not math.isfinite(slack) or abs(slack) >= UNTIMED_SLACK:
+                found.append(f"{unit}: no path timed for {name.replace('_', ' ')} at the {corner} corner")
+            elif slack < 0:
                 found.append(f"{unit}: negative {name.replace('_', ' ')} at the {corner} corner")
+    if figures["open_wiring"] is None:
+        found.append(f"{unit}: the routed wiring was not checked for opens")
     for name in ("unrouted_nets", "open_wiring", "drc_violations", "route_drc", "final_drc"):
-        if figures[name] != 0:
+        if figures[name]:
             found.append(f"{unit}: {figures[name]} {name.replace('_', ' ')}")
     for name in LIMITS:
         for corner in CORNERS:
             if figures[(name, corner)] != 0:
                 found.append(f"{unit}: {figures[(name, corner)]} {name.replace('_', ' ')} at the {corner} corner")
+    for name, count in zip(("slew", "capacitance", "fanout"), figures["limit_violations"]):
+        if count != 0:
+            found.append(f"{unit}: {count} maximum {name} violations over all corners, as the timer counts them")
+    applied = figures["applied"]
+    for name, label in (("period", "clock period"), ("setup", "setup uncertainty"), ("hold", "hold uncertainty")):
+        if stated is not None and abs(applied[name] - stated[name]) > TOLERANCE:
+            found.append(f"{unit}: {label} {applied[name]:.3f} ns at sign-off, where the constraints state "
+                         f"{stated[name]:.3f} ns")
     if figures["equivalence"] != "equivalent":
         found.append(f"{unit}: routed netlist not proved equal to the RTL ({figures['equivalence']})")
     return found
@@ -526,6 +582,8 @@ def package_values(paths, defines):
             taking[-1] = not taking[-1] and taking[-2]
         elif words[:1] == ["`endif"]:
             taking.pop()
+        elif words[:1] in (["`elsif"], ["`define"], ["`undef"]):
+            raise ReportError(f"{words[0]} in a package is not read by the report")
         elif taking[-1]:
             match = re.match(r"^\s*localparam\s+(?:int\s+unsigned\s+|int\s+)?(\w+)\s*=\s*([^;]+);", line)
             if match:
@@ -642,6 +700,9 @@ def main():
                         help="package that defines the lookup answer and the L2 lanes")
     parser.add_argument("--reduced", action="append", default=[], help="unit laid out at the reduced sizes")
     parser.add_argument("--reduced-define", default="", help="define that selects the reduced sizes")
+    parser.add_argument("--define", action="append", default=[], help="define that every layout's synthesis sets")
+    parser.add_argument("--pass", dest="pass_file", type=Path, required=True,
+                        help="token of the latest pass, which every stage of every unit must carry")
     parser.add_argument("--cut-rest", action="append", default=[],
                         help="rest of a unit laid out in parts, whose cuts are checked")
     parser.add_argument("--wiring", type=Path, required=True,
@@ -654,9 +715,17 @@ def main():
     print("  ".join(f"{title:>11}" for title in header))
     problems = []
     rows = {}
+    token = args.pass_file.read_text().strip() if args.pass_file.is_file() else None
+    try:
+        stated = stated_clock(args.sdc)
+    except ReportError as error:
+        problems.append(str(error))
+        stated = None
     for unit in args.units:
         try:
-            figures = unit_row(args.dir / unit, unit)
+            if token is None:
+                raise ReportError(f"{args.pass_file} is missing, so no unit ran in a pass of the layout")
+            figures = unit_row(args.dir / unit, unit, token)
         except ReportError as error:
             problems.append(str(error))
             print(f"{unit:>11}  no result")
@@ -670,7 +739,7 @@ def main():
                 "/".join(str(max(figures[(name, corner)] for corner in CORNERS)) for name in LIMITS),
                 figures["equivalence"]]
         print("  ".join(f"{str(value):>11}" for value in row))
-        problems += failures(unit, figures)
+        problems += failures(unit, figures, stated)
 
     try:
         skew_bound = stated_figure(args.sdc, "skew_bound")
@@ -689,7 +758,7 @@ def main():
         if skew_bound is not None:
             problems += check_reference(unit, figures, skew_bound)
         if times is not None:
-            defines = {args.reduced_define} if unit in args.reduced else set()
+            defines = set(args.define) | ({args.reduced_define} if unit in args.reduced else set())
             try:
                 problems += check_answer(unit, figures, args.package, defines, times, skew_bound, answer_sides)
             except ReportError as error:

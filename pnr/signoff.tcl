@@ -52,7 +52,15 @@ foreach net [$block getNets] {
 }
 puts $signoff_file "signal_nets $signal_nets"
 puts $signoff_file "unrouted_nets $unrouted"
-puts $signoff_file "open_wiring [check_wiring]"
+
+# Opens and dead ends by metal alone, from the router's own check, which
+# the make include names. Without it the report fails the unit.
+if {[info exists ::env(PNR_WIRING_TCL)] && $::env(PNR_WIRING_TCL) ne ""} {
+  source $::env(PNR_WIRING_TCL)
+  puts $signoff_file "open_wiring [open_wiring_count]"
+} else {
+  puts $signoff_file "open_wiring unchecked"
+}
 
 # Design rules of the final layout, as the router checks them
 set drc_file $::env(REPORTS_DIR)/signoff_drc.rpt
@@ -84,6 +92,11 @@ foreach corner $::env(CORNERS) {
     puts $signoff_file "${check}_violations $corner $violations"
   }
 }
+
+# The same checks counted by the timer over every corner, so that a report
+# whose lines no longer end as the count above expects still fails
+puts $signoff_file [format "limit_violations %d %d %d" [sta::max_slew_violation_count] \
+  [sta::max_capacitance_violation_count] [sta::max_fanout_violation_count]]
 
 # Clock insertion delay over every register and macro clock pin, at each corner
 # The latency report gives the earliest and the latest arrival of the rising

@@ -5,7 +5,16 @@
 # alone at full size, the walk caches (pgo_pwc) at the reduced sizes, and the
 # rest of the unit (completion slots and arbiters) at the reduced sizes with
 # the walkers and the walk caches cut out as ports.
-PNR_UNITS ?= pgo_regs pgo_epoch pgo_fault pgo_axi pgo_sdn pgo_own pgo_itlb pgo_dtlb pgo_ptw pgo_ptw_walker pgo_pwc pgo_ptw_rest pgo_l2tlb
+pnr_all_units := pgo_regs pgo_epoch pgo_fault pgo_axi pgo_sdn pgo_own pgo_itlb pgo_dtlb pgo_ptw pgo_ptw_walker \
+	pgo_pwc pgo_ptw_rest pgo_l2tlb
+
+# A narrower PNR_UNITS lays out fewer units, but the report still takes
+# every unit and fails on those not laid out in the same pass.
+PNR_UNITS ?= $(pnr_all_units)
+
+# Every layout's synthesis takes the SRAM macros, and so do the reference
+# of its equivalence check and the report's reading of the packages.
+PNR_DEFINES := PGO_SRAM_MACROS
 
 # Past 40,000 cells at full size. The L2 TLB is not among them, because its
 # 256 sets are fixed by the depth of the SRAM macros and no smaller size set

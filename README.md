@@ -213,12 +213,29 @@ the receiving side (the design notes' Clock section explains it).
 `make pnr-report` lists every port's delays and reference, each unit's
 reference arrival at both corners and the spread between them, and the
 shares of every cut between units, between the L2's parts and between the
-walkers' pieces. It fails on a port, other than the clock, without a
-maximum or a minimum delay or counted from another origin, on a missing
-reference, on cut shares that do not add up, on the L2 answer's status
-bits without their own time, and on any maximum slew, capacitance or fanout
-violation of any routed unit or part at either corner. The references
-spread from 0.33 to 1.72 ns at the slow corner. No layout of the assembled
+walkers' pieces. It takes every unit and part of `pnr/units.mk`, and it
+fails on any of them with:
+
+- a step (synthesis, layout or equivalence check) that did not run in the
+  latest `make pnr`, a layout that failed or timed out, or a sign-off
+  figure, constraint or netlist that is missing or not understood
+- negative setup or hold slack at the slow or fast corner, or no timed path
+- a clock period or uncertainty at sign-off other than the SDC's
+- any maximum slew, capacitance or fanout violation at either corner
+- any router DRC violation, unrouted net or open in the routed wiring
+- a routed netlist that was not proved equal to its RTL
+- a port, other than the clock, without a maximum or a minimum delay or
+  counted from another origin, or no reference register
+- cut shares that do not add up, a cut port on no laid-out unit or part,
+  or the L2 answer's status bits without their own time
+- a skew between the units' references over the SDC's bound
+
+Every step of a unit first removes what it and the later steps wrote
+before, so a figure of an earlier run is never read. A narrower
+`PNR_UNITS` lays out fewer units, and the report then fails on the others.
+Antennas are repaired by the flow but not checked by the report.
+
+The references spread from 0.33 to 1.72 ns at the slow corner. No layout of the assembled
 block checks that its tree balances them within the bound, so that balance
 is an assumption of laying the block out unit by unit.
 
