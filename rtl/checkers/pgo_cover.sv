@@ -25,7 +25,6 @@ module pgo_cover
     input logic                        sdn_epoch_bump_valid,
     input logic                        wrap_wait,
     // Walkers
-    input logic         [ WALKERS-1:0] walker_restart,
     input logic                        completion_restart,
     // Ring
     input logic         [         1:0] announce_state,
@@ -127,6 +126,15 @@ module pgo_cover
   cover property (@(posedge clk_i) disable iff (!rst_ni) sdn_epoch_bump_valid && wrap_wait);
 
   // Stale walks
+  // The walkers are reached by name from the bound pgo_top, one per walker of the build,
+  // because a bind's port list cannot follow WALKERS.
+  logic [WALKERS-1:0] walker_restart;
+
+  for (genvar walker = 0; walker < WALKERS; walker++) begin : gen_walker_restart
+    assign walker_restart[walker] = (u_ptw.gen_walker[walker].u_walker.state_q != 4'd0)
+                                 && (u_ptw.gen_walker[walker].u_walker.state_d == 4'd1);
+  end
+
   cover_stale_walk_restart :
   cover property (@(posedge clk_i) disable iff (!rst_ni) walker_restart != '0);
 
@@ -198,15 +206,6 @@ bind pgo_top pgo_cover u_cover (
     .epoch_bump_valid    (epoch_bump_valid),
     .sdn_epoch_bump_valid(sdn_epoch_bump_valid),
     .wrap_wait           (u_epoch.park_from_port),
-    // The layout sizes have two walkers, as the package says
-    .walker_restart      ({
-`ifndef PGO_LAYOUT_SIZES
-      (u_ptw.gen_walker[3].u_walker.state_q != 4'd0) && (u_ptw.gen_walker[3].u_walker.state_d == 4'd1),
-      (u_ptw.gen_walker[2].u_walker.state_q != 4'd0) && (u_ptw.gen_walker[2].u_walker.state_d == 4'd1),
-`endif
-      (u_ptw.gen_walker[1].u_walker.state_q != 4'd0) && (u_ptw.gen_walker[1].u_walker.state_d == 4'd1),
-      (u_ptw.gen_walker[0].u_walker.state_q != 4'd0) && (u_ptw.gen_walker[0].u_walker.state_d == 4'd1)
-    }),
     .completion_restart  (u_ptw.slot_restart_grant != '0),
     .announce_state      (u_sdn.u_ring.announce_q),
     .command_crossing    (u_sdn.u_ring.command_in && u_sdn.u_ring.busy_q && u_sdn.u_ring.scope_all_q),
