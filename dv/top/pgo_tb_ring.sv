@@ -14,7 +14,8 @@ module pgo_tb_ring
   localparam int unsigned TB_CONTROL_W = 10,
   localparam int unsigned TB_STATUS_W = 11,
   localparam int unsigned TB_WIDTH_FIELD_W = 16,
-  localparam int unsigned TB_WIDTHS_W = 8 * TB_WIDTH_FIELD_W
+  localparam int unsigned TB_WIDTHS_W = 8 * TB_WIDTH_FIELD_W,
+  localparam int unsigned TB_SIZES_W = 11 * TB_WIDTH_FIELD_W
 ) (
   input  logic                          clk_i,
 
@@ -35,6 +36,7 @@ module pgo_tb_ring
   output logic [NODES*ENCLAVE_W-1:0]    tb_enclave_o,
   output logic [NODES*RING_W-1:0]       tb_ring_o,
   output logic [TB_WIDTHS_W-1:0]        tb_widths_o,
+  output logic [TB_SIZES_W-1:0]         tb_sizes_o,
 
   // Monitor port of instance 0
   input  logic                          apb0_psel,
@@ -273,6 +275,21 @@ module pgo_tb_ring
     TB_WIDTH_FIELD_W'(RING_W),
     TB_WIDTH_FIELD_W'(TB_CONTROL_W),
     TB_WIDTH_FIELD_W'(TB_STATUS_W)
+  };
+
+  // Unit sizes of this build, which PGO_LAYOUT_SIZES changes
+  assign tb_sizes_o = {
+    TB_WIDTH_FIELD_W'(ITLB_ENTRIES),
+    TB_WIDTH_FIELD_W'(DTLB_ENTRIES),
+    TB_WIDTH_FIELD_W'(ITLB_SLOTS),
+    TB_WIDTH_FIELD_W'(DTLB_SLOTS),
+    TB_WIDTH_FIELD_W'(MISS_QUEUE_DEPTH),
+    TB_WIDTH_FIELD_W'(WALKERS),
+    TB_WIDTH_FIELD_W'(PWC_S1_ENTRIES),
+    TB_WIDTH_FIELD_W'(PWC_G_ENTRIES),
+    TB_WIDTH_FIELD_W'(OWN_CACHE_ENTRIES),
+    TB_WIDTH_FIELD_W'($bits(l2_slot_t)),
+    TB_WIDTH_FIELD_W'($bits(l2_slots_t))
   };
 
   // Ring, node i feeding node i+1, and the instance resets

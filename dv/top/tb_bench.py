@@ -17,7 +17,8 @@ from tb_types import (CONTROL_CSR, CONTROL_FENCE, CONTROL_QUIESCE, CONTROL_RESET
                       CONTROL_RETIRE, CONTROL_VALID, CONTROL_WIDTH, CSR_WRITE, EPOCH_TAG,
                       FENCE_REQ, NODES, PORTS, STATUS_ARVALID, STATUS_FENCE_DONE,
                       STATUS_FENCE_READY, STATUS_IRQ, STATUS_READY, STATUS_RESP_VALID,
-                      STATUS_RREADY, STATUS_WIDTH, XLATE_REQ, XLATE_RESP, check_widths)
+                      STATUS_RREADY, STATUS_WIDTH, XLATE_REQ, XLATE_RESP, check_widths,
+                      read_sizes)
 
 CLOCK_PS = 12500
 ACCESS_LOAD, ACCESS_STORE, ACCESS_AMO, ACCESS_EXEC = range(4)
@@ -596,6 +597,7 @@ class Bench:
         self.random = random.Random(seed)
         self.cycle = 0
         self.errors = []
+        self.sizes = None
         self.log = logging.getLogger("cocotb.bench")
         # The bus models announce themselves at INFO whatever level is set, so filter
         for node in range(NODES):
@@ -655,6 +657,10 @@ class Bench:
         problems = check_widths(as_int(self.dut.tb_widths_o.value) or 0)
         if problems:
             raise BenchError("packed layouts disagree with the design: " + "; ".join(problems))
+        self.sizes = read_sizes(as_int(self.dut.tb_sizes_o.value) or 0)
+        if self.sizes is None:
+            raise BenchError(f"tb_sizes_o reads {self.dut.tb_sizes_o.value}, which gives no unit size")
+        self.log.info("unit sizes: %s", self.sizes)
         self.watchdog(watchdog)
         self._write_inputs(force=True)
         cocotb.start_soon(Clock(self.dut.clk_i, CLOCK_PS, unit="ps").start())

@@ -189,6 +189,11 @@ class Env:
         bench.reset_hooks.append(self._on_reset)
         bench.sample_hooks.append(self._watch_ring)
 
+    @property
+    def sizes(self):
+        """Unit sizes of the compiled design, known once the bench has started."""
+        return self.bench.sizes
+
     # Set-up
     async def start(self, watchdog=20000, own=None):
         await self.bench.start(watchdog)

@@ -1,5 +1,7 @@
 """Packed types of the shared package, as the testbench sees them on the flat ports."""
 
+from dataclasses import dataclass, fields
+
 
 class Packed:
     """A packed struct: fields listed from the most significant down."""
@@ -86,3 +88,43 @@ def check_widths(value):
         if seen != width:
             problems.append(f"{name}: testbench {width} bits, design {seen} bits")
     return problems
+
+
+@dataclass(frozen=True)
+class UnitSizes:
+    """Unit sizes of the compiled design, in the order of tb_sizes_o, most significant first.
+
+    The last two are the widths of l2_slot_t and l2_slots_t, which name the L1 slots on the
+    ports between the L1s and the L2.
+    """
+    itlb_entries: int
+    dtlb_entries: int
+    itlb_slots: int
+    dtlb_slots: int
+    miss_queue_depth: int
+    walkers: int
+    pwc_s1_entries: int
+    pwc_g_entries: int
+    own_cache_entries: int
+    l2_slot_width: int
+    l2_slots_width: int
+
+    @property
+    def port_dtlb_slots(self):
+        """Data-TLB slots that the masks of the L1-L2 ports can name."""
+        return self.l2_slots_width - self.itlb_slots
+
+    @property
+    def l1_slots(self):
+        return self.itlb_slots + self.dtlb_slots
+
+
+def read_sizes(value):
+    """Unit sizes from the value of tb_sizes_o, or None where a field reads zero."""
+    names = [field.name for field in fields(UnitSizes)]
+    values = {}
+    for index, name in enumerate(reversed(names)):
+        values[name] = (value >> (index * WIDTH_FIELD)) & ((1 << WIDTH_FIELD) - 1)
+    if not all(values.values()):
+        return None
+    return UnitSizes(**values)
