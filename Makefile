@@ -80,6 +80,7 @@ test-setup:
 	@mkdir -p build/test/$(BENCH_NAME)
 	@printf '%s\n' "module $(BENCH_MODULE)" "toplevel $(BENCH_TOPLEVEL)" "seed $(bench_seed)" \
 		"timeout $(or $(BENCH_TIMEOUT),600)" "alone $(BENCH_ALONE)" "group $(BENCH_GROUP)" \
+		"source $(bench_source)" "tests $(BENCH_TESTS)" "leftout $(BENCH_LEFT_OUT)" \
 		'command $(sim_cocotb)' \
 		> build/test/$(BENCH_NAME)/bench.txt
 
@@ -87,11 +88,12 @@ ifdef BENCH_NAME
 include dv/$(BENCH_NAME)/bench.mk
 endif
 bench_seed = $(or $(SEED),$(BENCH_SEED),1)
+bench_source = $(or $(BENCH_SOURCE),dv/$(BENCH_NAME))
 
 # One bench in one simulation, as the mutant runner uses it
 bench:
 	@mkdir -p build/test/$(BENCH_NAME)
-	@$(PYTHON) dv/scripts/regress.py run --bench dv/$(BENCH_NAME) --module $(BENCH_MODULE) \
+	@$(PYTHON) dv/scripts/regress.py run --bench dv/$(BENCH_NAME) --source $(bench_source) --module $(BENCH_MODULE) \
 		--toplevel $(BENCH_TOPLEVEL) --seed $(bench_seed) --known dv/known_issues.txt \
 		--timeout $(or $(BENCH_TIMEOUT),600) $(if $(TESTCASE),--testcase $(TESTCASE)) \
 		--build build/test/$(BENCH_NAME) --command '$(sim_cocotb)'

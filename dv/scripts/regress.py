@@ -76,7 +76,8 @@ def simulate(args, run, tests, test_filter):
     log = build / f"{run}.log"
     results.unlink(missing_ok=True)
 
-    python_path = [str(Path(args.bench).resolve()), str(Path("dv").resolve()), os.environ.get("PYTHONPATH", "")]
+    python_path = [str(Path(args.source or args.bench).resolve()), str(Path("dv").resolve()),
+                   os.environ.get("PYTHONPATH", "")]
     env = dict(os.environ,
                COCOTB_TEST_MODULES=args.module,
                COCOTB_TOPLEVEL=args.toplevel,
@@ -180,13 +181,14 @@ def evaluate(tests, results, status, log, timeout, progress):
 
 def run(args):
     bench = Path(args.bench).name
+    source = args.source or args.bench
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
     try:
-        expected = bench_tests(args.bench, args.module)
-        missing = f"no cocotb test found in {args.module} of {args.bench}"
+        expected = bench_tests(source, args.module)
+        missing = f"no cocotb test found in {args.module} of {source}"
     except (OSError, SyntaxError) as error:
-        expected, missing = [], f"cannot read {args.module} of {args.bench}: {error}"
+        expected, missing = [], f"cannot read {args.module} of {source}: {error}"
     known = [test for (name, test) in read_known(args.known) if name == bench and test in expected]
 
     # Known-issue tests run alone, so that one that stops the simulation takes no other test with it.
@@ -228,6 +230,8 @@ def read_settings(path):
     missing = {"module", "toplevel", "seed", "timeout", "command"} - set(settings)
     if missing:
         sys.exit(f"{path} lacks {', '.join(sorted(missing))}")
+    bench = path.parent.name
+    settings["source"] = settings.get("source") or f"dv/{bench}"
     return settings
 
 
@@ -238,7 +242,8 @@ def run_test(build, known, bench, settings, name, tests):
     folder.mkdir(parents=True, exist_ok=True)
     (folder / "outcome.json").unlink(missing_ok=True)
     command = [sys.executable, str(Path(__file__).resolve()), "run",
-               "--bench", f"dv/{bench}", "--module", settings["module"],
+               "--bench", f"dv/{bench}", "--source", settings.get("source", f"dv/{bench}"),
+               "--module", settings["module"],
                "--toplevel", settings["toplevel"], "--seed", settings["seed"],
                "--known", known, "--timeout", settings["timeout"], "--testcase", ",".join(tests),
                "--build", str(folder), "--command", settings["command"]]
@@ -256,6 +261,31 @@ def bench_timeout(bench):
     text = fragment.read_text() if fragment.exists() else ""
     match = re.search(r"^BENCH_TIMEOUT\s*:?=\s*(\d+)", text, re.MULTILINE)
     return float(match.group(1)) if match else 600.0
+
+
+def listed_tests(bench, tests, settings):
+    """The tests of a bench that names the ones it runs, and a fault for each test that its
+    lists leave unplaced or name wrongly.
+
+    A bench that takes its tests from another bench's module (source) may name the tests it
+    runs (tests) and those it leaves out (leftout), and every test of the module must be in
+    exactly one of the two lists, so that a test added later is placed on purpose.
+    """
+    run_list = settings.get("tests", "").split()
+    left_out = settings.get("leftout", "").split()
+    if not run_list and not left_out:
+        return tests, {}
+    where = f"dv/{bench}/bench.mk"
+    faults = {}
+    for test in tests:
+        if test not in run_list and test not in left_out:
+            faults[f"({test})"] = ["fail", f"a test of {settings['source']} that {where} neither "
+                                           f"runs nor leaves out"]
+    for test in sorted(set(run_list) & set(left_out)):
+        faults[f"({test})"] = ["fail", f"both run and left out in {where}"]
+    for test in sorted(set(run_list + left_out) - set(tests)):
+        faults[f"({test})"] = ["fail", f"named in {where} but not a test of {settings['source']}"]
+    return [test for test in tests if test in run_list and test not in left_out], faults
 
 
 def simulations(bench, tests, alone, known, group):
@@ -321,12 +351,14 @@ def run_benches(build, benches, jobs, known, testcase=None, setup=None, group=1,
                 print(f"{bench}: not set up, so none of its tests ran", flush=True)
                 continue
             settings = read_settings(settings_file)
-            modules = f"{settings['module']} of dv/{bench}"
+            modules = f"{settings['module']} of {settings['source']}"
             try:
-                tests = bench_tests(Path("dv") / bench, settings["module"])
+                tests = bench_tests(settings["source"], settings["module"])
             except (OSError, SyntaxError) as error:
                 tests = []
                 print(f"{bench}: cannot read {modules}: {error}")
+            tests, faults = listed_tests(bench, tests, settings)
+            outcomes[bench]["tests"].update(faults)
             alone = set(settings.get("alone", "").split())
             for test in sorted(alone - set(tests)):
                 outcomes[bench]["tests"][f"({test})"] = [
@@ -470,6 +502,7 @@ def main():
     commands = parser.add_subparsers(dest="action", required=True)
     bench = commands.add_parser("run")
     bench.add_argument("--bench", required=True)
+    bench.add_argument("--source", help="folder of the test modules, the bench's own by default")
     bench.add_argument("--module", required=True)
     bench.add_argument("--toplevel", required=True)
     bench.add_argument("--seed", type=int, required=True)
