@@ -6,8 +6,8 @@ from model import (FREE, Access, CsrSelect, FaultKind, FenceKind, GMode, OwnStat
                    RegionKind, S1Mode, make_pte, own_lookup, owned_by, translate)
 from model import Request as ModelRequest
 from model.constants import L2Status
-from model.packing import (L2_LOOKUP_RESP, L2_REQ, L2_SLOT, L2_WALK_RESP, WALK_RESP, unpack,
-                           width)
+from model.packing import (L2_LOOKUP_RESP, L2_REQ, L2_SLOT, L2_SLOTS, L2_WALK_RESP, WALK_RESP,
+                           unpack, width)
 
 import tb_regs as regs
 from tb_bench import AXI_DECERR, AXI_SLVERR, as_int
@@ -629,9 +629,15 @@ async def l2_hit_target(dut):
             return misses
         return prepare
 
-    for name, prepare in (("seven_probes_two_cycles", consecutive_three_ports(2, True)),
-                          ("nine_lookups_three_cycles", consecutive_three_ports(3, False))):
-        await run(name, prepare, limits=None)
+    # Each cycle's load and store take two data-TLB slots, so a data TLB with fewer slots
+    # than the case's data misses takes the last ones late and the case cannot arise.
+    for name, cycles, flagged in (("seven_probes_two_cycles", 2, True),
+                                  ("nine_lookups_three_cycles", 3, False)):
+        if 2 * cycles > env.sizes.dtlb_slots:
+            dut._log.info("%s left out: %d data-TLB misses for %d data-TLB slots", name,
+                          2 * cycles, env.sizes.dtlb_slots)
+            continue
+        await run(name, consecutive_three_ports(cycles, flagged), limits=None)
         refill, answer = figures[name]
         env.measure(f"l2_hit_refill_{name}", refill, 4)
         env.measure(f"l2_hit_answer_{name}", answer, 5)
@@ -652,10 +658,11 @@ async def l2_hit_target(dut):
         return requests, leaves
 
     async def held_walks(walks):
-        # Four walkers hold their leaf reads and the other four walks wait for a walker
-        await bench.wait_for(lambda: len(read.held) == 4 and all(
+        # Every walker holds its leaf read and the other walks wait for a walker
+        walkers = env.sizes.walkers
+        await bench.wait_for(lambda: len(read.held) == walkers and all(
             request.accept_cycle is not None for request in walks), 1000,
-            "four held leaf reads and eight misses accepted")
+            f"{walkers} held leaf reads and {len(walks)} misses accepted")
 
     async def full_queue():
         va = pages.new(PageSize.SIZE_4K)
@@ -673,6 +680,17 @@ async def l2_hit_target(dut):
             read.hold = None
             read.release()
         cocotb.start_soon(later())
+
+    # A full miss queue with a miss still to come needs more L1 slots than queue entries,
+    # which the layout sizes do not have, so there the last two cases cannot arise.
+    sizes = env.sizes
+    if sizes.l1_slots <= sizes.miss_queue_depth:
+        dut._log.info("no full miss queue cases: %d L1 slots for %d miss-queue entries",
+                      sizes.l1_slots, sizes.miss_queue_depth)
+        dut._log.info("L2 hit figures (refill, answer): %s", figures)
+        require(env, not problems, "L2 hit target missed: " + "; ".join(problems))
+        await env.finish()
+        return
 
     # Each round holds its own eight walks, which release_after lets go once the round's
     # requests are answered or waiting
@@ -2036,7 +2054,8 @@ async def random_traffic_all(dut):
     for read in env.bench.reads:
         read.latency = 12
         read.jitter = 20
-    await random_traffic(env, 7000)
+    # 7,000 cycles with four walkers, and longer with fewer, so that as many walks are checked
+    await random_traffic(env, 28000 // env.sizes.walkers)
     require(env, env.translations > 300, f"only {env.translations} translations in random traffic")
     await env.finish(limit=8000)
 
@@ -2050,9 +2069,9 @@ async def fault_keeps_l1_entries(dut):
     space = env.space(0, S1Mode.SV39, GMode.BARE, asid=7)
     await env.select(node, space)
 
-    # Fill all 48 data TLB entries
+    # Fill every data TLB entry
     pages = []
-    for index in range(48):
+    for index in range(env.sizes.dtlb_entries):
         pa = env.data()
         own_for(env, pa & ~(MB2 - 1), MB2, 0, key=3)
         va = 0x3000_0000 + index * KB4
@@ -2934,9 +2953,10 @@ async def l2_3_two_lanes_one_free_entry(dut):
         mark = len(read.log)
         stores = [core.request(FETCH if position < 3 else STORE, va + 0x10)
                   for position, va in enumerate(held)]
-        await bench.wait_for(lambda: len(read.held) == 4 and all(
+        walkers = env.sizes.walkers
+        await bench.wait_for(lambda: len(read.held) == walkers and all(
             request.accept_cycle is not None for request in stores), 1000,
-            f"{name}: four held leaf reads and seven misses accepted")
+            f"{name}: {walkers} held leaf reads and seven misses accepted")
         await bench.cycles(20)
         start = bench.cycle + 2
         pair = [core.fetch(first_va + 0x20, at_cycle=start),
@@ -3040,11 +3060,13 @@ async def l2_hit_beside_walk_answers(dut):
     await bench.drain()
 
     # Four stores wait on one walk, whose result answers them one a cycle. A store that
-    # misses and hits in the L2 is placed so that its answer cycle falls among them.
+    # misses and hits in the L2 is placed so that its answer cycle falls among them. Each
+    # store takes a data-TLB slot, so with fewer than five slots one store fewer waits.
     latencies = []
+    count = min(4, env.sizes.dtlb_slots - 1)
     for index in range(12):
         start = bench.cycle + 4
-        waiting = [core.store(cold[index] + 8 * step, at_cycle=start) for step in range(4)]
+        waiting = [core.store(cold[index] + 8 * step, at_cycle=start) for step in range(count)]
         reach = start + lone.latency - 3 + index % 6 - 2
         hit = core.store(second[index] + 0x40, at_cycle=reach)
         await answered_all(env, waiting + [hit])
@@ -3610,6 +3632,11 @@ class NodeSignals:
             env.bench.fail(f"node {node}: {group} {missing} are not found inside pgo_top")
         self.handles = {name: getattr(mmu, name) for name in names}
         self.label = label
+        sizes = env.sizes
+        if (width(L2_SLOT), width(L2_SLOTS)) != (sizes.l2_slot_width, sizes.l2_slots_width):
+            env.bench.fail(f"node {node}: the bench unpacks l2_slot_t and l2_slots_t as "
+                           f"{width(L2_SLOT)} and {width(L2_SLOTS)} bits, the design has "
+                           f"{sizes.l2_slot_width} and {sizes.l2_slots_width}")
 
     def read(self, name):
         value = as_int(self.handles[name].value)
@@ -3902,10 +3929,17 @@ async def lc3_fill_lookup_same_set(dut):
                 problems.append(f"{label}: the L2 answered owner {entry['owner']} key {entry['key']} "
                                 f"frame {entry['ppn']:#x}")
 
-            # The other three pages still hit, so the fill took the replaced page's way
-            others = [await fetch_status(va + 0x8) for index, (va, _) in enumerate(olds) if index != victim]
-            if others != [L2Status.HIT] * 3:
-                problems.append(f"{label}: the set's other pages answered {others} after the fill")
+            # The other three pages still hit, so the fill took the replaced page's way. A
+            # lookup addressed outside c+2 to c+6 came from a walk slower or faster than the
+            # last one, and a hit of the replaced page before the fill's pick in c+1 moves the
+            # set's replacement to another way, so such a round only checks the answer above.
+            if 2 <= address - completion <= 6:
+                others = [await fetch_status(va + 0x8) for index, (va, _) in enumerate(olds)
+                          if index != victim]
+                if others != [L2Status.HIT] * 3:
+                    problems.append(f"{label}: the set's other pages answered {others} after the fill")
+            else:
+                dut._log.info("%s: placed outside c+2 to c+6, tried again", label)
             dut._log.info("%s: %s on lane %d, %s", label, status.name, lane, fetch.describe())
     wanted = {(watched, offset) for watched in ("replaced page", "new page") for offset in range(2, 7)}
     if not wanted <= seen:
@@ -4328,7 +4362,6 @@ ROUTE_WATCHED = ("tlb_l2_req_valid", "tlb_l2_req", "l2_tlb_req_ready", "l2_tlb_l
                  "l2_tlb_lookup_resp", "l2_tlb_wake_valid", "l2_tlb_wake", "l2_tlb_walk_valid",
                  "l2_tlb_walk_resp")
 DTLB_CHANNELS = (1, 2)
-DTLB_SLOTS = 8
 ROUTES = ("failed_hit", "force_walk", "refused_woken", "stale_lookup", "stale_walk",
           "held_drop")
 # A slot whose L2 hit fails its check offers again with the force-walk flag within this
@@ -4389,7 +4422,7 @@ class SlotRoutes(NodeSignals):
                 self.note(cycle, wake["slot"], "wake")
         if self.read("l2_tlb_walk_valid"):
             slots = unpack(L2_WALK_RESP, self.read("l2_tlb_walk_resp"))["dtlb_slots"]
-            for slot in range(DTLB_SLOTS):
+            for slot in range(self.env.sizes.port_dtlb_slots):
                 if slots >> slot & 1:
                     self.note(cycle, slot, "deliver")
 
