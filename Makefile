@@ -64,6 +64,8 @@ model_unit_tests := $(if $(filter command line environment,$(origin BENCH)),,dv/
 # BENCH_GROUP can set fewer tests to a simulation where the tests are long. Each known issue
 # runs alone too, because a failed assertion stops the simulation. When a simulation stops
 # early, the tests that had not started run again in a new one.
+# A bench can run the tests of another bench's module (BENCH_SOURCE, its folder) on another
+# build, and then names the tests it runs in BENCH_TESTS and the rest in BENCH_LEFT_OUT.
 # A bench that cannot be set up is reported by the summary, so its error is ignored here.
 TEST_GROUP ?= 8
 

@@ -111,7 +111,10 @@ their bench's `bench.mk`, every known issue runs alone, and the tests left
 when a simulation stops early run again in a new one. `BENCH` narrows a run
 to some benches (`BENCH="dv/system dv/progress"`) and `TESTCASE` to a
 comma-separated list of tests, which may come from several of them and are
-grouped into simulations as above. `make formal` runs the
+grouped into simulations as above. `dv/layout` runs the top-level tests
+that depend on the unit sizes again on the build at the layout sizes
+(`PGO_LAYOUT_SIZES`, see below), and its `bench.mk` gives the reason for
+each test it leaves out. `make formal` runs the
 SymbiYosys proofs side by side, `make coverage` reruns a named list of tests
 of the four-node benches on Verilator, from one shared build, for line and
 branch coverage, the test plan's cover points and the covergroups of the
