@@ -339,6 +339,7 @@ def run_benches(build, benches, jobs, known, testcase=None, setup=None, group=1,
 
     named = [name for name in testcase.split(",") if name] if testcase else []
     found = set()
+    left_out = {}
     futures = []
     order = sorted(benches, key=lambda bench: (previous(bench), bench_timeout(bench)), reverse=True)
     with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
@@ -359,6 +360,8 @@ def run_benches(build, benches, jobs, known, testcase=None, setup=None, group=1,
                 print(f"{bench}: cannot read {modules}: {error}")
             tests, faults = listed_tests(bench, tests, settings)
             outcomes[bench]["tests"].update(faults)
+            for test in settings.get("leftout", "").split():
+                left_out.setdefault(test, f"dv/{bench}/bench.mk")
             alone = set(settings.get("alone", "").split())
             for test in sorted(alone - set(tests)):
                 outcomes[bench]["tests"][f"({test})"] = [
@@ -387,7 +390,8 @@ def run_benches(build, benches, jobs, known, testcase=None, setup=None, group=1,
         if strays and benches:
             where = " or ".join(f"dv/{bench}" for bench in benches)
             for name in strays:
-                outcomes[benches[0]]["tests"][f"({name})"] = ["fail", f"named but not a test of {where}"]
+                detail = f"left out in {left_out[name]}" if name in left_out else f"not a test of {where}"
+                outcomes[benches[0]]["tests"][f"({name})"] = ["fail", f"named but {detail}"]
 
         for bench, name, tests, future in futures:
             outcome, detail, seconds = future.result()
