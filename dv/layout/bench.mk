@@ -39,9 +39,10 @@ left_out_unreachable := l2_3_two_lanes_one_free_entry same_page_order_after_rest
 # walkers, and two give about 25 cycles.
 left_out_target := walk_throughput
 
-# Run time. These exercise units that are the same at both sizes (the L2, the ring, the
-# epochs, the register block, the AXI manager and the fault log), or the random traffic that
-# random_traffic_all runs here too, and dv/top runs them all at full size.
+# Run time. These lean on units that are the same at both sizes (the L2, the ring, the
+# epochs, the register block, the AXI manager and the fault log), or run more cases of what the
+# list above runs (fence_scopes beside fence_kinds, backpressure beside random_traffic_all),
+# and dv/top runs them all at full size.
 left_out_time := l2_hit_target fault_causes outcomes_by_access identifier_extremes \
 	shootdown_idle_target shootdown_traffic_target reclaim_every_initiator dr9_epoch_wrap \
 	shootdown_timeout early_node_announcement apb_registers axi_errors violation_log \
