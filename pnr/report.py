@@ -402,10 +402,72 @@ def split_map(rows, rest, carve):
     return sides
 
 
-def check_unit_cuts(wiring, rows, split_units, expected, skew_bound, listing):
-    """Shares of every cut between two units, paired through the top's wiring with the units as boxes.
+def bit_indices(names):
+    """Bit numbers of each port, with None for a port without a range."""
+    indices = {}
+    for name in names:
+        match = re.fullmatch(r"(.+)\[(\d+)\]", name)
+        if match:
+            indices.setdefault(match.group(1), set()).add(int(match.group(2)))
+        else:
+            indices.setdefault(name, set()).add(None)
+    return indices
 
-    expected names the units and split units that the top's wiring must instantiate."""
+
+def split_ports(rows, rest, carve):
+    """Bit numbers of the whole unit's ports: those that the rest keeps, and the outputs that only parts drive."""
+    if rest not in rows:
+        return None
+    cut_ports = {port["name"] for port in carve["ports"]}
+    names = [port for port in rows[rest]["ports"] if bus(port) not in cut_ports]
+    for name, bounds in carve["dropped_outputs"].items():
+        if bounds is None:
+            names.append(name)
+        else:
+            names += [f"{name}[{bit}]" for bit in range(min(bounds), max(bounds) + 1)]
+    return bit_indices(names)
+
+
+def width_fault(ports, pin, width):
+    """Why a pin of the top's wiring and the unit's own port cannot be paired bit by bit, or None."""
+    bits = ports.get(pin)
+    if bits is None:
+        return f"no port {pin} in its layout"
+    if bits == {None}:
+        return None if width == 1 else f"{width} bits in the top's wiring, one in its layout"
+    if bits != set(range(width)):
+        return f"{width} bits in the top's wiring, {len(bits)} numbered {min(bits)} to {max(bits)} in its layout"
+    return None
+
+
+def cut_bit(driving, receiving, out_delays, in_delays, skew_bound):
+    """Shares of one bit of a cut between units, and its faults."""
+    faults = []
+    if any(min_max not in entry for entry in (out_delays, in_delays) for min_max in ("max", "min")):
+        return None, ["without both delays on both sides"]
+    extra = skew_bound if in_delays["max"][1] is not None else 0.0
+    wanted = receiving["period"] - receiving["setup"] - extra
+    driving_share = driving["period"] - driving["setup"] - out_delays["max"][0]
+    receiving_share = receiving["period"] - receiving["setup"] - in_delays["max"][0]
+    if abs(driving_share + receiving_share - wanted) > TOLERANCE:
+        faults.append(f"{driving_share:.3f} + {receiving_share:.3f} ns, not {wanted:.3f} ns")
+    # Hold: the earliest change that the driving side keeps, less the
+    # receiving side's part of the skew, is the arrival it assumes.
+    earliest = driving["hold"] - out_delays["min"][0]
+    assumed = earliest - (skew_bound if in_delays["min"][1] is not None else 0.0)
+    if abs(in_delays["min"][0] - assumed) > TOLERANCE:
+        faults.append(f"earliest arrival {in_delays['min'][0]:.3f} ns where the driving side keeps {earliest:.3f} ns")
+    if driving["period"] != receiving["period"]:
+        faults.append("the two sides have different periods")
+    return (driving_share, receiving_share, wanted), faults
+
+
+def check_unit_cuts(wiring, rows, split_units, expected, skew_bound, listing):
+    """Shares of every bit of every cut between two units, paired through the top's wiring with the units as boxes.
+
+    split_units maps a unit laid out in parts to the sides of each bit of its
+    ports and to its ports' bit numbers. expected names the units and split
+    units that the top's wiring must instantiate."""
     problems = []
     if not wiring.is_file():
         return [f"{wiring} is missing, so the cuts between units are not checked"]
@@ -415,6 +477,7 @@ def check_unit_cuts(wiring, rows, split_units, expected, skew_bound, listing):
     nets = {}
     unplaced = set()
     homeless = {}
+    unpaired = {}
     placed = set()
     for statement in module.statements:
         instance = carve.parse_instance(statement)
@@ -422,22 +485,38 @@ def check_unit_cuts(wiring, rows, split_units, expected, skew_bound, listing):
             continue
         cell, _, pins, _ = instance
         placed.add(cell)
+        if cell in rows:
+            ports = bit_indices(rows[cell]["ports"])
+        elif cell in split_units:
+            ports = split_units[cell]["ports"]
+            if ports is None:
+                problems.append(f"{cell}: the rest has no layout result, so the widths of its ports are not "
+                                f"known and its cuts with other units are not checked")
+                continue
+        else:
+            unplaced.add(cell)
+            continue
         for pin, expression in pins.items():
             if pin in KEPT_CLOCKS:
                 continue
             bits = module.bits_of(expression)
+            if not bits:
+                continue
+            # Each bit is paired by its number, which holds only where the
+            # unit's own layout has the pin at the width that the top wires.
+            fault = width_fault(ports, pin, len(bits))
+            if fault:
+                unpaired[(cell, pin)] = fault
+                continue
             for index, bit in enumerate(bits):
                 if bit[0] != "net":
                     continue
                 if cell in rows:
                     name = unit_side(rows, cell, pin, len(bits), index)
                     sides = [(cell, name)] if name else []
-                elif cell in split_units:
-                    top = pin if len(bits) == 1 else f"{pin}[{len(bits) - 1 - index}]"
-                    sides = split_units[cell].get(top, [])
                 else:
-                    unplaced.add(cell)
-                    continue
+                    top = pin if len(bits) == 1 else f"{pin}[{len(bits) - 1 - index}]"
+                    sides = split_units[cell]["sides"].get(top, [])
                 if not sides:
                     homeless[(cell, pin)] = homeless.get((cell, pin), 0) + 1
                 # A part's own direction decides, because a part may read
@@ -445,52 +524,43 @@ def check_unit_cuts(wiring, rows, split_units, expected, skew_bound, listing):
                 for unit, name in sides:
                     role = "drivers" if rows[unit]["applied"]["delays"][name]["direction"] == "output" else "receivers"
                     nets.setdefault(bit[1:], {"drivers": [], "receivers": []})[role].append((unit, name))
+
+    # Every driving bit against every receiving bit on its net
     groups = {}
     for sides in nets.values():
         for driver_unit, driver in sides["drivers"]:
             for receiver_unit, receiver in sides["receivers"]:
                 key = (driver_unit, bus(driver), receiver_unit, bus(receiver))
-                group = groups.setdefault(key, (set(), set()))
-                group[0].add(driver)
-                group[1].add(receiver)
-    print("cuts between units: driving share + receiving share = one period less the cut's uncertainty")
-    for (driver_unit, driver_bus, receiver_unit, receiver_bus), (drivers, receivers) in sorted(groups.items()):
-        driving = rows[driver_unit]["applied"]
-        receiving = rows[receiver_unit]["applied"]
-        faults = []
-        out_delays = [driving["delays"][port] for port in sorted(drivers)]
-        in_delays = [receiving["delays"][port] for port in sorted(receivers)]
-        if any(min_max not in entry for entry in out_delays + in_delays for min_max in ("max", "min")):
-            faults.append("a bit without both delays")
-            out_delays = [entry for entry in out_delays if "max" in entry and "min" in entry]
-            in_delays = [entry for entry in in_delays if "max" in entry and "min" in entry]
-        references = {entry["max"][1] for entry in in_delays}
-        extra = skew_bound if references - {None} else 0.0
-        wanted = receiving["period"] - receiving["setup"] - extra
-        driving_shares = {round(driving["period"] - driving["setup"] - entry["max"][0], 4) for entry in out_delays}
-        receiving_shares = {round(receiving["period"] - receiving["setup"] - entry["max"][0], 4) for entry in in_delays}
-        # The two L1s and the L2 have different sizes in their layouts, so
-        # a bus is matched by the shares that its bits take, not bit by bit.
-        for share in driving_shares:
-            if not any(abs(share + other - wanted) <= TOLERANCE for other in receiving_shares):
-                faults.append(f"driving share {share:.3f} ns meets no receiving share that adds up to {wanted:.3f} ns")
-        for share in receiving_shares:
-            if not any(abs(share + other - wanted) <= TOLERANCE for other in driving_shares):
-                faults.append(f"receiving share {share:.3f} ns meets no driving share that adds up to {wanted:.3f} ns")
-        earliest = {round(driving["hold"] - entry["min"][0], 4) for entry in out_delays}
-        assumed = {round(entry["min"][0] + (skew_bound if entry["min"][1] is not None else 0.0), 4)
-                   for entry in in_delays}
-        if earliest != assumed:
-            faults.append(f"earliest change kept at {sorted(earliest)} ns, assumed at {sorted(assumed)} ns")
-        if driving["period"] != receiving["period"]:
-            faults.append("the two sides have different periods")
-        line = (f"  {driver_unit} {driver_bus} -> {receiver_unit} {receiver_bus}, {len(drivers)}/{len(receivers)} "
-                f"bits: {'/'.join(f'{share:.3f}' for share in sorted(driving_shares))} + "
-                f"{'/'.join(f'{share:.3f}' for share in sorted(receiving_shares))} ns, want {wanted:.3f} ns")
-        print(line + (" FAIL" if faults else ""))
-        listing.append(line.strip() + (" FAIL" if faults else " ok"))
-        for fault in faults:
-            problems.append(f"cut {driver_unit} {driver_bus} -> {receiver_unit} {receiver_bus}: {fault}")
+                group = groups.setdefault(key, {"drivers": set(), "receivers": set(), "shares": set(), "failed": []})
+                group["drivers"].add(driver)
+                group["receivers"].add(receiver)
+                shares, faults = cut_bit(rows[driver_unit]["applied"], rows[receiver_unit]["applied"],
+                                         rows[driver_unit]["applied"]["delays"][driver],
+                                         rows[receiver_unit]["applied"]["delays"][receiver], skew_bound)
+                if shares:
+                    group["shares"].add(tuple(round(share, 4) for share in shares))
+                if faults:
+                    group["failed"].append(f"{driver} -> {receiver} ({', '.join(faults)})")
+
+    print("cuts between units, bit by bit: driving share + receiving share = one period less the cut's uncertainty")
+    for (driver_unit, driver_bus, receiver_unit, receiver_bus), group in sorted(groups.items()):
+        shares = group["shares"]
+        pairs = f"{len(group['drivers'])}/{len(group['receivers'])} bits"
+        line = (f"  {driver_unit} {driver_bus} -> {receiver_unit} {receiver_bus}, {pairs}: "
+                f"{'/'.join(sorted({f'{share[0]:.3f}' for share in shares}))} + "
+                f"{'/'.join(sorted({f'{share[1]:.3f}' for share in shares}))} ns, "
+                f"want {'/'.join(sorted({f'{share[2]:.3f}' for share in shares}))} ns")
+        failed = group["failed"]
+        if failed:
+            line += f", {len(failed)} bits FAIL"
+        print(line)
+        listing.append(line.strip() + ("" if failed else " ok"))
+        listing += [f"    FAIL {text}" for text in sorted(failed)]
+        if failed:
+            problems.append(f"cut {driver_unit} {driver_bus} -> {receiver_unit} {receiver_bus}: {len(failed)} bits "
+                            f"fail, such as {'; '.join(sorted(failed)[:3])}")
+    for (cell, pin), fault in sorted(unpaired.items()):
+        problems.append(f"{cell} {pin}: {fault}, so its bits are not paired with other units")
     for (cell, pin), count in sorted(homeless.items()):
         problems.append(f"{cell} {pin}: {count} bits on no port of a laid-out unit or part")
     for cell in sorted(unplaced):
@@ -780,7 +850,8 @@ def main():
             carve_path = args.dir / rest / "synth" / "carve.json"
             if carve_path.is_file():
                 carve = json.loads(carve_path.read_text())
-                split_units[carve["module"]] = split_map(rows, rest, carve)
+                split_units[carve["module"]] = {"sides": split_map(rows, rest, carve),
+                                                "ports": split_ports(rows, rest, carve)}
                 parts |= {instance["cell"] for instance in carve["instances"]}
         # Every unit but a part or piece of another, laid out or not, is a box of the top.
         expected = (set(args.units) - parts) | set(split_units)
