@@ -1486,12 +1486,11 @@ than bit by bit. It also fails on any maximum slew, capacitance or fanout
 violation at either corner of any routed unit or part, as on a negative
 slack, and keeps the violating pins in the unit's reports.
 
-The results below are at the slow corner unless a corner is named. The epoch
-unit was laid out on commit 71cc125, the L2's SRAM side on 5f3b843, its
-superpage array and rest on 144ad8c, the L1s on 20ac0ea and the ownership
-checker and the answer stage on 206730a, each with every port counted from
-its own reference. The RTL of each unit or part is the current one. A part
-that missed in an earlier layout names the fix that the later one took.
+The results below are at the slow corner unless a corner is named. They
+come from one clean run of ``make synth`` and then ``make pnr`` on commit
+05f5db4, in which every unit and part met its timing with every port
+counted from its own reference and the layout report passed. A part that
+missed in an earlier layout names the fix that the later one took.
 
 .. list-table::
    :header-rows: 1
@@ -1507,20 +1506,20 @@ that missed in an earlier layout names the fix that the later one took.
        from the SRAM side's background wait counter through the lookup
        grant to the macros' address pins.
    * - ``make pnr-pgo_itlb``, layout size
-     - +0.014 ns setup, +0.447 ns hold, +1.452 and +0.168 ns at the fast
+     - +0.160 ns setup, +0.470 ns hold, +1.493 and +0.182 ns at the fast
        corner
-     - the core's fetch request through the lookup compare to the offer of
+     - the core's fetch request (2.5 ns) through a compare to the offer of
        a new miss (8.0 ns)
    * - ``make pnr-pgo_dtlb``, layout size
-     - +0.005 ns setup, +0.472 ns hold, +1.405 and +0.163 ns at the fast
+     - +0.185 ns setup, +0.458 ns hold, +1.479 and +0.170 ns at the fast
        corner
-     - the L2 answer's status (5.5 ns) through the slot logic to the offer
-       of a new miss (8.0 ns)
+     - an entry bit of the L2 answer (3.5 ns) through a compare to the
+       offer of a new miss (8.0 ns). The path from the answer's status
+       (5.5 ns) to the offer keeps at least as much.
    * - ``make pnr-pgo_own``, layout size
      - +0.121 ns setup, +0.467 ns hold, +0.572 and +0.190 ns at the fast
        corner
-     - the bump's hold (2.5 ns) to the walkers' request ready. The mark
-       select after the cache compare keeps 2.65 ns.
+     - the bump's hold (2.5 ns) to the walkers' request ready
    * - ``make pnr-pgo_epoch``
      - +0.015 ns setup, +0.410 ns hold, +1.399 and +0.181 ns at the fast
        corner
@@ -1540,14 +1539,10 @@ that missed in an earlier layout names the fix that the later one took.
        layout, with the answer's entry at 3.0 ns, missed by 0.158 ns on the
        superpage hit's fan-out to the select of every entry bit.
    * - ``make pnr-pgo_l2_sram``
-     - +0.561 ns setup, +0.153 ns hold, +1.410 and +0.036 ns at the fast
-       corner, 1 capacitance violation (2 at the fast corner)
-     - an outcome entry register to the part's entry port (2.0 ns). The
-       read data of one macro (``gen_macro[6]``, ``B_DOUT[9]``) drives
-       0.18 pF against its 0.06 pF limit, because the repair placed its
-       first buffer in the channel of the row below, 1.3 mm of route away,
-       and a read-data pin of ``gen_macro[12]`` is just over at the fast
-       corner.
+     - +0.361 ns setup, +0.364 ns hold, +1.348 and +0.115 ns at the fast
+       corner
+     - the instruction TLB's offer (8.0 ns) into a channel's entry
+       register
    * - ``make pnr-pgo_l2_super``
      - +0.399 ns setup, +0.441 ns hold, +1.434 and +0.166 ns at the fast
        corner
@@ -1555,17 +1550,22 @@ that missed in an earlier layout names the fix that the later one took.
        valid bit. Before the picks were registered it missed by 0.183 ns
        on the compare cycle's pick.
 
-Every layout routed with no unrouted net and no router DRC violation, and
-each routed netlist was proved equal to its RTL. In an early layout of the
+Every layout routed with no unrouted net and no router DRC violation, none
+has a slew, capacitance or fanout violation at either corner, and each
+routed netlist was proved equal to its RTL. In an early layout of the
 SRAM side the placer spread logic over the whole channel between two
 macros, and global routing could not bring 1,643 nets out of one channel
 over its 1,245 tracks, so the macro placement keeps cells out of the outer
 60% of each channel. Every pin of a macro is on its bottom edge, so each
-row of macros, the bottom one included, has a channel below it.
+row of macros, the bottom one included, has a channel below it. The
+blockage stops 12 um (about three cell rows) below each macro's halo,
+because a read-data pin in the blocked part of the channel otherwise got
+its first buffer in another channel, 1.3 mm of route away, and drove
+0.18 pF against its 0.064 pF limit.
 
-The SRAM side's tree is the deepest of any part, 0.9 to 2.3 ns at the slow
-corner over 17,500 registers, and the flops at its ports arrive from 1.20
-to 2.02 ns. Its reference arrives at 1.72 ns, in the middle of them, so an
+The SRAM side's tree is the deepest of any part, 1.1 to 2.3 ns at the slow
+corner over 17,500 registers, and the flops at its ports arrive from 1.17
+to 2.02 ns. Its reference arrives at 1.55 ns, in the middle of them, so an
 input from the L1s, the walkers or the fence unit needs hold buffers only
 for the skew bound and for a flop that the tree clocks later than the
 reference, and no path from the L1's offer misses.

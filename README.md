@@ -33,14 +33,13 @@ owner enclave's epoch, and joins the other instances in a shootdown ring.
                                memory
 ```
 
-No release has been made. Every unit and part of `make pnr` now meets the
-80 MHz clock at both corners with every port timed against its own clock
-tree, but the layout report still fails: the L2 TLB's SRAM side leaves one
-macro read-data pin over its capacitance limit at the slow corner (two at
-the fast one), and a few bits of the first-level TLBs' ports toward the L2
-exist only at full size, which no layout at the layout sizes holds (see the
-clock rows of Results and the known issues). A release needs every unit
-laid out without negative slack and without such a violation.
+No release has been made. On commit 05f5db4, `make synth` and `make pnr`
+pass: every unit and part meets the 80 MHz clock at both corners with every
+port timed against its own clock tree, none has a slew, capacitance or
+fanout violation, and the layout report passes (see the clock rows of
+Results). `make gate` has not been run on that commit's netlist. The known
+issues still list missed targets and the two changes of the architecture's
+review that are not built yet (UC-4 and UC-5).
 
 ## Features
 
@@ -169,8 +168,8 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Shootdown with accesses outstanding, after the last retire token | 8 cycles | 4 to 8 cycles, also with walks running, with ownership checks in progress on every instance, in the L2-5 case with another enclave parked at its wrap, and for translations loaded into a response register in the bump cycle | `make test` (top: shootdown_traffic_target, system: traffic_shootdown_target, l2_5_check_across_shootdown, progress: shootdown_targets_with_walks, parked_wrap_lets_others_pass, top: rt4_shootdown_waits_for_loaded_translation) |
 | Walks while two monitors hand host pages out, nine mode pairs on four nodes | every walk finishes, none restarted | all finish, none restarted; worst walk 2,522 and 10,837 cycles, worst bump wait 105 and 413, worst DONE 118 and 436, at 40 and 200 cycles of memory latency | `make test` (progress: handout_storm_latency40, handout_storm_latency200) |
 | Walks under fences of other contexts every 50 cycles | none restarted | none restarted, worst walk 1,356 cycles, worst fence 132 cycles | `make test` (progress: other_context_fences) |
-| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack, no slew, capacitance or fanout violation | every unit and part met at both corners with every port timed against its own clock tree (table below), and every one but the L2 TLB's SRAM side has no such violation. The SRAM side leaves one macro read-data pin over its capacitance limit at the slow corner and two at the fast one on its second layout under those constraints (see known issues) | `make pnr`, `make pnr-UNIT` |
-| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.06 ns to spare, its latest path from the core's load request into an SRAM-side channel register (known issue l1-through-paths); worst slack before repair -4.128 ns, from the SRAM side's background wait counter through the lookup grant to the macros' address pins, on the RTL of commit 20ac0ea | `make synth` |
+| Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack, no slew, capacitance or fanout violation | met by every unit and part at both corners with every port timed against its own clock tree, with no slew, capacitance or fanout violation, and the layout report passes (table below), on commit 05f5db4 | `make pnr` |
+| Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.06 ns to spare, its latest path from the core's load request into an SRAM-side channel register (known issue l1-through-paths); worst slack before repair -4.128 ns, from the SRAM side's background wait counter through the lookup grant to the macros' address pins, on commit 05f5db4, the same figures as on commit 20ac0ea | `make synth` |
 | Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of the RTL of commit 20ac0ea | `make gate` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 94.6% of lines and 95.2% of branches, no exclusions, 23 of 23 cover points, on the named list of thirteen tests in `dv/coverage.mk`, in the CI run of commit 77dd577 | `make coverage` |
 | Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the same list, commit 77dd577 | `make coverage` |
@@ -238,31 +237,35 @@ before, so a figure of an earlier run is never read. A narrower
 `PNR_UNITS` lays out fewer units, and the report then fails on the others.
 Antennas are repaired by the flow but not checked by the report.
 
-The references spread from 0.33 to 1.72 ns at the slow corner. No layout of the assembled
+The references spread from 0.33 to 1.55 ns at the slow corner. Balanced at
+the slow corner, they leave 0.030 ns of skew between units at the fast one,
+within the 0.10 ns bound (`make pnr-report`). No layout of the assembled
 block checks that its tree balances them within the bound, so that balance
 is an assumption of laying the block out unit by unit.
 
 | unit | size | setup slow (ns) | hold slow (ns) | setup fast (ns) | hold fast (ns) | cells | area (um2) | macros | commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| pgo_itlb | layout size | 0.014 | 0.447 | 1.452 | 0.168 | 49,487 | 666,700 | 0 | 20ac0ea |
-| pgo_dtlb | layout size | 0.005 | 0.472 | 1.405 | 0.163 | 56,904 | 700,877 | 0 | 20ac0ea |
-| pgo_epoch | full | 0.015 | 0.410 | 1.399 | 0.181 | 29,964 | 356,257 | 0 | 71cc125 |
-| pgo_ptw (with walk caches) | layout size | 0.995 | 0.525 | 1.573 | 0.153 | 53,486 | 799,026 | 0 | 144ad8c |
-| pgo_ptw_walker | full, alone | 0.074 | 0.474 | 0.557 | 0.184 | 6,631 | 92,157 | 0 | 144ad8c |
-| pgo_pwc | layout size | 0.850 | 0.433 | 1.517 | 0.175 | 17,974 | 281,709 | 0 | 144ad8c |
-| pgo_ptw_rest | layout size | 0.049 | 0.463 | 0.542 | 0.152 | 31,404 | 421,908 | 0 | 144ad8c |
-| pgo_own | layout size | 0.121 | 0.467 | 0.572 | 0.190 | 38,582 | 575,528 | 0 | 206730a |
-| pgo_sdn | full | 0.310 | 0.325 | 1.055 | 0.194 | 3,877 | 54,621 | 0 | 144ad8c |
-| pgo_axi | full | 0.252 | 0.348 | 0.913 | 0.195 | 3,559 | 52,199 | 0 | dc6da3b |
-| pgo_regs | full | 0.693 | 0.412 | 1.456 | 0.193 | 3,188 | 47,307 | 0 | 5f3b843 |
-| pgo_fault | full | 0.789 | 0.448 | 1.490 | 0.179 | 7,626 | 111,343 | 0 | 71cc125 |
-| pgo_l2tlb rest | full | 0.077 | 0.044 | 0.324 | 0.018 | 2,263 | 21,958 | 0 | 144ad8c |
-| pgo_l2tlb answer stage | full | 0.234 | 0.402 | 1.361 | 0.165 | 28,038 | 422,129 | 0 | 206730a |
-| pgo_l2tlb SRAM side | full | 0.561 | 0.153 | 1.410 | 0.036 | 184,321 | 4,180,724 | 18 | 5f3b843 |
-| pgo_l2tlb superpage array | full | 0.399 | 0.441 | 1.434 | 0.166 | 140,705 | 1,664,961 | 0 | 144ad8c |
+| pgo_itlb | layout size | 0.160 | 0.470 | 1.493 | 0.182 | 49,238 | 663,267 | 0 | 05f5db4 |
+| pgo_dtlb | layout size | 0.185 | 0.458 | 1.479 | 0.170 | 57,541 | 698,972 | 0 | 05f5db4 |
+| pgo_epoch | full | 0.015 | 0.410 | 1.399 | 0.181 | 29,964 | 356,257 | 0 | 05f5db4 |
+| pgo_ptw (with walk caches) | layout size | 0.995 | 0.525 | 1.573 | 0.153 | 53,486 | 799,026 | 0 | 05f5db4 |
+| pgo_ptw_walker | full, alone | 0.074 | 0.474 | 0.557 | 0.184 | 6,631 | 92,157 | 0 | 05f5db4 |
+| pgo_pwc | layout size | 0.850 | 0.433 | 1.517 | 0.175 | 17,974 | 281,709 | 0 | 05f5db4 |
+| pgo_ptw_rest | layout size | 0.049 | 0.463 | 0.542 | 0.152 | 31,404 | 421,908 | 0 | 05f5db4 |
+| pgo_own | layout size | 0.121 | 0.467 | 0.572 | 0.190 | 38,582 | 575,528 | 0 | 05f5db4 |
+| pgo_sdn | full | 0.310 | 0.325 | 1.055 | 0.194 | 3,877 | 54,621 | 0 | 05f5db4 |
+| pgo_axi | full | 0.252 | 0.348 | 0.913 | 0.195 | 3,559 | 52,198 | 0 | 05f5db4 |
+| pgo_regs | full | 0.693 | 0.412 | 1.456 | 0.193 | 3,188 | 47,307 | 0 | 05f5db4 |
+| pgo_fault | full | 0.789 | 0.448 | 1.490 | 0.179 | 7,626 | 111,342 | 0 | 05f5db4 |
+| pgo_l2tlb rest | full | 0.077 | 0.044 | 0.324 | 0.018 | 2,263 | 21,958 | 0 | 05f5db4 |
+| pgo_l2tlb answer stage | full | 0.234 | 0.402 | 1.361 | 0.165 | 28,038 | 422,129 | 0 | 05f5db4 |
+| pgo_l2tlb SRAM side | full | 0.361 | 0.364 | 1.348 | 0.115 | 181,741 | 4,158,037 | 18 | 05f5db4 |
+| pgo_l2tlb superpage array | full | 0.399 | 0.441 | 1.434 | 0.166 | 140,705 | 1,664,961 | 0 | 05f5db4 |
 
-Every routed unit and part has no router DRC violation and no unrouted net,
-and every one but the SRAM side has no maximum slew, capacitance or fanout
+Every row comes from one clean run on commit 05f5db4, `make synth` and then
+`make pnr`, which took 9 and 32 minutes of wall time on an 8-core machine.
+Every routed unit and part has no router DRC violation, no unrouted net and
+no open in its wiring, and none has a maximum slew, capacitance or fanout
 violation at either corner. The equivalence checker found each routed
 netlist equal to its RTL at the ports, the parts of the L2 and of the
 walkers' unit compared with the other pieces at their pins and the SRAM
@@ -270,37 +273,24 @@ macros at theirs. That check pairs registers freely and lets the RTL's
 registers start in any state, so it says nothing about the state after
 reset, which `make gate` covers for the full netlist.
 
-The commit column names the commit of each layout. Every layout's RTL is
-that of the current commit for its modules, but for the package's new
-compare of two contexts without the privilege, which only the L1s and the
-answer stage use, and its constraints are the current ones for its ports:
-the later changes to the SDC gave budgets to ports of other units (the
-walkers' pieces, and the L1s' response ports toward the epoch unit) or only
-changed how synthesis reads the reference. The AXI manager's layout ran
-with report changes not yet committed, which touch no file of the layout. The data TLB's
-worst path (+0.005 ns) runs from the L2 answer's status to the offer of a
-new miss, and the instruction TLB's (+0.014 ns) from the core's fetch
-request through the lookup compare to the same offer, the two paths with
-logic on both sides of a unit boundary (known issue l1-through-paths).
+The instruction TLB's worst path (+0.160 ns) runs from the core's fetch
+request through a compare to the offer of a new miss, one of the two paths
+with logic on both sides of a unit boundary (known issue l1-through-paths).
+The data TLB's worst path (+0.185 ns) runs from an entry bit of the L2
+answer through a compare to the same offer, so the other such path, from
+the answer's status to the offer, keeps at least as much.
 
-The SRAM side's timing miss of the earlier layouts came from its ports
-toward the L1s, the walkers and the fence unit, which were timed on the
-ideal clock behind a tree up to 2.0 ns deep and needed about 1 ns of hold
-buffers each at the fast corner. Timed against its own reference (1.72 ns
-at the slow corner), it meets with 0.561 ns to spare on its first layout
-under the new constraints (commit c68a730, +0.196 ns) and its second. The
-first left 17 capacitance violations, 14 of them read-data pins of the
-bottom row of macros, whose pins are all on their bottom edge 10 um from the
-core edge, so each row of macros now has a channel below it. The second
-leaves one read-data pin of `gen_macro[6]` at 0.18 pF against its 0.06 pF
-limit, whose first buffer the repair placed in the channel of the row below,
-1.3 mm of route away, and a read-data pin of `gen_macro[12]` just over at
-the fast corner. After these two layouts of the constraints' change the SRAM
-side is listed as a miss with that figure (known issue target clock).
+The SRAM side's worst path (+0.361 ns) runs from the instruction TLB's
+offer into a channel's entry register. Every read-data pin of its macros
+stays within its capacitance limit at both corners, since the floorplan
+keeps a strip of cell rows open below each macro for the first buffers of
+those pins (the design notes give the reason). The smallest capacitance
+margin in the part's final report from the flow is 0.006 pF, on a pin
+whose limit is 0.3 pF.
 
 `make synth` reports 626,113 cells, 78,212 registers and 10,935,256 um2 for
-the full design before layout, on the RTL of commit 20ac0ea, whose RTL is
-the current one. Its worst slack is taken with ideal clocks and wires by
+the full design before layout, on commit 05f5db4, the same figures as on
+commit 20ac0ea. Its worst slack is taken with ideal clocks and wires by
 fan-out before any buffering: -4.128 ns, from the SRAM side's background
 wait counter (`u_l2tlb.u_sram.u_issue.wait_q[0]`) through the lookup grant
 to the address pins of the 18 macros. In the SRAM side's layout, which
@@ -310,8 +300,8 @@ to spare, and its latest path runs from the core's load request into an
 SRAM-side channel's entry register, one of the two paths with logic on both
 sides of a unit boundary (known issue l1-through-paths). It turns 367
 register bits into constants, and the design notes' Constant registers
-section gives each group and its reason.
-`make gate` passes on this netlist.
+section gives each group and its reason. `make gate` passed on the netlist
+of commit 20ac0ea and has not been run on this one.
 
 ### CI time
 
