@@ -1347,9 +1347,10 @@ tighter than the logic behind it:
 * The L2's answer status follows that cycle's bump or invalidation and the
   hit bits of the two outcome registers through the stale check and the
   miss queue's join, take or refuse, so it does not come from registers
-  alone. The status and the entry are valid at 6.0 ns, and the L1 has the
-  remaining 6.2 ns to check the entry, pick each port's answer, read the tag
-  from its own copy of the epochs and load the response register.
+  alone. The status is valid at 5.5 ns, and the entry, one select between
+  the two outcome registers, at 3.5 ns. The L1 has the rest of the period
+  to check the entry, pick each port's answer, read the tag from its own
+  copy of the epochs and load the response register.
 
 Every response and ready now leaves a register of the L1, so nothing of the
 answer chain reaches the core's ports or the epoch unit in that cycle. The
@@ -1480,11 +1481,17 @@ through the map of the rest's cut ports, and fails where a unit has no
 instance in that netlist. It lists each cut's shares in
 ``build/pnr/cuts.txt`` and fails where they do not add up as above, or where
 the earliest change that the driving side keeps is not the arrival that the
-receiving side assumes. The L1s are laid out at smaller sizes than the L2,
-so a cut between units is matched by the shares that its bits take rather
-than bit by bit. It also fails on any maximum slew, capacitance or fanout
-violation at either corner of any routed unit or part, as on a negative
-slack, and keeps the violating pins in the unit's reports.
+receiving side assumes. A cut between units is checked bit by bit: each
+driving bit is paired with the receiving bit on its net in the top's
+netlist, which works because every unit, the L1s at the layout sizes
+included, has the same port widths in its own layout as in the top. The
+report fails on any port whose widths differ. It also fails on any maximum
+slew, capacitance or fanout violation at either corner of any routed unit
+or part, whether the sign-off reports list it or only the timer's own
+counts over both corners find it, as on a negative slack, and keeps the
+violating pins in the unit's reports. Every step of a unit stamps the token
+of the ``make pnr`` pass it ran in, and the report takes no figure from a
+step of an earlier pass.
 
 The results below are at the slow corner unless a corner is named. They
 come from one clean run of ``make synth`` and then ``make pnr`` on commit
@@ -1519,7 +1526,7 @@ missed in an earlier layout names the fix that the later one took.
    * - ``make pnr-pgo_own``, layout size
      - +0.121 ns setup, +0.467 ns hold, +0.572 and +0.190 ns at the fast
        corner
-     - the bump's hold (2.5 ns) to the walkers' request ready
+     - the bump's hold (2.0 ns) to the walkers' request ready (3.0 ns)
    * - ``make pnr-pgo_epoch``
      - +0.015 ns setup, +0.410 ns hold, +1.399 and +0.181 ns at the fast
        corner
@@ -1611,11 +1618,13 @@ L1 response registers, which the epoch unit filled after the register. The
 response registers now load the epoch themselves, the walker's state fits
 four bits and a completion slot no longer stores the queue index, which is
 its own number. On that RTL (commit 81e15da) ``make synth`` counted 366
-bits in the note and 422 in the record. On commit 10b70c3 it counts 367 and
-423, grouped below. The one bit more is in the SRAM side's lane registers,
-which held it before, but synthesis only finds it constant now that the
-grant is worked out for each place of the pointer. The ownership checker,
-epoch unit and ring node have no constant register bit.
+bits in the note and 422 in the record, and on commit 10b70c3 367 and 423.
+That one bit more is in the SRAM side's lane registers, which held it
+before, but synthesis only finds it constant now that the grant is worked
+out for each place of the pointer. On commit 05f5db4 it counts 367 and 430,
+grouped below. The seven more are diagonal bits of the slots' order of
+misses of one page (``ahead_q``), which came in with that order. The
+ownership checker, epoch unit and ring node have no constant register bit.
 
 .. list-table:: Walkers, AXI manager, log writer and register block
    :header-rows: 1
@@ -1734,6 +1743,13 @@ epoch unit and ring node have no constant register bit.
      - 12
      - A slot is never older than itself.
      - kept, the square matrix keeps the indexing plain
+   * - ``pgo_l1_slots``
+     - ``ahead_q`` diagonal, all 4 bits in the instruction TLB and 3 of the
+       8 in the data TLB
+     - 7
+     - A slot is never ahead of itself, because it is free when it is
+       loaded.
+     - kept, as ``older_q``
    * - ``pgo_l1_slots``
      - ``port_q`` of the instruction TLB
      - 4

@@ -37,7 +37,7 @@ No release has been made. On commit 05f5db4, `make synth` and `make pnr`
 pass: every unit and part meets the 80 MHz clock at both corners with every
 port timed against its own clock tree, none has a slew, capacitance or
 fanout violation, and the layout report passes (see the clock rows of
-Results). `make gate` has not been run on that commit's netlist. The known
+Results). `make gate` has no result yet on that commit's netlist. The known
 issues still list missed targets and the two changes of the architecture's
 review that are not built yet (UC-4 and UC-5).
 
@@ -223,18 +223,21 @@ fails on any of them with:
   figure, constraint or netlist that is missing or not understood
 - negative setup or hold slack at the slow or fast corner, or no timed path
 - a clock period or uncertainty at sign-off other than the SDC's
-- any maximum slew, capacitance or fanout violation at either corner
+- any maximum slew, capacitance or fanout violation at either corner, in
+  the sign-off reports or in the timer's own counts
 - any router DRC violation, unrouted net or open in the routed wiring
 - a routed netlist that was not proved equal to its RTL
 - a port, other than the clock, without a maximum or a minimum delay or
   counted from another origin, or no reference register
-- cut shares that do not add up, a cut port on no laid-out unit or part,
-  or the L2 answer's status bits without their own time
+- cut shares that do not add up, bit by bit, a cut port on no laid-out
+  unit or part, a port whose width in the top differs from its own
+  layout's, or the L2 answer's status bits without their own time
 - a skew between the units' references over the SDC's bound
 
 Every step of a unit first removes what it and the later steps wrote
-before, so a figure of an earlier run is never read. A narrower
-`PNR_UNITS` lays out fewer units, and the report then fails on the others.
+before and stamps the token of its `make pnr` pass, so the report never
+reads a figure of an earlier run. A narrower `PNR_UNITS` lays out fewer
+units, and the report then fails on the others.
 Antennas are repaired by the flow but not checked by the report.
 
 The references spread from 0.33 to 1.55 ns at the slow corner. Balanced at
@@ -264,6 +267,9 @@ is an assumption of laying the block out unit by unit.
 
 Every row comes from one clean run on commit 05f5db4, `make synth` and then
 `make pnr`, which took 9 and 32 minutes of wall time on an 8-core machine.
+The layout report as it now stands, which pairs every bit of a cut between
+units, was run on that run's layouts and top netlist with the arguments of
+`make pnr-report` and passes too.
 Every routed unit and part has no router DRC violation, no unrouted net and
 no open in its wiring, and none has a maximum slew, capacitance or fanout
 violation at either corner. The equivalence checker found each routed
@@ -299,9 +305,10 @@ which counts wires, the clock tree and repair, meets 12.5 ns with 0.06 ns
 to spare, and its latest path runs from the core's load request into an
 SRAM-side channel's entry register, one of the two paths with logic on both
 sides of a unit boundary (known issue l1-through-paths). It turns 367
-register bits into constants, and the design notes' Constant registers
-section gives each group and its reason. `make gate` passed on the netlist
-of commit 20ac0ea and has not been run on this one.
+register bits into constants by its own count, 430 by its register record,
+and the design notes' Constant registers section gives each group and its
+reason. `make gate` passed on the netlist of commit 20ac0ea and has no
+result yet on this one.
 
 ### CI time
 
