@@ -102,26 +102,52 @@ def count_violations(path):
 DELAY_LINE = re.compile(
     r"^set_(input|output)_delay (-?[0-9.]+) -clock \[get_clocks \{(\S+)\}\]( -rise| -fall)? -(min|max)"
     r" -add_delay(?: -reference_pin \[get_pins \{([^}]+)\}\])? \[get_ports \{([^}]+)\}\]$")
-PERIOD_LINE = re.compile(r"^create_clock -name (\S+) -period ([0-9.]+) \[get_ports \{([^}]+)\}\]")
-UNCERTAINTY_LINE = re.compile(r"^set_clock_uncertainty -(setup|hold) ([0-9.]+) (?:\[get_clocks \{)?([^ }\]]+)")
+PERIOD_LINE = re.compile(r"^create_clock -name (\S+) -period ([0-9.]+) \[get_ports \{([^}]+)\}\]$")
+UNCERTAINTY_LINE = re.compile(r"^set_clock_uncertainty -(setup|hold) ([0-9.]+) (?:\[get_clocks \{(\S+)\}\]|(\w+))$")
+TRANSITION_LINE = re.compile(r"^set_clock_transition ([0-9.]+) \[get_clocks \{(\S+)\}\]$")
+PROPAGATED_LINE = re.compile(r"^set_propagated_clock (?:\[get_clocks \{(\S+)\}\]|\[all_clocks\])$")
+LOAD_LINE = re.compile(r"^set_load -pin_load ([0-9.]+) \[get_ports \{([^}]+)\}\]$")
+DRIVER_LINE = re.compile(
+    r"^set_driving_cell -library \S+ -lib_cell (\S+) -pin \{(\S+)\} -input_transition_rise [0-9.]+"
+    r" -input_transition_fall [0-9.]+ \[get_ports \{([^}]+)\}\]$")
+
+# The requirements' one core clock, 80 MHz
+REQUIRED_PERIOD = 12.5
+
+
+def sdc_statements(text):
+    """Each command of an SDC with its first line number, continuations joined and spaces collapsed."""
+    statement, first = [], None
+    for number, line in enumerate(text.splitlines(), 1):
+        if not statement and (not line.strip() or line.lstrip().startswith("#")):
+            continue
+        first = first or number
+        statement.append(line[:-1] if line.endswith("\\") else line)
+        if not line.endswith("\\"):
+            yield first, " ".join(" ".join(statement).split())
+            statement, first = [], None
+    if statement:
+        yield first, " ".join(" ".join(statement).split())
 
 
 def read_applied_constraints(path):
     if not path.is_file():
         raise ReportError(f"{path} is missing")
-    text = path.read_text().replace("\\\n", " ")
-    applied = {"delays": {}, "period": None, "setup": None, "hold": None, "clock_port": None}
+    applied = {"delays": {}, "period": None, "setup": None, "hold": None, "transition": None, "clock_port": None,
+               "propagated": False, "loads": {}, "drivers": {}, "exceptions": [], "unstated": [], "one_edge": []}
     delay_clocks = set()
     clock_name = None
-    for number, line in enumerate(text.splitlines(), 1):
-        line = " ".join(line.split())
-        if line.startswith(("set_input_delay", "set_output_delay")):
+    for number, line in sdc_statements(path.read_text()):
+        command = line.split()[0]
+        if command in ("set_input_delay", "set_output_delay"):
             match = DELAY_LINE.match(line)
             if not match:
                 raise ReportError(f"{path}:{number}: delay not understood: {line!r}")
-            direction, value, clock, _, min_max, reference, ports = match.groups()
+            direction, value, clock, edge, min_max, reference, ports = match.groups()
             delay_clocks.add(clock)
             for port in ports.split():
+                if edge:
+                    applied["one_edge"].append(f"{port} ({min_max}{edge})")
                 entry = applied["delays"].setdefault(port, {"direction": direction})
                 if entry["direction"] != direction:
                     raise ReportError(f"{path}:{number}: {port} has both input and output delays")
@@ -129,19 +155,45 @@ def read_applied_constraints(path):
                 if seen is not None and seen != (float(value), reference):
                     raise ReportError(f"{path}:{number}: {port} has two {min_max} delays")
                 entry[min_max] = (float(value), reference)
-        elif line.startswith("create_clock"):
+        elif command == "create_clock":
             match = PERIOD_LINE.match(line)
             if not match or applied["period"] is not None:
                 raise ReportError(f"{path}:{number}: clock not understood: {line!r}")
-            clock_name = match.group(1)
+            clock_name = applied["clock"] = match.group(1)
             applied["period"] = float(match.group(2))
             applied["clock_port"] = match.group(3)
-        elif line.startswith("set_clock_uncertainty"):
+        elif command == "set_clock_uncertainty":
             match = UNCERTAINTY_LINE.match(line)
-            if not match:
+            if not match or applied[match.group(1)] is not None or (match.group(3) or match.group(4)) != clock_name:
                 raise ReportError(f"{path}:{number}: uncertainty not understood: {line!r}")
             applied[match.group(1)] = float(match.group(2))
-    for name in ("period", "setup", "hold"):
+        elif command == "set_clock_transition":
+            match = TRANSITION_LINE.match(line)
+            if not match or applied["transition"] is not None or match.group(2) != clock_name:
+                raise ReportError(f"{path}:{number}: clock transition not understood: {line!r}")
+            applied["transition"] = float(match.group(1))
+        elif command == "set_propagated_clock":
+            match = PROPAGATED_LINE.match(line)
+            if not match or match.group(1) not in (None, clock_name):
+                raise ReportError(f"{path}:{number}: propagated clock not understood: {line!r}")
+            applied["propagated"] = True
+        elif command == "set_load":
+            match = LOAD_LINE.match(line)
+            if not match:
+                raise ReportError(f"{path}:{number}: load not understood: {line!r}")
+            for port in match.group(2).split():
+                applied["loads"][port] = float(match.group(1))
+        elif command == "set_driving_cell":
+            match = DRIVER_LINE.match(line)
+            if not match:
+                raise ReportError(f"{path}:{number}: driving cell not understood: {line!r}")
+            for port in match.group(3).split():
+                applied["drivers"][port] = (match.group(1), match.group(2))
+        elif command == "set_false_path":
+            applied["exceptions"].append((number, line))
+        elif command != "current_design":
+            applied["unstated"].append((number, command))
+    for name in ("period", "setup", "hold", "transition"):
         if applied[name] is None:
             raise ReportError(f"{path}: no clock {name}")
     if delay_clocks - {clock_name}:
@@ -150,15 +202,48 @@ def read_applied_constraints(path):
     return applied
 
 
-def stated_clock(sdc):
-    """Period and uncertainties that the constraints state for every layout."""
+def stated_constraints(sdc):
+    """Clock, port environment and exceptions that the constraints state for every layout."""
     text = sdc.read_text()
     stated = {"period": stated_figure(sdc, "clock_period"), "setup": stated_figure(sdc, "setup_uncertainty")}
-    match = re.search(r"^set_clock_uncertainty -hold ([0-9.]+) ", text, re.M)
+    for name, pattern in (("hold", r"^set_clock_uncertainty -hold ([0-9.]+) "),
+                          ("transition", r"^set_clock_transition ([0-9.]+) "),
+                          ("load", r"^set_load ([0-9.]+) \[all_outputs\]\s*$")):
+        match = re.search(pattern, text, re.M)
+        if not match:
+            raise ReportError(f"{sdc}: no {name} that the report reads")
+        stated[name] = float(match.group(1))
+    match = re.search(r"^set_driving_cell -lib_cell (\S+) -pin (\S+) \$data_inputs\s*$", text, re.M)
     if not match:
-        raise ReportError(f"{sdc}: no hold uncertainty")
-    stated["hold"] = float(match.group(1))
+        raise ReportError(f"{sdc}: no driving cell that the report reads")
+    stated["driver"] = match.groups()
+    stated["exceptions"] = stated_exceptions(sdc, text)
     return stated
+
+
+# Commands that cut, stretch or bound a path, or set a design rule
+EXCEPTION_COMMANDS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
+                      "set_disable_timing", "set_case_analysis", "set_max_transition", "set_max_capacitance",
+                      "set_max_fanout", "set_clock_groups", "set_clock_latency", "set_timing_derate")
+
+
+def stated_exceptions(sdc, text):
+    """False paths of the constraints as the sign-off constraints write them, with their two ports.
+
+    We read only the form that the constraints use, a path between two ports
+    that are each held in a variable, and fail on any other exception."""
+    ports = dict(re.findall(r"^\s*set (\w+) \[get_ports -quiet (\w+)\]\s*$", text, re.M))
+    exceptions = []
+    for line in text.splitlines():
+        words = line.split()
+        if not words or words[0] not in EXCEPTION_COMMANDS:
+            continue
+        if words[0] != "set_false_path" or len(words) != 5 or words[1::2] != ["-from", "-to"] \
+                or any(word[1:] not in ports for word in words[2::2]):
+            raise ReportError(f"{sdc}: exception not read by the report: {line.strip()!r}")
+        start, end = ports[words[2][1:]], ports[words[4][1:]]
+        exceptions.append((f"set_false_path -from [get_ports {{{start}}}] -to [get_ports {{{end}}}]", start, end))
+    return exceptions
 
 
 def read_status(path, what):
@@ -194,6 +279,26 @@ def read_ports(path):
     return ports
 
 
+# Flops, latches and SRAM macros, each with a clock pin or two
+SEQUENTIAL_CELL = re.compile(r"^\s*(?:sg13g2_s?df|sg13g2_dl[hl]|RM_IHPSG13)\w*\s")
+
+
+def count_sequential(path):
+    with path.open() as netlist:
+        return sum(1 for line in netlist if SEQUENTIAL_CELL.match(line))
+
+
+# Each limit check lists the pins that break it, one a line.
+def count_violators(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    text = path.read_text()
+    count = sum(1 for line in text.splitlines() if line.strip().endswith("(VIOLATED)"))
+    if text.strip() and count == 0:
+        raise ReportError(f"{path}: no violating pin found in a list that is not empty")
+    return count
+
+
 def check_pass(unit_dir, unit, token):
     """Every stage of the unit ran in the latest pass, so no figure is left from an earlier one."""
     for stage in STAGES:
@@ -219,6 +324,11 @@ def unit_row(unit_dir, unit, token):
     figures["equivalence"] = read_status(unit_dir / "equivalence.status", "equivalence check")
     figures["applied"] = read_applied_constraints(reports / "signoff.sdc")
     figures["ports"] = read_ports(results / "6_final.v")
+    figures["sequential"] = count_sequential(results / "6_final.v")
+    for name in LIMITS:
+        for corner in CORNERS:
+            check = name.removesuffix("_violations")
+            figures[("violators", name, corner)] = count_violators(reports / f"signoff_{check}_{corner}.rpt")
     return figures
 
 
@@ -227,10 +337,16 @@ def failures(unit, figures, stated):
     for name in ("setup_slack", "hold_slack"):
         for corner in CORNERS:
             slack = figures[(name, corner)]
+            # We go by the sign, because a slack printed as -0.000 is negative but rounded.
             if not math.isfinite(slack) or abs(slack) >= UNTIMED_SLACK:
                 found.append(f"{unit}: no path timed for {name.replace('_', ' ')} at the {corner} corner")
-            elif slack < 0:
-                found.append(f"{unit}: negative {name.replace('_', ' ')} at the {corner} corner")
+            elif math.copysign(1.0, slack) < 0:
+                found.append(f"{unit}: negative {name.replace('_', ' ')} at the {corner} corner ({slack:.3f} ns)")
+    for name in ("setup_tns", "hold_tns"):
+        for corner in CORNERS:
+            tns = figures[(name, corner)]
+            if tns != 0 or math.copysign(1.0, tns) < 0:
+                found.append(f"{unit}: {name.split('_')[0]} TNS {tns:.3f} ns at the {corner} corner, not zero")
     if figures["open_wiring"] is None:
         found.append(f"{unit}: the routed wiring was not checked for opens")
     for name in ("unrouted_nets", "open_wiring", "drc_violations", "route_drc", "final_drc"):
@@ -238,18 +354,76 @@ def failures(unit, figures, stated):
             found.append(f"{unit}: {figures[name]} {name.replace('_', ' ')}")
     for name in LIMITS:
         for corner in CORNERS:
-            if figures[(name, corner)] != 0:
-                found.append(f"{unit}: {figures[(name, corner)]} {name.replace('_', ' ')} at the {corner} corner")
+            counted = figures[(name, corner)]
+            listed = figures[("violators", name, corner)]
+            if counted != 0:
+                found.append(f"{unit}: {counted} {name.replace('_', ' ')} at the {corner} corner")
+            if listed != counted:
+                found.append(f"{unit}: {listed} pins in the list of {name.replace('_', ' ')} at the {corner} "
+                             f"corner, where the sign-off figures count {counted}")
     for name, count in zip(("slew", "capacitance", "fanout"), figures["limit_violations"]):
         if count != 0:
             found.append(f"{unit}: {count} maximum {name} violations over all corners, as the timer counts them")
-    applied = figures["applied"]
-    for name, label in (("period", "clock period"), ("setup", "setup uncertainty"), ("hold", "hold uncertainty")):
-        if stated is not None and abs(applied[name] - stated[name]) > TOLERANCE:
-            found.append(f"{unit}: {label} {applied[name]:.3f} ns at sign-off, where the constraints state "
-                         f"{stated[name]:.3f} ns")
+    if figures["registers"] < figures["sequential"]:
+        found.append(f"{unit}: {figures['sequential']} flops, latches and macros in its routed netlist, but "
+                     + ("no register at sign-off, so the unit was timed on the ideal clock" if not figures["registers"]
+                        else f"only {figures['registers']} register clock pins at sign-off"))
+    found += clock_failures(unit, figures["applied"], stated)
+    found += environment_failures(unit, figures, stated)
     if figures["equivalence"] != "equivalent":
         found.append(f"{unit}: routed netlist not proved equal to the RTL ({figures['equivalence']})")
+    return found
+
+
+def period_fault(period):
+    return f"clock period {period:.3f} ns, not the required {REQUIRED_PERIOD:.3f} ns ({1000 / REQUIRED_PERIOD:.0f} MHz)"
+
+
+def clock_failures(unit, applied, stated):
+    found = []
+    if abs(applied["period"] - REQUIRED_PERIOD) > TOLERANCE:
+        found.append(f"{unit}: {period_fault(applied['period'])} at sign-off")
+    if not applied["propagated"]:
+        found.append(f"{unit}: sign-off on the ideal clock, as its constraints do not propagate {applied['clock']}")
+    if stated is None:
+        return found
+    for name, label in (("setup", "setup uncertainty"), ("hold", "hold uncertainty"),
+                        ("transition", "clock transition")):
+        if abs(applied[name] - stated[name]) > TOLERANCE:
+            found.append(f"{unit}: {label} {applied[name]:.3f} ns at sign-off, where the constraints state "
+                         f"{stated[name]:.3f} ns")
+    return found
+
+
+def environment_failures(unit, figures, stated):
+    """Port loads and drivers as the constraints state them, and no exception or limit of the layout's own."""
+    found = []
+    applied = figures["applied"]
+    if applied["one_edge"]:
+        found.append(f"{unit}: {len(applied['one_edge'])} port delays on one edge only, which leaves the other "
+                     f"unconstrained, such as {', '.join(applied['one_edge'][:4])}")
+    if stated is None:
+        return found
+    unstated = list(applied["unstated"])
+    # A stated false path holds only in a unit that has both its ports.
+    ports = figures["ports"]
+    allowed = [line for line, start, end in stated["exceptions"] if start in ports and end in ports]
+    unstated += [(number, "set_false_path") for number, line in applied["exceptions"] if line not in allowed]
+    if unstated:
+        found.append(f"{unit}: {len(unstated)} commands at sign-off that the constraints do not state, such as "
+                     + ", ".join(f"{command} (line {number})" for number, command in sorted(unstated)[:4]))
+    outputs = [port for port, direction in sorted(ports.items()) if direction == "output"]
+    inputs = [port for port, direction in sorted(ports.items())
+              if direction == "input" and port != applied["clock_port"]]
+    loads = [port for port in outputs if abs(applied["loads"].get(port, -1.0) - stated["load"]) > TOLERANCE]
+    if loads:
+        found.append(f"{unit}: {len(loads)} outputs without the stated load of {stated['load']:.3f} pF, such as "
+                     + ", ".join(f"{port} ({applied['loads'].get(port, 'none')})" for port in loads[:4]))
+    drivers = [port for port in inputs if applied["drivers"].get(port) != stated["driver"]]
+    if drivers:
+        found.append(f"{unit}: {len(drivers)} inputs not driven by the stated {'/'.join(stated['driver'])}, such as "
+                     + ", ".join(f"{port} ({'/'.join(applied['drivers'].get(port, ('none',)))})"
+                                 for port in drivers[:4]))
     return found
 
 
@@ -787,7 +961,9 @@ def main():
     rows = {}
     token = args.pass_file.read_text().strip() if args.pass_file.is_file() else None
     try:
-        stated = stated_clock(args.sdc)
+        stated = stated_constraints(args.sdc)
+        if abs(stated["period"] - REQUIRED_PERIOD) > TOLERANCE:
+            problems.append(f"{args.sdc}: {period_fault(stated['period'])}")
     except ReportError as error:
         problems.append(str(error))
         stated = None
@@ -863,8 +1039,11 @@ def main():
                 continue
             carve = json.loads(carve_path.read_text())
             parts = sorted({instance["cell"] for instance in carve["instances"]})
-            if any(part not in rows for part in parts):
-                problems.append(f"{rest}: not every part has a layout result, so its cuts are not checked")
+            absent = [part + ("" if part in args.units else " (not in the list of units)")
+                      for part in parts if part not in rows]
+            if absent:
+                problems.append(f"{rest}: no layout result of its parts {', '.join(absent)}, so its cuts are "
+                                f"not checked")
                 continue
             problems += check_cuts(rest, rows, carve, skew_bound, listing)
         (args.dir / "cuts.txt").write_text("\n".join(listing) + "\n")

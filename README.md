@@ -221,17 +221,26 @@ fails on any of them with:
 - a step (synthesis, layout or equivalence check) that did not run in the
   latest `make pnr`, a layout that failed or timed out, or a sign-off
   figure, constraint or netlist that is missing or not understood
-- negative setup or hold slack at the slow or fast corner, or no timed path
-- a clock period or uncertainty at sign-off other than the SDC's
+- negative setup or hold slack at the slow or fast corner (a slack printed
+  as -0.000 included), a setup or hold TNS other than zero, or no timed path
+- a clock period, in the SDC or at sign-off, other than the required 80 MHz
+- a clock uncertainty or transition at sign-off other than the SDC's, or a
+  unit signed off on the ideal clock (its clock not propagated, or fewer
+  registers at sign-off than flops, latches and macros in its netlist)
+- a command in a unit's sign-off constraints that the SDC does not state,
+  such as a timing exception or a design rule limit, an output load or
+  input driving cell other than the SDC's, or a port delay on one edge only
 - any maximum slew, capacitance or fanout violation at either corner, in
-  the sign-off reports or in the timer's own counts
+  the sign-off reports or in the timer's own counts, or a list of violating
+  pins that disagrees with the sign-off figures
 - any router DRC violation, unrouted net or open in the routed wiring
 - a routed netlist that was not proved equal to its RTL
 - a port, other than the clock, without a maximum or a minimum delay or
   counted from another origin, or no reference register
 - cut shares that do not add up, bit by bit, a cut port on no laid-out
   unit or part, a port whose width in the top differs from its own
-  layout's, or the L2 answer's status bits without their own time
+  layout's, a part of a unit laid out in parts without a layout result, or
+  the L2 answer's status bits without their own time
 - a skew between the units' references over the SDC's bound
 
 Every step of a unit first removes what it and the later steps wrote
