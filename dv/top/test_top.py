@@ -3929,17 +3929,16 @@ async def lc3_fill_lookup_same_set(dut):
                 problems.append(f"{label}: the L2 answered owner {entry['owner']} key {entry['key']} "
                                 f"frame {entry['ppn']:#x}")
 
-            # The other three pages still hit, so the fill took the replaced page's way. A
-            # lookup addressed outside c+2 to c+6 came from a walk slower or faster than the
-            # last one, and a hit of the replaced page before the fill's pick in c+1 moves the
-            # set's replacement to another way, so such a round only checks the answer above.
-            if 2 <= address - completion <= 6:
+            # The other three pages still hit, so the fill took the replaced page's way. A hit
+            # of the replaced page addressed before the fill's pick in c+1 moves the set's
+            # replacement to another way, so that round only checks the answer above.
+            if watched == "replaced page" and address - completion < 2:
+                dut._log.info("%s: the replaced page hit before the fill's pick", label)
+            else:
                 others = [await fetch_status(va + 0x8) for index, (va, _) in enumerate(olds)
                           if index != victim]
                 if others != [L2Status.HIT] * 3:
                     problems.append(f"{label}: the set's other pages answered {others} after the fill")
-            else:
-                dut._log.info("%s: placed outside c+2 to c+6, tried again", label)
             dut._log.info("%s: %s on lane %d, %s", label, status.name, lane, fetch.describe())
     wanted = {(watched, offset) for watched in ("replaced page", "new page") for offset in range(2, 7)}
     if not wanted <= seen:
