@@ -18,7 +18,7 @@ from tb_types import (CONTROL_CSR, CONTROL_FENCE, CONTROL_QUIESCE, CONTROL_RESET
                       FENCE_REQ, NODES, PORTS, STATUS_ARVALID, STATUS_FENCE_DONE,
                       STATUS_FENCE_READY, STATUS_IRQ, STATUS_READY, STATUS_RESP_VALID,
                       STATUS_RREADY, STATUS_WIDTH, XLATE_REQ, XLATE_RESP, check_widths,
-                      read_sizes)
+                      read_sizes, FULL_SIZES, LAYOUT_SIZES)
 
 CLOCK_PS = 12500
 ACCESS_LOAD, ACCESS_STORE, ACCESS_AMO, ACCESS_EXEC = range(4)
@@ -660,6 +660,8 @@ class Bench:
         self.sizes = read_sizes(as_int(self.dut.tb_sizes_o.value) or 0)
         if self.sizes is None:
             raise BenchError(f"tb_sizes_o reads {self.dut.tb_sizes_o.value}, which gives no unit size")
+        if self.sizes not in (FULL_SIZES, LAYOUT_SIZES):
+            raise BenchError(f"unit sizes {self.sizes} are neither the full nor the layout sizes")
         self.log.info("unit sizes: %s", self.sizes)
         self.watchdog(watchdog)
         self._write_inputs(force=True)

@@ -119,6 +119,16 @@ class UnitSizes:
         return self.itlb_slots + self.dtlb_slots
 
 
+# The full sizes that the architecture gives, and the package's layout sizes. A build of
+# any other sizes fails the bench, so that a shrunk unit cannot quietly shorten a test.
+FULL_SIZES = UnitSizes(itlb_entries=32, dtlb_entries=48, itlb_slots=4, dtlb_slots=8,
+                       miss_queue_depth=8, walkers=4, pwc_s1_entries=32, pwc_g_entries=64,
+                       own_cache_entries=64, l2_slot_width=5, l2_slots_width=12)
+LAYOUT_SIZES = UnitSizes(itlb_entries=16, dtlb_entries=8, itlb_slots=4, dtlb_slots=4,
+                         miss_queue_depth=8, walkers=2, pwc_s1_entries=8, pwc_g_entries=16,
+                         own_cache_entries=32, l2_slot_width=5, l2_slots_width=12)
+
+
 def read_sizes(value):
     """Unit sizes from the value of tb_sizes_o, or None where a field reads zero."""
     names = [field.name for field in fields(UnitSizes)]
