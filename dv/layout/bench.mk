@@ -27,11 +27,14 @@ BENCH_TESTS := \
 	csr_write_at_response_load reset_at_response_load \
 	same_page_privilege_joins_walk same_page_order_after_failed_hit \
 	own_reads_merge_in_flight own_free_entry_given_out own_invalid_region_made_uniform \
-	own_free_entry_read_in_flight own_owned_entry_moved_with_bump
+	own_free_entry_read_in_flight own_owned_entry_moved_with_bump \
+	l2_hit_target fault_causes outcomes_by_access identifier_extremes
 
-# Cases that cannot arise here. Each needs a full miss queue of 8 walks while another miss
-# still finds a free L1 slot, and the layout sizes have 8 L1 slots in all (4 in each L1), so
-# no miss is ever refused.
+# Cases that cannot be set up here. Each fills the miss queue with 8 walks held in flight
+# while another miss still finds a free L1 slot, and the layout sizes have 8 L1 slots in all
+# (4 in each L1). A miss can still be refused here, when entries wait for the one fill
+# register while their slots are answered and reused, but no test of the list below drives
+# that case.
 left_out_unreachable := l2_3_two_lanes_one_free_entry same_page_order_after_restart \
 	same_page_order_stress
 
@@ -43,8 +46,7 @@ left_out_target := walk_throughput
 # epochs, the register block, the AXI manager and the fault log), or run more cases of what the
 # list above runs (fence_scopes beside fence_kinds, backpressure beside random_traffic_all),
 # and dv/top runs them all at full size.
-left_out_time := l2_hit_target fault_causes outcomes_by_access identifier_extremes \
-	shootdown_idle_target shootdown_traffic_target reclaim_every_initiator dr9_epoch_wrap \
+left_out_time := shootdown_idle_target shootdown_traffic_target reclaim_every_initiator dr9_epoch_wrap \
 	shootdown_timeout early_node_announcement apb_registers axi_errors violation_log \
 	dr6_resets quiesce_before_reset l2_lookup_across_reset backpressure fence_scopes \
 	l2_lookup_across_fence napot_entry_written_during_lookup fill_pending_across_shootdown \
