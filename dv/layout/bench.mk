@@ -28,13 +28,13 @@ BENCH_TESTS := \
 	same_page_privilege_joins_walk same_page_order_after_failed_hit \
 	own_reads_merge_in_flight own_free_entry_given_out own_invalid_region_made_uniform \
 	own_free_entry_read_in_flight own_owned_entry_moved_with_bump \
-	l2_hit_target fault_causes outcomes_by_access identifier_extremes
+	l2_hit_target fault_causes outcomes_by_access identifier_extremes refused_misses_under_sweeps
 
 # Cases that cannot be set up here. Each fills the miss queue with 8 walks held in flight
 # while another miss still finds a free L1 slot, and the layout sizes have 8 L1 slots in all
 # (4 in each L1). A miss can still be refused here, when entries wait for the one fill
-# register while their slots are answered and reused, but no test of the list below drives
-# that case.
+# register while their slots are answered and reused, and refused_misses_under_sweeps in the
+# list above drives that case.
 left_out_unreachable := l2_3_two_lanes_one_free_entry same_page_order_after_restart \
 	same_page_order_stress
 

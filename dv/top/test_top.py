@@ -3610,7 +3610,7 @@ async def fill_pending_across_shootdown(dut):
 # is the cycle before its compare cycle there.
 L2_WATCHED = ("l2_tlb_compare_valid", "l2_tlb_compare", "l2_tlb_lookup_valid", "l2_tlb_lookup_resp",
               "epoch_bump_valid", "sdn_inval_valid", "l2_sdn_inval_ready", "ptw_l2_walk_valid",
-              "ptw_l2_walk_resp")
+              "ptw_l2_walk_resp", "l2_tlb_wake_valid", "l2_tlb_wake")
 L2_LANES = 2
 MB1 = 1 << 20
 # A lone SRAM fill whose walk completes in c is picked in c+1 and writes in c+4, a cycle later when a
@@ -3646,7 +3646,7 @@ class NodeSignals:
 
 
 class L2Watch(NodeSignals):
-    """Lookups, answers, clears and walk completions at one instance's L2 ports, by cycle."""
+    """Lookups, answers, wake-ups, clears and walk completions at one instance's L2 ports, by cycle."""
 
     def __init__(self, env, node):
         super().__init__(env, node, L2_WATCHED, "the L2 ports", "the L2 port ")
@@ -3655,6 +3655,7 @@ class L2Watch(NodeSignals):
         self.bumps = []
         self.invals = []
         self.completions = []
+        self.wakes = []
         env.bench.sample_hooks.append(self.sample)
 
     def sample(self, cycle):
@@ -3677,6 +3678,9 @@ class L2Watch(NodeSignals):
         if self.read("ptw_l2_walk_valid"):
             resp = unpack(WALK_RESP, self.read("ptw_l2_walk_resp"))
             self.completions.append((cycle, resp["result"]["entry"]["vpn"]))
+        if self.read("l2_tlb_wake_valid"):
+            wake = unpack(L2_SLOT, self.read("l2_tlb_wake"))
+            self.wakes.append((cycle, wake["dtlb"], wake["slot"]))
 
     def lookup(self, dtlb, after):
         """Address cycle, lane, status and entry of the first lookup of one TLB compared after a
@@ -4987,4 +4991,84 @@ async def own_owned_entry_moved_with_bump(dut):
     await env.select(node, owner)
     await env.shootdown(node, GIVEN.owner)
     answers.finish()
+    await env.finish()
+
+
+# Refused misses while sweeps hold the fills
+
+# A woken slot's lookup is answered at most this many cycles after its wake-up
+WAKE_ANSWER_CYCLES = 14
+
+
+def refusal_chains(watch, problems):
+    """Cycles of each refused answer, its slot's wake-up and the answer after that wake-up."""
+    chains = []
+    for cycle, _, dtlb, slot, status, _ in watch.answers:
+        if status != L2Status.REFUSED:
+            continue
+        name = f"{'data' if dtlb else 'instruction'} TLB slot {slot} refused in {cycle}"
+        wake = next((seen for seen, *woken in watch.wakes if seen > cycle and woken == [dtlb, slot]),
+                    None)
+        answer = next((item[0] for item in watch.answers if item[0] > cycle and item[2:4] == (dtlb, slot)),
+                      None)
+        if wake is None:
+            problems.append(f"{name} was never woken")
+        elif answer is None:
+            problems.append(f"{name} was woken in {wake} and never looked up again")
+        elif answer < wake:
+            problems.append(f"{name} was answered in {answer} before its wake-up in {wake}")
+        elif answer - wake > WAKE_ANSWER_CYCLES:
+            problems.append(f"{name} was woken in {wake} and answered in {answer}")
+        else:
+            chains.append((cycle, wake, answer))
+    return chains
+
+
+@cocotb.test()
+async def refused_misses_under_sweeps(dut):
+    env = await begin(dut, 150, watchdog=60000)
+    node = 0
+    bench = env.bench
+    core = bench.cores[node]
+    space = env.space(0, S1Mode.SV39, GMode.BARE, asid=3)
+    await env.select(node, space)
+    watch = L2Watch(env, node)
+    rounds, steps = 2, 24
+
+    # Pages in uniformly owned 2 MiB regions
+    vas = []
+    regions = set()
+    for index in range(rounds * steps * len(PORTS) + 1):
+        pa = env.data()
+        region = pa & ~(MB2 - 1)
+        if region not in regions:
+            own_for(env, region, MB2, 0, key=3)
+            regions.add(region)
+        va = 0x4000_0000 + index * KB4
+        space.map(va, pa, PageSize.SIZE_4K, "rwx")
+        vas.append(va)
+    await translated(env, node, LOAD, vas[-1] + 8)
+    await bench.drain()
+
+    # A sweep of another ASID runs under each burst of misses. Fill writes wait while its
+    # steps are pending, so miss-queue entries stay taken while their slots are answered and
+    # reused, and new misses are refused.
+    bench.reads[node].latency = 20
+    pages = iter(vas)
+    for _ in range(rounds):
+        fence = env.fence(node, FenceKind.SFENCE_VMA, asid_or_vmid=99)
+        requests = [core.request(port, next(pages) + 0x10)
+                    for _ in range(steps) for port in (FETCH, LOAD, STORE)]
+        await answered_all(env, requests, 20000)
+        await bench.wait_event(fence["done"], 20000, f"node {node} sweep of ASID 99")
+        await bench.drain()
+
+    problems = []
+    chains = refusal_chains(watch, problems)
+    refused = sum(1 for answer in watch.answers if answer[4] == L2Status.REFUSED)
+    dut._log.info("node %d: %d of %d L2 answers refused, %d woken and answered again, %d wake-ups",
+                  node, refused, len(watch.answers), len(chains), len(watch.wakes))
+    require(env, chains, f"node {node}: no refused miss was woken and answered again "
+                         f"({refused} of {len(watch.answers)} L2 answers refused)")
+    require(env, not problems, "; ".join(problems))
     await env.finish()
