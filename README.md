@@ -171,11 +171,11 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Clock, each unit laid out, slow and fast corners | 80 MHz, no negative setup or hold slack, no slew, capacitance or fanout violation | met by every unit and part at both corners with every port timed against its own clock tree, with no slew, capacitance or fanout violation, and the layout report passes (table below), on commit 05f5db4 | `make pnr` |
 | Clock, full design, slow corner, before layout | 80 MHz (12.5 ns) | layout estimate met with 0.06 ns to spare, its latest path from the core's load request into an SRAM-side channel register (known issue l1-through-paths); worst slack before repair -4.128 ns, from the SRAM side's background wait counter through the lookup grant to the macros' address pins, on commit 05f5db4, the same figures as on commit 20ac0ea | `make synth` |
 | Synthesized netlist from unknown state | every control output known through reset, one top-level test passes | 31 control outputs known in each of 4 reset cycles and the 64 cycles after, and first_cycle_after_reset passes on four instances, on the netlist of commit 05f5db4 | `make gate` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 94.6% of lines and 95.2% of branches, no exclusions, 23 of 23 cover points, on the named list of thirteen tests in `dv/coverage.mk`, in the CI run of commit 77dd577 | `make coverage` |
-| Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the same list, commit 77dd577 | `make coverage` |
-| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 33 rows (the 30 drawn rows and m16, m17 and m28, which had left undecided with their lines and came back on the lines that now do their jobs): 24 killed, 8 proved equivalent, 1 waived (m41, a macro pin that no RTL bench builds), none surviving, in the CI run of commit 77dd577, where m07, m08, m13, m19 and m27 had followed their lines in the L1 answer select and the ownership checker. After the L2 lookup change, the rows on its files were run again: m06 and m37 killed on commit 400563a, and the miter proofs on commit 7504c6f, whose RTL 400563a keeps (m09 by an invariant miter of the L2 array in 205 s, m40 by the L2 array miter in 440 s, and m16, m17 and m28 by a miter of the L2's SRAM side in 55, 36 and 43 s, and again in 62, 16 and 21 s on commit 7f66c2c, after each L2 channel's ready became a register of its own and the SRAM fill came from the miss queue only), with every control found different. The equivalence checker proved m16, m17 and m28 again on the RTL of commit 400563a, in 2,105, 910 and 1,368 s of its own wall-clock count, and found m22 different, but was not run on the SRAM side of 7f66c2c. The other proofs ran outside CI on the RTL of commit 10b70c3, whose units they cover have not changed since: m21 and m36 by the L1 array miter at both L1 sizes, and m20 by the equivalence checker. m21 counted as killed until its miter proved it equivalent, because the test's failure on it came from the simulator (see `tools/`) | `make mutants`, `make mutants UNITS="m06 m37"`, `make mutant-equiv-ID`, `make mutant-equiv-control-m22`, `make mutant-proof-ID`, `make mutant-proof-control-ID` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90%, every cover point | 94.6% of lines and 95.2% of branches, no exclusions, 23 of 23 cover points, on the named list of thirteen tests in `dv/coverage.mk`, in the CI run of commit 8f7dc5e | `make coverage` |
+| Covergroups of the run-time parameter range | every bin hit or excluded with a reason | 188 of 188 bins hit, 2 impossible crosses excluded with their reasons, on the same list, commit 8f7dc5e | `make coverage` |
+| Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 33 rows (the 30 drawn rows and m16, m17 and m28, which had left undecided with their lines and came back on the lines that now do their jobs): 24 killed, 8 proved equivalent, 1 waived (m41, a macro pin that no RTL bench builds), none surviving, in the CI run of commit 8f7dc5e, where m32 follows its line in the L1 slots to line 233. After the L2 lookup change, the rows on its files were run again: m06 and m37 killed on commit 400563a, and the miter proofs on commit 7504c6f, whose RTL 400563a keeps (m09 by an invariant miter of the L2 array in 205 s, m40 by the L2 array miter in 440 s, and m16, m17 and m28 by a miter of the L2's SRAM side in 55, 36 and 43 s, and again in 62, 16 and 21 s on commit 7f66c2c, after each L2 channel's ready became a register of its own and the SRAM fill came from the miss queue only), with every control found different. The equivalence checker proved m16, m17 and m28 again on the RTL of commit 400563a, in 2,105, 910 and 1,368 s of its own wall-clock count, and found m22 different, but was not run on the SRAM side of 7f66c2c. The other proofs ran outside CI on the RTL of commit 10b70c3, whose units they cover have not changed since: m21 and m36 by the L1 array miter at both L1 sizes, and m20 by the equivalence checker. m21 counted as killed until its miter proved it equivalent, because the test's failure on it came from the simulator (see `tools/`) | `make mutants`, `make mutants UNITS="m06 m37"`, `make mutant-equiv-ID`, `make mutant-equiv-control-m22`, `make mutant-proof-ID`, `make mutant-proof-control-ID` |
 | Protocol models | no error | no error (2,330,729 and 6,524 states) | `make model` |
-| Formal proofs | pass | 7 of 7 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness, marked checks and the freshness of every answer naming no enclave bounded at 14 (a check merged onto an older read answers past that depth, see known issues), in the CI run of commit 77dd577, the epoch proof with the rule that a previous counter rises only in its bump cycle or by a translation loaded then. A cover run of the ownership harness, added after that CI run, reaches its four freshness covers at a depth of 15 in 199 s (`make formal-pgo_own_cover`, run alone), so `make formal` now runs 8 | `make formal` |
+| Formal proofs | pass | 8 of 8 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness, marked checks and the freshness of every answer naming no enclave bounded at 14 (a check merged onto an older read answers past that depth, see known issues), the epoch proof with the rule that a previous counter rises only in its bump cycle or by a translation loaded then, and a cover run of the ownership harness that reaches its four freshness covers at a depth of 15, in the CI run of commit 8f7dc5e | `make formal` |
 | CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 75 minutes held to two cores | 27.1 minutes (1,623 s of steps) on the 8-core machine while synthesis, the end of two layouts and the gate-level run shared it, on commit 77dd577, passing (see CI time). The same code held to two cores with the other six idle took 49.8 minutes (2,986 s, 2,984 s of steps) on commit 6ed5ab3, whose code is that of 77dd577, passing | `env -i PATH="$PATH" HOME= CI=true bash .ci/run`, the two-core run under `taskset -c 0,1` |
 | Reference model against QEMU | agree | 729 of 733 accesses agree, 4 are QEMU departures from the privileged specification | `make iss` |
 
