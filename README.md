@@ -276,8 +276,11 @@ is an assumption of laying the block out unit by unit.
 
 Every row comes from one clean run on commit 05f5db4, `make synth` and then
 `make pnr`, which took 9 and 32 minutes of wall time on an 8-core machine.
-The layout report as it now stands, which pairs every bit of a cut between
-units, was run on that run's layouts and top netlist with the arguments of
+The commits after it change only the layout report, the checkers, the
+testbench and the documents, which no layout reads, so no unit was laid out
+again after them. The layout report as it now stands, which pairs every bit
+of a cut between units and reads each unit's sign-off constraints whole,
+was run on that run's layouts and top netlist with the arguments of
 `make pnr-report` and passes too.
 Every routed unit and part has no router DRC violation, no unrouted net and
 no open in its wiring, and none has a maximum slew, capacitance or fanout
