@@ -176,7 +176,7 @@ target that measured it. The tests print every target as a `TARGET` line.
 | Deliberate one-line RTL faults | each killed, proved equivalent or waived, at most two waived | 33 rows (the 30 drawn rows and m16, m17 and m28, which had left undecided with their lines and came back on the lines that now do their jobs): 24 killed, 8 proved equivalent, 1 waived (m41, a macro pin that no RTL bench builds), none surviving, in the CI run of commit 8f7dc5e, where m32 follows its line in the L1 slots to line 233. After the L2 lookup change, the rows on its files were run again: m06 and m37 killed on commit 400563a, and the miter proofs on commit 7504c6f, whose RTL 400563a keeps (m09 by an invariant miter of the L2 array in 205 s, m40 by the L2 array miter in 440 s, and m16, m17 and m28 by a miter of the L2's SRAM side in 55, 36 and 43 s, and again in 62, 16 and 21 s on commit 7f66c2c, after each L2 channel's ready became a register of its own and the SRAM fill came from the miss queue only), with every control found different. The equivalence checker proved m16, m17 and m28 again on the RTL of commit 400563a, in 2,105, 910 and 1,368 s of its own wall-clock count, and found m22 different, but was not run on the SRAM side of 7f66c2c. The other proofs ran outside CI on the RTL of commit 10b70c3, whose units they cover have not changed since: m21 and m36 by the L1 array miter at both L1 sizes, and m20 by the equivalence checker. m21 counted as killed until its miter proved it equivalent, because the test's failure on it came from the simulator (see `tools/`) | `make mutants`, `make mutants UNITS="m06 m37"`, `make mutant-equiv-ID`, `make mutant-equiv-control-m22`, `make mutant-proof-ID`, `make mutant-proof-control-ID` |
 | Protocol models | no error | no error (2,330,729 and 6,524 states) | `make model` |
 | Formal proofs | pass | 8 of 8 pass: AXI ID pool, miss queue, epoch unit and ring message conservation unbounded; ring acknowledgments bounded at 30 cycles, the ring's 24-cycle DONE bound checked to a depth of 34 cycles for shootdowns accepted in cycles 6 to 8, ownership staleness, marked checks and the freshness of every answer naming no enclave bounded at 14 (a check merged onto an older read answers past that depth, see known issues), the epoch proof with the rule that a previous counter rises only in its bump cycle or by a translation loaded then, and a cover run of the ownership harness that reaches its four freshness covers at a depth of 15, in the CI run of commit 8f7dc5e | `make formal` |
-| CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 75 minutes held to two cores | 27.1 minutes (1,623 s of steps) on the 8-core machine while synthesis, the end of two layouts and the gate-level run shared it, on commit 77dd577, passing (see CI time). The same code held to two cores with the other six idle took 49.8 minutes (2,986 s, 2,984 s of steps) on commit 6ed5ab3, whose code is that of 77dd577, passing | `env -i PATH="$PATH" HOME= CI=true bash .ci/run`, the two-core run under `taskset -c 0,1` |
+| CI run time on a clean clone with an empty HOME | 30 minutes on an idle 8-core machine, 75 minutes held to two cores | 22.2 minutes (1,330 s of steps) on the idle 8-core machine, and 43.8 minutes (2,623 s of steps) held to two cores with the other six idle, both on commit 8f7dc5e and passing (see CI time) | `env -i PATH="$PATH" HOME= CI=true bash .ci/run`, the two-core run under `taskset -c 0,1` |
 | Reference model against QEMU | agree | 729 of 733 accesses agree, 4 are QEMU departures from the privileged specification | `make iss` |
 
 `make pnr` lays out every unit with logic, each from the same flow
@@ -323,40 +323,24 @@ reason. `make gate` passes on this netlist (2 of 2 tests).
 
 ### CI time
 
-`.ci/run` prints each step's wall and CPU time (user and system). Every run
-below is on a clean clone with an empty HOME (`git clone`, then
-`env -i PATH="$PATH" HOME= CI=true bash .ci/run`) on an 8-core machine with
-nothing else running, but the run of commit 77dd577, which shared the
-machine with a synthesis of the full design, the end of two layouts and the
-gate-level run, so its wall and CPU times are higher than an idle machine
-gives. Its formal step is longer mostly because the ownership proof now
-also checks the freshness of every answer that names no enclave. The two-core runs were held to two cores with
-`taskset -c 0,1` while the other six stayed idle. The two-core run of commit
-b8bebc0, which differs from 8f8c364 only in the README, the mutant table's
-notes and the tools notes, took 1,148 s from start to end, and the 2d4b562
-one 2,182 s, install included. The all-steps lines leave the install out
-(about 3 s). The columns of commit 403fb19 are the two-core run before the
-tests shared simulations, coverage took a named list of tests from one
-build, and the mutant runner took its unmutated results from `make test`.
+`.ci/run` prints each step's wall and CPU time (user and system). Both runs
+below are of commit 8f7dc5e on a clean clone with an empty HOME (`git clone`,
+then `env -i PATH="$PATH" HOME= CI=true bash .ci/run`) on an 8-core machine
+with nothing else running. The two-core run was held to two cores with
+`taskset -c 0,1` while the other six stayed idle. From start to end, install
+included, they took 1,332 s and 2,626 s. Both passed, each with 678 tests
+passed and none failed, 8 of 8 proofs, the coverage figures of the Results
+table and 33 mutant rows decided.
 
-| step | 6ed5ab3, two cores: wall (s) | CPU (s) | 77dd577, 8 cores, shared: wall (s) | CPU (s) | 8f8c364, 8 cores: wall (s) | CPU (s) | b8bebc0, two cores: wall (s) | CPU (s) | 2d4b562, 8 cores: wall (s) | CPU (s) | 2d4b562, two cores: wall (s) | CPU (s) | 403fb19, two cores: wall (s) | CPU (s) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| lint | 28 | 56 | 16 | 52 | 10 | 30 | 14 | 27 | 17 | 54 | 22 | 44 | 29 | not kept |
-| elab | 2 | 2 | 2 | 2 | 1 | 1 | 1 | 1 | 2 | 1 | 2 | 1 | 2 | not kept |
-| test | 1,205 | 2,403 | 397 | 2,663 | 172 | 1,213 | 557 | 1,112 | 291 | 2,011 | 974 | 1,942 | 1,683 | 3,344 |
-| formal | 828 | 1,108 | 737 | 1,164 | 199 | 404 | 165 | 286 | 355 | 735 | 418 | 676 | 527 | not kept |
-| coverage | 855 | 1,653 | 436 | 1,779 | 212 | 916 | 362 | 694 | 384 | 1,681 | 697 | 1,338 | 3,558 | 7,043 |
-| mutants | 66 | 125 | 35 | 226 | 14 | 91 | 48 | 89 | 24 | 151 | 67 | 126 | 134 | not kept |
-| all | 2,984 | 5,347 | 1,623 | 5,886 | 608 | 2,655 | 1,147 | 2,209 | 1,073 | 4,633 | 2,180 | 4,127 | 5,933 | 11,540 |
-
-The two-core run of commit 6ed5ab3, whose code is that of 77dd577 (only
-documents changed between them), took 2,986 s from start to end, install
-included. Every run passed. The runs of 6ed5ab3 and 77dd577 each had 631
-tests passed and none failed,
-7 of 7 proofs, the coverage figures of the Results table and 33 mutant rows
-decided. The runs of 8f8c364 and b8bebc0 each had 624 tests passed
-and none failed, 7 of 7 proofs, the coverage figures of the Results table
-and 33 mutant rows decided. The runs of 2d4b562 had 614 tests passed.
+| step | 8 cores: wall (s) | CPU (s) | two cores: wall (s) | CPU (s) |
+| --- | --- | --- | --- | --- |
+| lint | 16 | 50 | 31 | 57 |
+| elab | 1 | 2 | 2 | 2 |
+| test | 308 | 2,289 | 1,170 | 2,334 |
+| formal | 637 | 1,273 | 593 | 1,048 |
+| coverage | 342 | 1,309 | 761 | 1,471 |
+| mutants | 26 | 171 | 66 | 126 |
+| all | 1,330 | 5,094 | 2,623 | 5,038 |
 
 ## Known issues
 
