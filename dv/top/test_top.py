@@ -854,6 +854,18 @@ def enclave_pages(env, space, enclave, count, va_base, key=None, state=OwnState.
     return vas
 
 
+def host_pages(env, space, count, va_base, key):
+    """4 KiB pages mapped from va_base, each in a 2 MiB region that the host owns whole."""
+    vas = []
+    for index in range(count):
+        pa = env.data()
+        own_for(env, pa & ~(MB2 - 1), MB2, 0, key=key)
+        va = va_base + index * KB4
+        space.map(va, pa, PageSize.SIZE_4K, "rwx")
+        vas.append(va)
+    return vas
+
+
 async def outstanding_on_every_node(env, enclave, per_node=4, va_base=0x5_0000_0000):
     """Translations of the enclave's pages on every node, with their retire tokens held."""
     space = enclave_space(env, enclave)
@@ -2070,13 +2082,7 @@ async def fault_keeps_l1_entries(dut):
     await env.select(node, space)
 
     # Fill every data TLB entry
-    pages = []
-    for index in range(env.sizes.dtlb_entries):
-        pa = env.data()
-        own_for(env, pa & ~(MB2 - 1), MB2, 0, key=3)
-        va = 0x3000_0000 + index * KB4
-        space.map(va, pa, PageSize.SIZE_4K, "rwx")
-        pages.append(va)
+    pages = host_pages(env, space, env.sizes.dtlb_entries, 0x3000_0000, key=3)
     await warm(env, node, pages, (LOAD,))
 
     # Loads of unmapped pages fault after a walk
@@ -5035,18 +5041,7 @@ async def refused_misses_under_sweeps(dut):
     watch = L2Watch(env, node)
     rounds, steps = 2, 24
 
-    # Pages in uniformly owned 2 MiB regions
-    vas = []
-    regions = set()
-    for index in range(rounds * steps * len(PORTS) + 1):
-        pa = env.data()
-        region = pa & ~(MB2 - 1)
-        if region not in regions:
-            own_for(env, region, MB2, 0, key=3)
-            regions.add(region)
-        va = 0x4000_0000 + index * KB4
-        space.map(va, pa, PageSize.SIZE_4K, "rwx")
-        vas.append(va)
+    vas = host_pages(env, space, rounds * steps * len(PORTS) + 1, 0x4000_0000, key=3)
     await translated(env, node, LOAD, vas[-1] + 8)
     await bench.drain()
 
